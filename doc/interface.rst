@@ -1,0 +1,691 @@
+Interface specification
+=======================
+
+``scv_demod`` takes two branches of 12-bit ADC samples, demodulates DVB-T-class
+COFDM symbols (2K and 8K, every guard, QPSK to 64-QAM with hierarchy) and
+delivers CSI-weighted soft bits on two AXI4-Stream ports, with a third port for
+equalized cells. Firmware configures it over APB4 and loads the carrier maps and
+interleaver permutations into table RAMs. This page defines everything seen at
+the ports and registers. Widths and named constants are those of ``scv_pkg``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk_adc``
+     - in
+     - 1
+     - ADC clock, 128/7 MHz (18.286 MHz)
+   * - ``rst_adc_n``
+     - in
+     - 1
+     - ADC-domain reset, active low, asynchronous
+   * - ``adc_i``, ``adc_q``
+     - in
+     - 2 x 12
+     - ADC words per branch, two's complement, sampled on ``clk_adc``. ``adc_q``
+       is ignored for real low-IF input
+   * - ``clk``
+     - in
+     - 1
+     - processing clock, 46 x 64/7 MHz (420.571 MHz)
+   * - ``rst_n``
+     - in
+     - 1
+     - processing-domain reset, active low, asynchronous
+   * - ``psel`` ... ``pslverr``
+     - 
+     - 
+     - APB4 completer, 18-bit byte address, 32-bit data, with ``pstrb`` and
+       ``pprot``
+   * - ``agc_word``
+     - out
+     - 2 x 12
+     - tuner gain word per branch, unsigned, registered on ``clk``
+   * - ``afc_word``
+     - out
+     - 24
+     - tuner frequency correction, signed, registered on ``clk``
+   * - ``m_axis_hp_*``
+     - out
+     - 8 / 17
+     - high-priority soft bits: ``tvalid``, ``tready``, ``tdata``, ``tuser``,
+       ``tlast``
+   * - ``m_axis_lp_*``
+     - out
+     - 8 / 17
+     - low-priority soft bits, same format
+   * - ``m_axis_mon_*``
+     - out
+     - 32 / 32
+     - equalized cells and CSI
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while any enabled status bit is set
+
+``afc_word`` is in units of the r2c NCO: one LSB is 128/7 MHz / 2\ :sup:`24`
+(about 1.09 Hz). A positive value asks the tuner to move its local oscillator so
+that the received spectrum moves down by that amount.
+
+Clocks and resets
+-----------------
+
+Both resets are asynchronous in assertion and released synchronously inside the
+block. The ADC domain holds only the capture registers, clip detection and the
+write side of the crossing FIFO.
+
+A processing-domain reset returns every register to its reset value, disables
+the receiver and clears every FIFO and statistic. While ``rst_n`` is low and for
+three ``clk`` cycles after it rises, ``pready``, ``m_axis_*_tvalid`` and ``irq``
+are low. An APB transfer whose setup phase falls in that window is completed
+after it with the reset values. Table RAMs keep their contents through any
+reset.
+
+An ADC-domain reset alone stops capture. The crossing FIFO is reset as a whole
+from either reset, and both pointers stay in reset until each side has seen the
+other side enter reset, so neither side ever sees a pointer jump. When the FIFO
+restarts, the processing side raises a gap event: the symbol being collected
+is dropped whole, ``IRQ_STATUS.GAP`` is set, and an enabled receiver returns to
+search. While the ADC domain is in reset, ``STATUS.ADC_RESET`` reads 1. An
+enabled receiver also declares loss and returns to search when no sample has
+arrived for ``CFG_TIMING.STARVE`` x 64 cycles.
+
+Samples that enter the FIFO in the cycle a reset of either domain asserts may
+be lost; the order between a reset and a sample in flight is free, and the gap
+event covers both outcomes.
+
+Normal operation
+----------------
+
+Firmware loads the tables, writes the shadow configuration, sets
+``CTRL.COMMIT`` and then ``CTRL.ENABLE``. The receiver settles the AGC, searches
+for the guard correlation, places the FFT window, finds the integer frequency
+offset and the scattered-pilot phase, fills the pilot store and then delivers
+every symbol on the soft-bit ports. With blind acquisition the mode and guard
+are found by the receiver. Otherwise they come from the configuration.
+
+Per symbol the chain delivers:
+
+* on ``m_axis_hp`` (and ``m_axis_lp`` for hierarchical modulation) the soft
+  bits of every data cell, deinterleaved, as one packet ending with ``tlast``;
+* on ``m_axis_mon`` every active cell after equalization with its CSI;
+* one TPS raw bit into the TPS FIFO;
+* an MER figure and statistics.
+
+Acquisition timeline
+~~~~~~~~~~~~~~~~~~~~
+
+Symbols are counted in periods of the received mode and guard, from the first
+sample after ``CTRL.ENABLE`` is set. For 2K blind acquisition the schedule is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - complete by the end of symbol
+   * - AGC settle and correlator line fill
+     - 1
+   * - 2K confirmed over two peak periods, guard, coarse timing, fractional
+       frequency
+     - 3
+   * - fractional frequency in the NCO, first FFT window
+     - 4
+   * - second FFT symbol, integer offset, pilot phase, rate preload
+     - 5
+   * - first symbol in the pilot store and the data delay
+     - 5
+   * - that symbol read out of the data delay and the deinterleaver
+     - 8
+   * - first soft bits delivered
+     - 9
+
+The specification limit is valid soft bits within 14 symbols for 2K blind
+acquisition at 15 dB SNR, with up to +-64 carrier spacings and +-100 ppm of
+offset. A failed attempt retries with the integer search widened to +-129
+carriers and a wider timing window.
+
+The relock bound is the bound within which an enabled receiver, after the
+signal returns in either mode, delivers valid soft bits again: 2 x 14 symbols
+of the returning mode after the first sample of the returning signal, plus the
+loss detection window of ``CFG_LOCK.LOSS`` symbols.
+
+Sequencer bound
+~~~~~~~~~~~~~~~
+
+Every waiting state of the sequencer has a timeout. From any state the
+sequencer reaches ``SEARCH`` or ``TRACK`` within 4 x 10240 resampled samples
+(four 8K symbols at guard 1/4), or within the starvation timeout when no
+sample arrives, whichever is larger.
+
+Configuration
+-------------
+
+The configuration exists twice. Firmware writes the shadow copy at
+``0x100`` to ``0x124``. Setting ``CTRL.COMMIT`` requests the update. The active
+copy (read back at ``0x180`` to ``0x1A4``) takes the shadow values on the next
+symbol-boundary strobe of the framer, and ``CTRL.COMMIT`` reads 1 until then.
+The framer snapshots the per-symbol fields (constellation, alpha, soft-bit
+width, data-cell count of the symbol's mode, parity and the frequency
+interpolator choice) into the symbol tag at the window start, so each symbol
+is processed with one configuration from the FFT to the output ports.
+
+While no symbol is being framed (receiver disabled, searching, or without
+samples) the framer issues the boundary strobe every 4096 ``clk`` cycles, so a
+commit always takes effect within 4096 cycles plus one symbol period.
+
+A committed change of ``blind``, ``mode``, ``guard``, ``input_zif``,
+``afc_tuner``, ``iq_enable``, ``notch_enable`` or ``blank_enable`` makes an
+enabled receiver re-synchronize from search. Symbols already admitted to the
+output buffer leave whole. Other fields take effect with the next framed
+symbol and no symbol is lost.
+
+A commit written in the same cycle as a boundary strobe applies at the
+following strobe. Shadow writes made while a commit is pending are included in
+it.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned byte addresses. A register access
+has no wait state. Byte lanes with ``pstrb`` low keep their old value.
+``pprot`` is accepted and ignored. A write to a read-only register is ignored
+and answers ``pslverr``, except for the statistics, where any write clears the
+counter. An access to an unmapped address answers ``pslverr``, a read returns
+0 and a write changes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 12 54
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5C0F0100
+     - block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``, [1] ``COMMIT`` (write 1 to request, reads 1 while
+       pending, a write of 0 has no effect), [2] ``RESYNC`` (write 1 to restart
+       from search, reads 0)
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - [3:0] sequencer state, [4] ``LOCKED``, [5] mode in use, [7:6] guard in
+       use, [8] ``ADC_RESET``, [9] commit pending, [10] ``TABLES_FREE``, [11]
+       TPS FIFO empty, [13:12] AGC saturated per branch, [16:14] notch locked
+       branch 0, [19:17] notch locked branch 1
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``LOCK``, [1] ``LOSS``, [2] ``OVERRUN``, [3] ``GAP``, [4]
+       ``CELL_COUNT``, [5] ``OUTBUF_DROP``, [6] ``MON_DROP``, [7]
+       ``TPS_OVERFLOW``, [8] ``TPS_AVAIL`` (level, set while the TPS FIFO holds
+       a bit, not cleared by writing)
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per ``IRQ_STATUS`` bit
+   * - 0x014
+     - ``TPS_FIFO``
+     - RO
+     - 0
+     - a read pops one entry: [0] raw bit, [8:1] symbol count [7:0], [31]
+       valid. An empty FIFO reads 0
+   * - 0x020
+     - ``FREQ``
+     - RO
+     - 0
+     - total frequency correction in r2c NCO units, signed
+   * - 0x024
+     - ``RATE``
+     - RO
+     - 0
+     - resampler rate offset, signed, 2\ :sup:`-30` input samples per output
+   * - 0x028
+     - ``INT_OFFSET``
+     - RO
+     - 0
+     - integer frequency offset in carriers, signed 9 bits
+   * - 0x02C
+     - ``ACQ``
+     - RO
+     - 0
+     - [7:0] symbols from enable or loss to the first delivered symbol of the
+       last acquisition, [31:16] relock count
+   * - 0x030
+     - ``MER``
+     - RO
+     - 0
+     - MER of the last complete symbol's data cells, unsigned, 1/16 dB
+   * - 0x034
+     - ``MER_SYMBOL``
+     - RO
+     - 0
+     - [15:0] symbol count of that symbol
+   * - 0x038
+     - ``CYCLES``
+     - RO
+     - 0
+     - processing cycles used by the last symbol, from the end of its window
+       to the end of its drain and CIR transform
+   * - 0x03C
+     - ``CYCLES_MAX``
+     - stat
+     - 0
+     - largest ``CYCLES`` since it was cleared
+   * - 0x040
+     - ``CLIP0``
+     - stat
+     - 0
+     - ADC clip count, branch 0, saturating
+   * - 0x044
+     - ``CLIP1``
+     - stat
+     - 0
+     - ADC clip count, branch 1, saturating
+   * - 0x048
+     - ``OVERRUNS``
+     - stat
+     - 0
+     - symbols dropped at the framer
+   * - 0x04C
+     - ``OUTBUF_DROPS``
+     - stat
+     - 0
+     - symbols dropped at the output buffer
+   * - 0x050
+     - ``CELL_ERRORS``
+     - stat
+     - 0
+     - symbols dropped for a data-cell count mismatch
+   * - 0x054
+     - ``MON_DROPS``
+     - stat
+     - 0
+     - monitor cells dropped
+   * - 0x058
+     - ``DELIVERED``
+     - stat
+     - 0
+     - symbols delivered whole
+   * - 0x05C
+     - ``GAPS``
+     - stat
+     - 0
+     - gap events
+   * - 0x060
+     - ``SPREAD``
+     - RO
+     - 0
+     - [11:0] measured delay spread in samples, [13:12] frequency interpolator
+       set in use
+
+Statistics (``stat``) are 32-bit saturating counters, cleared by any write.
+
+Shadow configuration, with the active copy at offset + 0x80 (read-only):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 18 56
+
+   * - offset
+     - name
+     - reset
+     - fields
+   * - 0x100
+     - ``CFG_MODE``
+     - 0x0000001C
+     - [0] ``BLIND``, [1] ``MODE`` (0 2K, 1 8K), [3:2] ``GUARD`` (0 1/32, 1
+       1/16, 2 1/8, 3 1/4), [4] ``INPUT_ZIF`` (0 real low IF, 1 complex zero
+       IF), [5] ``AFC_TUNER``, [6] ``PARITY``
+   * - 0x104
+     - ``CFG_DEMAP``
+     - 0x00000012
+     - [1:0] ``CONSTEL`` (0 QPSK, 1 16-QAM, 2 64-QAM), [3:2] ``ALPHA`` (0
+       non-hierarchical, 1 alpha 1, 2 alpha 2, 3 alpha 4), [4] ``SOFT4``
+       (0 3-bit, 1 4-bit soft bits)
+   * - 0x108
+     - ``CFG_FRONT``
+     - 0x00064020
+     - [0] ``IQ_ENABLE``, [1] ``BLANK_ENABLE``, [5:2] ``BLANK_FACTOR``, [6]
+       ``NOTCH_ENABLE``, [15:8] ``AGC_TARGET``, [19:16] ``AGC_SHIFT``
+   * - 0x10C
+     - ``CFG_CELLS``
+     - 0x17A005E8
+     - [12:0] data cells per 2K symbol, [28:16] data cells per 8K symbol
+   * - 0x110
+     - ``CFG_CHEST``
+     - 0x00000006
+     - [0] ``FI_AUTO``, [2:1] ``FI_SET``
+   * - 0x114
+     - ``CFG_SPREAD01``
+     - 0
+     - [11:0] threshold 0, [27:16] threshold 1, in samples
+   * - 0x118
+     - ``CFG_SPREAD2``
+     - 0
+     - [11:0] threshold 2
+   * - 0x11C
+     - ``CFG_LOOPS``
+     - 0x00008484
+     - [3:0] ``AFC_KP``, [7:4] ``AFC_KI``, [11:8] ``TIM_KP``, [15:12]
+       ``TIM_KI``, each a right shift
+   * - 0x120
+     - ``CFG_TIMING``
+     - 0x04000000
+     - [15:0] ``TUNER_SETTLE`` in units of 1024 cycles, [31:16] ``STARVE`` in
+       units of 64 cycles
+   * - 0x124
+     - ``CFG_LOCK``
+     - 0x00000042
+     - [3:0] ``LOCK`` symbols, [7:4] ``LOSS`` symbols
+
+Reset values give 2K, guard 1/4, zero IF, 64-QAM non-hierarchical with 4-bit
+soft bits, AGC target 0x40 and shift 6, 1512 and 6048 data cells, and the
+widest frequency interpolator.
+
+``AGC_TARGET`` is the wanted RMS level of the ADC input in units of 8 LSB of a
+12-bit ADC word. ``BLANK_FACTOR`` sets the blanker threshold at
+``BLANK_FACTOR``/2 times the tracked envelope.
+
+With ``PARITY`` = 0 a symbol whose count is even uses the symbol permutation in
+the even-symbol direction. Firmware sets ``PARITY`` once it has found the frame
+alignment from the TPS bits.
+
+Tables
+------
+
+Each mode has its own region of each per-mode table, so both modes are resident
+together. Entries are one 32-bit word each. Unused upper bits are written as 0
+and read as 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 52
+
+   * - table
+     - 2K region
+     - 8K region
+     - entry
+   * - carrier map (2048 / 8192 entries, by carrier index)
+     - 0x10000
+     - 0x18000
+     - [3:0] scattered pilot in symbol phase 0 to 3, [4] continual pilot, [5]
+       TPS, [6] reference bit, [7] active
+   * - continual-pilot list (64 / 256 entries)
+     - 0x08000
+     - 0x08400
+     - [12:0] carrier index; list ends at the first entry whose bit [15] is set
+   * - symbol permutation H(q) (1512 / 6048 entries)
+     - 0x20000
+     - 0x28000
+     - [12:0] data-cell address
+   * - bit permutations (six tables of 126 entries, shared)
+     - 0x09000
+     - 
+     - entry 126 e + u: [6:0] source position of bit e of cell u in its block
+
+The carrier index k runs from 0 to K-1 (K = 1705 or 6817). Carrier k sits at
+FFT bin (k - (K-1)/2) mod N, so the centre carrier falls at DC. A scattered
+pilot sits on carrier k in symbol phase p when the map says so, which for the
+documented structure is every twelfth carrier, shifted by three per phase, so
+that after temporal interpolation every third carrier carries a pilot. The
+scattered-pilot phase of a symbol is its count modulo 4 plus the phase found at
+acquisition.
+
+Pilot values are real: 4/3 x (1 - 2 w) for scattered and continual pilots,
+where w is the reference bit. TPS cells are differentially encoded BPSK with
+amplitude 1.
+
+The symbol permutation maps data-cell address q (0 to D-1, D = 1512 or 6048) to
+H(q). For an even symbol the deinterleaver outputs, at position q, the data
+cell received at address H(q). For an odd symbol it outputs, at position H(q),
+the data cell received at address q. Data cells are addressed in the order of
+their carrier index, skipping pilot and TPS cells.
+
+Bits are deinterleaved in blocks of 126 consecutive cells. Bit e of output cell
+u of a block is bit e of the cell at position P\ :sub:`e`\ (u) of the same block,
+where P\ :sub:`e` is bit-permutation table e.
+
+Table access and protection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Table accesses need all four ``pstrb`` bits for a write, or they answer
+``pslverr`` and change nothing. The datapath has priority on every table RAM.
+An APB table access therefore waits for a free cycle: ``pready`` rises at most
+16 cycles after the access phase starts.
+
+A write is refused with ``pslverr`` and leaves the table unchanged when:
+
+* a symbol of that mode is in flight, from the framer's snapshot until it has
+  left the output ports or been dropped, whether or not the receiver is
+  enabled;
+* the receiver is enabled and the region is the configured mode's, or the
+  configuration is blind (both regions);
+* it targets the bit permutations while the receiver is enabled or any symbol
+  is in flight.
+
+``STATUS.TABLES_FREE`` reads 1 when the receiver is disabled and no symbol is in
+flight, so every write will be accepted. Reads are always allowed.
+
+A table access and a datapath read in the same cycle: the datapath wins and the
+access waits. Two APB accesses never overlap, because APB has one outstanding
+transfer.
+
+Symbols with a data-cell count from the map that differs from the configured
+count of their mode are dropped whole at the deinterleaver and set
+``IRQ_STATUS.CELL_COUNT``.
+
+Output streams
+--------------
+
+Soft bits
+~~~~~~~~~
+
+Soft values are signed, symmetric and saturated: -7 to +7 with 4-bit soft bits
+and -3 to +3 (sign-extended to 4 bits) with 3-bit soft bits. A positive value
+means that 0 is the more likely bit. Each beat carries two consecutive soft
+values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - bits
+     - meaning
+   * - ``tdata``
+     - [3:0]
+     - soft value 2j of the packet
+   * - ``tdata``
+     - [7:4]
+     - soft value 2j + 1
+   * - ``tuser``
+     - [15:0]
+     - symbol count
+   * - ``tuser``
+     - [16]
+     - drop flag: one or more symbols were dropped since the last delivered one
+   * - ``tlast``
+     - 
+     - last beat of the symbol
+
+The bits of a symbol leave in the order of its output cells u = 0 to D-1, and
+within a cell in rising bit index e. Without hierarchy every bit goes to the HP
+port and the LP port is idle. With hierarchy (``ALPHA`` not 0) bits 0 and 1 of
+every cell go to HP and the rest to LP, so HP carries D beats and LP D or 2D.
+Only symbols whose tag says they are to be delivered appear, and each appears
+whole on every enabled port or not at all.
+
+The deinterleaver admits a symbol to its two-symbol output buffer only when a
+whole slot is free at the symbol's start. Otherwise the symbol is dropped whole,
+``IRQ_STATUS.OUTBUF_DROP`` is set and the next delivered symbol carries the drop
+flag. A slot is released when every enabled port has taken its last beat.
+``tvalid``, ``tdata``, ``tuser`` and ``tlast`` hold while ``tready`` is low.
+
+Constellations and soft values
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bits y0, y2, y4 select the real coordinate and y1, y3, y5 the imaginary one.
+The sign bit (y0 or y1) is 0 for a positive coordinate. The magnitude on each
+axis, with alpha = 1 for non-hierarchical modulation, is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - constellation
+     - magnitude bits
+     - magnitude
+   * - QPSK
+     - none
+     - 1
+   * - 16-QAM
+     - y2 (y3)
+     - 1: alpha, 0: alpha + 2
+   * - 64-QAM
+     - y2 y4 (y3 y5)
+     - 10: alpha, 11: alpha + 2, 01: alpha + 4, 00: alpha + 6
+
+Points are scaled by the usual normalization factors (1/sqrt(2), 1/sqrt(10),
+1/sqrt(20), 1/sqrt(52), 1/sqrt(42), 1/sqrt(60), 1/sqrt(108)) so that every
+constellation has unit mean power. In the soft-bit stream bit e of a cell is
+y\ :sub:`e`.
+
+For a coordinate u in unnormalized units (grid spacing 2) the bit metrics
+before CSI weighting are: sign bit, u; 16-QAM magnitude bit, abs(u) - (alpha +
+1); 64-QAM first magnitude bit, abs(u) - (alpha + 3); 64-QAM second magnitude
+bit, abs(abs(u) - (alpha + 3)) - 2. A soft value is the metric times CSI/64,
+times 2 for 4-bit or 1 for 3-bit soft bits, rounded and saturated.
+
+Monitor stream
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - bits
+     - meaning
+   * - ``tdata``
+     - [11:0]
+     - real part of the equalized cell, signed, 2\ :sup:`-9` units
+   * - ``tdata``
+     - [23:12]
+     - imaginary part
+   * - ``tdata``
+     - [31:24]
+     - CSI, unsigned, 64 is the mean of the previous symbol
+   * - ``tuser``
+     - [15:0]
+     - symbol count
+   * - ``tuser``
+     - [28:16]
+     - carrier index
+   * - ``tuser``
+     - [29]
+     - gap: one or more cells were dropped before this one
+   * - ``tuser``
+     - [31:30]
+     - cell kind: 0 data, 1 scattered pilot, 2 continual pilot, 3 TPS
+   * - ``tlast``
+     - 
+     - last active carrier of the symbol
+
+The monitor carries every active cell of every symbol that reaches the
+equalizer, in carrier order, at unit mean power for data cells. It has a
+16-entry FIFO. A cell that finds the FIFO full is dropped and counted, sets
+``IRQ_STATUS.MON_DROP``, and the next beat that leaves carries the gap flag. A
+beat once presented holds until taken, and the monitor never stalls the
+datapath.
+
+CSI is sum\ :sub:`b` abs(H\ :sub:`b`)\ :sup:`2` / s\ :sub:`b` for the cell's
+carrier, where H is the channel estimate and s the tracked noise power of
+branch b, scaled so that the mean over the previous symbol's data cells reads
+64, and saturated at 255. The first symbol after acquisition uses its own
+running mean.
+
+Equalized cells are x = sum\ :sub:`b` conj(H\ :sub:`b`) Y\ :sub:`b` /
+s\ :sub:`b` divided by sum\ :sub:`b` abs(H\ :sub:`b`)\ :sup:`2` /
+s\ :sub:`b`. A top-level test compares them with the reference model as an
+error vector: the MER of the RTL cells, measured against the model's cells,
+must exceed the model's own MER by 10 dB or more, and the RTL's MER must be
+within 0.3 dB of the model's.
+
+MER
+~~~
+
+MER is 10 log10 of the sum over the symbol's data cells of the power of the
+nearest constellation point, divided by the sum of the power of the error to
+it, in 1/16 dB. It is written to ``MER`` when the symbol's last data cell has
+left the demapper. The register must read within 0.5 dB of the model.
+
+TPS
+~~~
+
+For every TPS cell the product of the cell and the conjugate of the same carrier
+in the previous symbol is summed over the branches. The real parts are summed
+over the TPS carriers of the symbol and the raw bit is 1 when that sum is
+negative (a phase change). One raw bit per symbol enters the TPS FIFO with
+bits [7:0] of the symbol count, so a dropped symbol shows as a gap in the
+counts. The FIFO holds 16 entries. When it is full the newest bit is dropped
+and ``IRQ_STATUS.TPS_OVERFLOW`` is set.
+
+Errors and their outcomes
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - case
+     - outcome
+   * - collect buffer still busy at a window start
+     - symbol dropped whole at the framer, ``OVERRUNS`` counts it,
+       ``IRQ_STATUS.OVERRUN`` set, next delivered symbol carries the drop flag
+   * - gap in the sample stream (FIFO reset)
+     - symbol being collected dropped, ``GAPS`` counts, ``IRQ_STATUS.GAP``,
+       return to search
+   * - data-cell count mismatch
+     - symbol dropped whole at the deinterleaver, ``CELL_ERRORS`` counts,
+       ``IRQ_STATUS.CELL_COUNT``, drop flag on the next delivered symbol
+   * - output buffer full at a symbol start
+     - symbol dropped whole, ``OUTBUF_DROPS`` counts, ``IRQ_STATUS.OUTBUF_DROP``,
+       drop flag on the next delivered symbol
+   * - monitor FIFO full
+     - cell dropped, ``MON_DROPS`` counts, ``IRQ_STATUS.MON_DROP``, gap flag on
+       the next monitor beat
+   * - TPS FIFO full
+     - newest bit dropped, ``IRQ_STATUS.TPS_OVERFLOW``
+   * - unmapped address, write to a read-only register
+     - ``pslverr``, nothing changes, reads return 0
+   * - protected table write, table write without all strobes
+     - ``pslverr``, table unchanged
+   * - table access while the datapath reads the table
+     - ``pready`` delayed, at most 16 cycles after the access phase starts
+   * - no samples for ``STARVE`` x 64 cycles
+     - loss, ``IRQ_STATUS.LOSS``, return to search
+
+Interrupts
+----------
+
+``irq`` is high while (``IRQ_STATUS`` and ``IRQ_ENABLE``) is not zero. Event
+bits are set by the event and cleared by writing 1. A write of 1 in the same
+cycle as a new event leaves the bit set. ``LOCK`` is set on each transition to
+lock and ``LOSS`` on each loss of lock.

@@ -1,0 +1,18 @@
+# Shared Verilator settings for unit and top-level testbenches
+ROOT       ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BUILD_ROOT ?= $(ROOT)/build
+PYTHON     ?= python3
+VERILATOR  ?= verilator
+SIM_SEED   ?= 1
+
+# Random initial state, assertions on, no native tuning
+VFLAGS_COMMON = --binary --timing --assert -j 2 \
+                --x-assign unique --x-initial unique \
+                -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+                -Wno-PINCONNECTEMPTY -Wno-GENUNNAMED \
+                -CFLAGS -O1 --top-module $(TB_TOP)
+
+SIM_ARGS_COMMON = +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
+
+PKG_FILES  = $(ROOT)/rtl/pkg/scv_pkg.sv
+WRAP_FILES = $(wildcard $(ROOT)/rtl/wrap/*.sv)

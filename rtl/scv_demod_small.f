@@ -1,0 +1,2 @@
++define+SCV_SMALL
+-f rtl/scv_demod.f
