@@ -1,8 +1,10 @@
 // Two-port RAM wrapper with one read and one write port, read latency two cycles
 //
 // A read and a write of the same address in one cycle return the old word.
+// ASAP7 has no two-port macro of useful size, so this wrapper is for arrays
+// of at most 4,096 bits, which stay as flops; larger arrays use scv_ram_sp.
 module scv_ram_1r1w #(
-  parameter int unsigned DEPTH = 1024,
+  parameter int unsigned DEPTH = 64,
   parameter int unsigned WIDTH = 32,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -17,6 +19,10 @@ module scv_ram_1r1w #(
 
   logic [WIDTH-1:0] mem[DEPTH];
   logic [WIDTH-1:0] array_q;
+
+  if (DEPTH * WIDTH > 4096) begin : g_too_large
+    $error("scv_ram_1r1w: %0d x %0d bits exceeds the flop limit of 4096", DEPTH, WIDTH);
+  end
 
   always_ff @(posedge clk) begin
     if (we) begin

@@ -1,0 +1,49 @@
+# Suceava-OFDM build and test entry points
+SHELL     := /bin/bash
+ROOT      := $(abspath .)
+BUILD     := $(ROOT)/build
+PYTHON    ?= python3
+export TMPDIR := /tmp
+
+SHIPPED_F := rtl/scv_demod.f
+SMALL_F   := rtl/scv_demod_small.f
+UNITS     := front r2c resamp presync fft postsync chest eq demap deint ctrl regs
+
+.PHONY: all lint lint-verilator lint-slang test test-units test-top test-model elab formal mutants synth pnr clean
+
+all: lint test elab
+
+# Lint: Verilator -Wall and slang on the shipped and the small build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(SHIPPED_F) --top-module scv_demod
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(SMALL_F) --top-module scv_demod
+
+lint-slang:
+	slang --quiet -Weverything --top scv_demod -f $(SHIPPED_F)
+	slang --quiet -Weverything --top scv_demod -f $(SMALL_F)
+
+# Self-checking unit and top-level tests, known issues excepted
+test:
+	$(PYTHON) scripts/run_tests.py --list dv/tests.txt --known README.rst
+
+# Yosys elaboration: no latch, loop, undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+formal:
+	$(MAKE) -C formal formal
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv
+
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,247 @@
+Architecture
+============
+
+Suceava-OFDM demodulates two antenna branches of a DVB-T-class signal. Each
+branch has its own time-domain front end, running on a sample stream that can
+never be stopped. From the FFT onwards the work is done symbol by symbol in
+units that both branches share, and the branches meet per carrier in the
+maximal-ratio combiner. The design follows the chain of "A COFDM demodulator
+front end" (BBC Research and Development with LSI Logic), sections on
+synchronisation, channel estimation and the architecture, and takes its loop
+practice from the 64-QAM cable baseband transceiver paper, sections on carrier
+and timing recovery.
+
+.. code-block:: text
+
+   ADC b0,b1 -> front -> r2c -> resamp -+-> presync ---------------------+
+                (both)  (per branch)    |                                v
+                                        +-> fft (framer, buffers)      ctrl <-> regs <-> APB4
+                                             |                           ^
+                         pilot pass, drain   v                           |
+                    postsync -> chest -> eq -> demap -> deint -> AXIS HP, LP
+                                 |        \-> AXIS monitor (cells, CSI)
+                                 +-> fft (inverse transform for the CIR)
+
+Clocks and rates
+----------------
+
+The ADC domain (``clk_adc``, 128/7 MHz) holds only capture, clip detection and
+the write side of the crossing FIFO. Everything else runs on ``clk`` at 46 x
+64/7 MHz (420.571 MHz, 2.378 ns), so one elementary OFDM sample is exactly 46
+cycles. We fold multipliers over these cycles rather than building parallel
+datapaths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point in the chain
+     - rate per branch
+     - cycles per sample
+   * - after the crossing FIFO
+     - 128/7 MHz
+     - 23 on average, at least 16 between pops
+   * - after the channel filter
+     - 128/7 MHz complex (two polyphase outputs per decimated input)
+     - 23 on average
+   * - after the resampler
+     - 64/7 MHz +-200 ppm
+     - 46 on average, at least 16 between outputs
+   * - frequency domain
+     - one carrier of both branches every 4 cycles
+     - 27,300 cycles for an 8K symbol
+
+At the slow ASAP7 corner a 16 x 16 multiply takes 1.5 ns and a 32-bit add
+1.1 ns, so a pipeline stage holds at most one of them plus a multiplexer, and
+every RAM macro output is registered before logic uses it. The RAM wrapper
+gives a fixed read latency of two cycles for that reason.
+
+The crossing FIFO carries both branches of one ADC sample in one word, so the
+branches stay sample-aligned by construction. It is reset as a whole from
+either reset with a two-way handshake, so neither side can see a pointer jump,
+and the processing side then raises a gap event.
+
+Time domain
+-----------
+
+``scv_front`` removes DC, corrects I/Q imbalance for zero-IF input, measures
+the level for the digital AGC that drives the tuner gain word, counts clips and
+blanks impulses. The blanker tracks the signal envelope and zeroes any sample
+above a multiple of it, and the blank flag travels with the sample down to the
+framer, which counts blanked samples per symbol into the tag.
+
+``scv_r2c`` mixes by fs/4 at low IF (or not at all at zero IF) plus the coarse
+frequency from ctrl, decimates by two with a halfband filter, and then runs the
+channel filter as an interpolator that delivers both polyphase outputs. The
+output is therefore oversampled by two. We need that because a cubic Farrow
+interpolator at the OFDM rate would put the band edge at 0.42 fs, where its
+gain swings by more than half with the fractional delay. On the 2x stream the
+edge sits at 0.21 fs, where the ripple stays under 0.1 dB. Three adaptive
+notches remove narrowband co-channel carriers, and a slow level normalization
+after the filter keeps a strong adjacent channel from stealing FFT range.
+
+At low IF a real ADC folds an adjacent channel onto the wanted band, where no
+digital filter can reach it, so the tuner's IF filter must reject adjacent
+channels in that case. The testbench tuner model carries such a filter.
+
+``scv_resamp`` interpolates both branches with one shared timing NCO (+-200
+ppm), applies the fine frequency correction of the tracking loop, and stamps
+every output with the resampled-sample index. This index is the time base for
+everything later: presync peaks, window starts and window moves are all
+expressed in it.
+
+``scv_presync`` correlates each branch with itself at lags 2048 and 8192 on sign
+bits, with a blank bit per sample so that a blanked sample contributes nothing.
+One 8192-deep line per branch gives both lags, and running sums over the four
+guard lengths come from taps of one product delay line per lag. That keeps its
+memory at about 35 kbit per branch. In blind mode the 2K hypotheses are decided
+first, from peaks that repeat at the 2K period, so a 2K signal never waits for
+the 8K line to fill. The angle of the branch-combined correlation gives the
+fractional frequency, and during tracking presync keeps reporting the leading
+edge of the correlation plateau, which marks the first path.
+
+FFT and symbol schedule
+-----------------------
+
+The framer counts the resampled-sample index against the window start and
+symbol length that ctrl programs and writes each window into the collect
+buffer of its branch. Each branch has two buffers of 8192 words in four banks,
+where the bank is the sum of the base-4 address digits modulo 4, which keeps
+every radix-4 butterfly access conflict-free. At the end of a window the two
+buffers of a branch swap roles, so no copy is made. A small aux buffer of 4096
+words serves the inverse transform for the channel impulse response.
+
+The engine does one radix-4 butterfly every two cycles (single-port banks, four
+reads and four writes), with a final radix-2 pass for odd powers of two, 18-bit
+I and Q, and a block exponent per pass. Per symbol it runs the forward
+transform of each branch, then the pilot pass and the combined drain read the
+result, and the CIR transform runs when the engine is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - work per symbol at 8K, guard 1/32
+     - cycles (estimate)
+   * - two forward 8K transforms
+     - 59,000
+   * - two pilot passes over 177 continual pilots
+     - 1,000
+   * - combined drain, 6817 carriers x 4
+     - 27,300
+   * - CIR inverse transform, 4096 points
+     - 12,500
+   * - total, against a symbol period of 388,608
+     - about 100,000 (26 %)
+
+The limit is 85 % of the symbol period. If a collect buffer is still busy when
+its branch needs it, the new symbol is dropped whole and counted, so nothing
+downstream ever sees part of a symbol.
+
+The framer also takes the per-symbol snapshot of the configuration into the
+symbol tag at each window start, and its boundary strobe is the only moment at
+which the active configuration changes. While no window is being framed it
+still issues a strobe every 4096 cycles, so a commit made during a search is
+never stuck.
+
+Frequency domain
+----------------
+
+From the drain onwards the units pass cells over valid/ready streams. Each cell
+carries its carrier index, its kind from the carrier map and the symbol tag.
+Backpressure may pause the drain, whose data waits in the FFT buffers, but it
+never reaches the time domain.
+
+``scv_postsync`` first walks the continual-pilot list (the pilot pass) so that
+CPE, residual frequency and the sampling-offset slope are known before any cell
+leaves. It rotates each pilot by the same timing ramp that the drain applies
+and keeps the stored pilots of the previous symbol in that frame, so a window
+move never looks like a phase jump. During acquisition the same pass runs the
+integer-offset correlation over 259 shifts, summing the differential products
+in sub-bands of at most 1024 carriers and adding the magnitudes, because a
+200 ppm clock offset turns the product phase by a whole turn across an 8K band.
+The offset found is applied at once as a carrier-index shift in the drain.
+
+``scv_chest`` keeps a three-symbol data delay per branch. We take the one-symbol
+wait that CPE needs in the FFT buffer, which holds the symbol anyway, and write
+the symbol into the delay already corrected, so the first slot of the delay is
+also the CPE delay. During the drain of symbol m the scattered pilots of m go
+into the pilot store, the data of m into the delay, and symbol m-3 comes out,
+with its read side lagging by the half-length of the frequency interpolator. A
+short FIFO holds the cells of m until the read side has passed their address,
+because m and m-3 share a slot.
+
+Temporal interpolation is linear between the two pilots around each carrier of
+the every-third-carrier grid, with one-sided use of a single pilot right after
+acquisition. Frequency interpolation is a polyphase FIR across the grid with
+four coefficient sets chosen by the measured delay spread. Before frequency
+interpolation the grid is rotated by the channel's measured centre delay in the
+reference frame and the estimates are rotated back afterwards, so paths that
+have moved since acquisition do not alias.
+
+The CIR is formed from the temporally interpolated grid of one branch, before
+frequency interpolation, so every delay up to Tu/3 stays visible whichever set
+is active. Because the grid repeats the CIR every N/3 samples, chest reads
+delays in an interval of N/3 that starts ahead of the plateau edge reported by
+presync by the span left beyond the guard, and treats delays before the edge as
+negative. From the averaged power-delay profile it derives the first path, the
+delay spread and an absolute window target, which ctrl approaches one bounded
+step per symbol.
+
+``scv_eq`` combines the branches as sum(conj(H_b) Y_b / s_b) / sum(abs(H_b)^2 /
+s_b) with reciprocals from a seed table and Newton iterations, and passes each
+equalized cell with its CSI to the demapper and to the monitor FIFO.
+``scv_demap`` produces the soft bits and accumulates MER, and ``scv_deint``
+undoes the symbol and bit interleaving from firmware tables, splits HP and LP
+bits and holds a two-symbol output buffer. A symbol enters that buffer only if a
+whole slot is free, otherwise it is dropped whole.
+
+Control
+-------
+
+``scv_ctrl`` runs the sequencer: AGC settle, guard search, coarse timing and
+fractional frequency, FFT start, integer frequency with scattered-pilot phase
+and a first rate estimate from the same two symbols, pilot-store fill, lock and
+tracking. Every waiting state has a timeout, and a failed attempt retries with
+the integer window widened to +-129 carriers. The frequency and timing loops are
+PI filters behind IIR pre-filters, updated once per symbol on one small shared
+datapath. At the switch from acquisition to tracking each integrator is added
+to its NCO base word and restarts from zero, so the correction does not jump.
+
+When the tuner takes the frequency correction, the tuner needs time to
+retune. After each step of ``afc_word`` the receiver discards symbols until
+``CFG_TIMING.TUNER_SETTLE`` has expired, then measures the remaining offset and
+restarts the pilot store before it delivers again.
+
+``scv_regs`` holds the shadow and active configuration, the statistics and the
+table access. Tables live in the units that read them (the carrier map and the
+continual-pilot list in postsync, the permutations in deint), and the datapath
+has priority on every table RAM.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - size
+   * - FFT collect and compute buffers, 4 x 8192 x 39
+     - 1,278 kbit
+   * - FFT aux buffer, 4096 x 39
+     - 160 kbit
+   * - chest data delay, 2 branches x 3 symbols (20,480 words of 24 bits)
+     - 983 kbit
+   * - chest pilot store, 2 branches x 2 x 2273 x 24
+     - 218 kbit
+   * - eq noise tracking, 2 x 6817 x 12
+     - 164 kbit
+   * - deint double buffer and output buffer, 4 x 6048 x 24
+     - 581 kbit
+   * - presync, 2 x 35 kbit
+     - 70 kbit
+   * - postsync pilot and TPS stores
+     - 51 kbit
+   * - tables
+     - 190 kbit
+
+Every array over 4,096 bits maps onto ASAP7 fakeram macros through
+``scv_ram_sp`` when ``SCV_ASAP7`` is defined. Smaller arrays stay as flops.
