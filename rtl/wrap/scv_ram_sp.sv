@@ -48,7 +48,7 @@ module scv_ram_sp #(
             .clk     (clk),
             .ce_in   (en && (row_sel == ROW_W'(r))),
             .we_in   (we),
-            .addr_in (addr[MACRO_ADDR_W-1:0]),
+            .addr_in (MACRO_ADDR_W'(addr)),
             .wd_in   (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out  (row_out[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
@@ -57,7 +57,7 @@ module scv_ram_sp #(
             .clk     (clk),
             .ce_in   (en),
             .we_in   (we),
-            .addr_in (addr[MACRO_ADDR_W-1:0]),
+            .addr_in (MACRO_ADDR_W'(addr)),
             .wd_in   (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out  (row_out[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
