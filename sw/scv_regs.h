@@ -68,6 +68,13 @@
 
 #define SCV_ACQ_SYMBOLS_MASK  0xFFu
 #define SCV_ACQ_RELOCKS_SHIFT 16
+#define SCV_ACQ_RELOCKS_MASK  0xFFFFu
+
+#define SCV_INT_OFFSET_MASK   0x1FFu
+
+#define SCV_SPREAD_DELAY_MASK   0xFFFu
+#define SCV_SPREAD_FI_SET_SHIFT 12
+#define SCV_SPREAD_FI_SET_MASK  0x3u
 
 /* Shadow configuration; the active copy sits at offset + SCV_ACTIVE_DELTA */
 #define SCV_ACTIVE_DELTA         0x080u
@@ -81,6 +88,18 @@
 #define SCV_CFG_LOOPS_OFFSET     0x11Cu
 #define SCV_CFG_TIMING_OFFSET    0x120u
 #define SCV_CFG_LOCK_OFFSET      0x124u
+
+/* Reset values of the configuration words */
+#define SCV_CFG_MODE_RESET     0x0000001Cu
+#define SCV_CFG_DEMAP_RESET    0x00000012u
+#define SCV_CFG_FRONT_RESET    0x00064020u
+#define SCV_CFG_CELLS_RESET    0x17A005E8u
+#define SCV_CFG_CHEST_RESET    0x00000006u
+#define SCV_CFG_SPREAD01_RESET 0x00000000u
+#define SCV_CFG_SPREAD2_RESET  0x00000000u
+#define SCV_CFG_LOOPS_RESET    0x00008484u
+#define SCV_CFG_TIMING_RESET   0x04000000u
+#define SCV_CFG_LOCK_RESET     0x00000042u
 
 #define SCV_CFG_MODE_BLIND        (1u << 0)
 #define SCV_CFG_MODE_MODE_SHIFT   1

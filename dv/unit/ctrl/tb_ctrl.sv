@@ -1,0 +1,905 @@
+// scv_ctrl unit testbench with stub presync, framer, postsync and chest
+
+// The classes drive the interface through a virtual handle, which Verilator
+// does not follow, and the stub arithmetic mixes int and longint on purpose
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+interface ctrl_if
+  import scv_pkg::*;
+(
+    input logic clk
+);
+  logic                                  rst_n;
+  scv_cfg_t                              cfg;
+  logic                                  enable;
+  logic                                  sample_valid;
+  logic                                  sample_gap;
+  scv_presync_cmd_t                      presync_cmd;
+  logic                                  presync_valid;
+  scv_presync_result_t                   presync_result;
+  scv_framer_cmd_t                       framer_cmd;
+  logic                                  move_valid;
+  logic signed          [ WIN_OFS_W-1:0] move_samples;
+  logic                                  boundary;
+  scv_tag_t                              boundary_tag;
+  scv_postsync_result_t                  postsync_result;
+  scv_tps_cell_t                         tps_cell;
+  logic signed          [   PHASE_W-1:0] timing_drift;
+  logic                                  int_search;
+  logic                                  int_wide;
+  scv_chest_result_t                     chest_result;
+  logic                                  chest_flush;
+  logic signed          [     NCO_W-1:0] nco_freq;
+  logic                 [    RATE_W-1:0] resamp_rate;
+  logic                                  resamp_rate_load;
+  logic signed          [     NCO_W-1:0] derot_freq;
+  logic signed          [     NCO_W-1:0] afc_word;
+  logic                                  tps_pop;
+  logic                 [APB_DATA_W-1:0] tps_word;
+  scv_ctrl_status_t                      status;
+endinterface
+
+package tb_ctrl_pkg;
+  import scv_pkg::*;
+
+  localparam int unsigned CYCLES_PER_RSI = CYCLES_PER_SAMPLE;
+  localparam int unsigned CYCLES_PER_ADC = CYCLES_PER_SAMPLE / 2;
+
+  function automatic int unsigned period_of(scv_mode_e mode, scv_guard_e guard);
+    return (1 << fft_log2(mode)) + guard_len(mode, guard);
+  endfunction
+
+  // NCO LSB per carrier of the mode: 2^23 / N
+  function automatic longint nco_per_carrier(scv_mode_e mode);
+    return longint'(1) << (23 - fft_log2(mode));
+  endfunction
+
+  // Received signal as the stubs see it
+  class channel;
+    bit         present     = 0;
+    scv_mode_e  mode        = MODE_2K;
+    scv_guard_e guard       = GUARD_1_32;
+    int         offset      = 300;
+    int         int_offset  = 37;
+    int         sp_phase    = 2;
+    int         frac        = 1234;
+    int         tuner_delay = 3000;
+  endclass
+
+  typedef struct {
+    int unsigned count;
+    int          int_offset;
+    int unsigned sp_phase;
+    bit          restart;
+    bit          deliver;
+    bit          transient;
+    longint      start_cycle;
+    bit          int_search;
+  } window_t;
+
+  // Shared time base and window log
+  class world;
+    virtual ctrl_if  vif;
+    channel          chan;
+    longint          cycle              = 0;
+    longint unsigned rsi                = 0;
+    bit              starve             = 0;
+    window_t         windows       [$];
+    window_t         pending       [$];
+    scv_seq_state_e  states        [$];
+    longint          state_cycles  [$];
+    int              tps_pushed         = 0;
+    bit              tps_bits      [$];
+    int unsigned     tps_counts    [$];
+    longint          afc_seen_cycle     = 0;
+    int              afc_applied        = 0;
+    int              afc_target         = 0;
+
+    function new(virtual ctrl_if bus);
+      vif  = bus;
+      chan = new();
+    endfunction
+
+    // Carriers still to be found by the integer search
+    function automatic int residual_offset();
+      longint digital;
+      longint tuner;
+      digital = (longint'(vif.nco_freq) + nco_per_carrier(chan.mode) / 2) /
+          nco_per_carrier(chan.mode);
+      tuner = (longint'(afc_applied) + nco_per_carrier(chan.mode) / 2) / nco_per_carrier(chan.mode);
+      return chan.int_offset - int'(digital) - int'(tuner);
+    endfunction
+  endclass
+
+  // Clock-driven stubs
+  class stubs;
+    world w;
+    virtual ctrl_if vif;
+    bit run_q = 0;
+    bit armed = 0;
+    longint unsigned next_start = 0;
+    int unsigned period = 0;
+    int unsigned count = 0;
+    int unsigned idle_count = 0;
+    bit snapshot_due = 0;
+    longint snap_start = 0;
+    int search_hits = 0;
+    bit prev_int_search = 0;
+    int unsigned prev_count = 0;
+    window_t work[$];
+    longint work_due[$];
+    longint answer_due[$];
+    int tps_index = 0;
+    int pending_afc = 0;
+    longint afc_change_cycle = 0;
+
+    function new(world wd);
+      w   = wd;
+      vif = wd.vif;
+    endfunction
+
+    task automatic run();
+      forever begin
+        @(negedge vif.clk);
+        w.cycle++;
+        vif.boundary = 1'b0;
+        vif.presync_valid = 1'b0;
+        vif.postsync_result.valid = 1'b0;
+        vif.tps_cell.valid = 1'b0;
+        vif.sample_valid = !w.starve && (w.cycle % CYCLES_PER_ADC == 0);
+        track_state();
+        tuner();
+        if (w.cycle % CYCLES_PER_RSI == 0) begin
+          w.rsi++;
+          presync();
+        end
+        framer();
+        postsync();
+      end
+    endtask
+
+    function automatic void track_state();
+      if (w.states.size() == 0 || w.states[$] != vif.status.state) begin
+        w.states.push_back(vif.status.state);
+        w.state_cycles.push_back(w.cycle);
+      end
+    endfunction
+
+    // Tuner word takes effect tuner_delay cycles after it changes
+    function automatic void tuner();
+      if (int'(vif.afc_word) != pending_afc) begin
+        pending_afc = int'(vif.afc_word);
+        afc_change_cycle = w.cycle;
+      end
+      if (w.cycle - afc_change_cycle >= w.chan.tuner_delay) begin
+        w.afc_applied = pending_afc;
+      end
+    endfunction
+
+    function automatic void presync();
+      int unsigned p;
+      longint phase;
+      if (!w.chan.present) begin
+        search_hits = 0;
+        return;
+      end
+      p = period_of(w.chan.mode, w.chan.guard);
+      phase = (longint'(w.rsi) - w.chan.offset) % p;
+      // A peak is confirmed half a period after the end of the symbol
+      if (phase != ((1 << fft_log2(w.chan.mode)) + p / 2) % p) return;
+      if (vif.presync_cmd.search) begin
+        if (!vif.presync_cmd.blind && (vif.presync_cmd.mode != w.chan.mode
+                                       || vif.presync_cmd.guard != w.chan.guard)) begin
+          return;
+        end
+        search_hits++;
+        if (search_hits < 2) return;
+      end else begin
+        search_hits = 0;
+        if (vif.status.mode != w.chan.mode || vif.status.guard != w.chan.guard) return;
+      end
+      vif.presync_valid = 1'b1;
+      vif.presync_result = '0;
+      vif.presync_result.found = 1'b1;
+      vif.presync_result.mode = w.chan.mode;
+      vif.presync_result.guard = w.chan.guard;
+      vif.presync_result.start = RSI_W'(w.rsi - (1 << fft_log2(w.chan.mode)) - p / 2);
+      vif.presync_result.frac_freq = PHASE_W'(w.chan.frac);
+      vif.presync_result.metric = 24'd5000;
+    endfunction
+
+    function automatic void framer();
+      scv_framer_cmd_t cmd;
+      cmd = vif.framer_cmd;
+      if (snapshot_due) begin
+        window_t win;
+        snapshot_due = 0;
+        win.count = count - 1;
+        win.int_offset = int'(cmd.int_offset);
+        win.sp_phase = ((count - 1) + cmd.sp_offset) % 4;
+        win.restart = cmd.flags.restart;
+        win.deliver = cmd.flags.deliver;
+        win.transient = cmd.flags.transient;
+        win.start_cycle = snap_start;
+        win.int_search = 0;
+        w.windows.push_back(win);
+        work.push_back(win);
+        work_due.push_back(w.cycle + longint'(1 << fft_log2(cmd.mode)) * CYCLES_PER_RSI);
+      end
+      if (cmd.run && !run_q) begin
+        armed = 1;
+        next_start = cmd.start;
+        period = period_of(cmd.mode, cmd.guard);
+      end
+      if (!cmd.run) armed = 0;
+      run_q = cmd.run;
+      if (!run_q) begin
+        idle_count++;
+        if (idle_count % 4096 == 0) vif.boundary = 1'b1;
+      end else begin
+        idle_count = 0;
+      end
+      if (armed && (w.cycle % CYCLES_PER_RSI == 0) && w.rsi == next_start) begin
+        vif.boundary = 1'b1;
+        snapshot_due = 1;
+        snap_start   = w.cycle;
+        next_start += period;
+        count++;
+      end
+      if (vif.move_valid) next_start += longint'(vif.move_samples);
+    endfunction
+
+    function automatic void postsync();
+      // A symbol is taken at its window end and answered a fifth of a period later
+      if (work_due.size() > 0 && w.cycle >= work_due[0]) begin
+        window_t win;
+        win = work.pop_front();
+        void'(work_due.pop_front());
+        win.int_search = vif.int_search;
+        w.pending.push_back(win);
+        answer_due.push_back(w.cycle + longint'(period) * CYCLES_PER_RSI / 5);
+      end
+      if (answer_due.size() > 0 && w.cycle >= answer_due[0]) begin
+        window_t win;
+        int residual;
+        bit aligned;
+        bit in_range;
+        win = w.pending.pop_front();
+        void'(answer_due.pop_front());
+        residual = w.residual_offset();
+        aligned = w.chan.present && (win.int_offset == residual);
+        in_range = (residual - win.int_offset <= (vif.int_wide ? 129 : 128))
+                && (win.int_offset - residual <= (vif.int_wide ? 129 : 128));
+        vif.postsync_result = '0;
+        vif.postsync_result.valid = 1'b1;
+        vif.postsync_result.count = SYM_CNT_W'(win.count);
+        vif.postsync_result.int_valid = win.int_search && prev_int_search
+                                      && (prev_count + 1 == win.count) && w.chan.present
+                                      && in_range;
+        vif.postsync_result.int_offset = INT_OFS_W'(vif.postsync_result.int_valid ? residual
+                                                                                 : win.int_offset);
+        vif.postsync_result.int_metric = 24'd9000;
+        vif.postsync_result.sp_valid = 1'b1;
+        vif.postsync_result.sp_phase = 2'((win.count + w.chan.sp_phase) % 4);
+        vif.postsync_result.cp_metric = aligned ? 24'd4000 : 24'd100;
+        vif.postsync_result.cpe[0] = 16'sd3000;
+        vif.postsync_result.cpe[1] = 16'sd5000;
+        vif.postsync_result.slope = 16'sd8;
+        prev_int_search = win.int_search;
+        prev_count = win.count;
+        if (aligned) begin
+          vif.tps_cell.valid = 1'b1;
+          vif.tps_cell.count = SYM_CNT_W'(win.count);
+          vif.tps_cell.last  = 1'b1;
+          vif.tps_cell.value = ((win.count % 3) == 0) ? -24'sd700 : 24'sd500;
+        end
+      end
+    endfunction
+  endclass
+
+  class ctrl_test;
+    virtual ctrl_if vif;
+    world  w;
+    stubs  s;
+    int    errors = 0;
+    int    checks = 0;
+    int    overflow_pulses = 0;
+    int    flush_pulses = 0;
+    int    tps_cells = 0;
+
+    function new(virtual ctrl_if bus);
+      vif = bus;
+      w   = new(bus);
+      s   = new(w);
+    endfunction
+
+    function automatic void check(bit condition, string what);
+      checks++;
+      if (!condition) begin
+        errors++;
+        $display("FAIL [%0d] %s", w.cycle, what);
+      end
+    endfunction
+
+    task automatic wait_cycles(longint n);
+      repeat (n) @(negedge vif.clk);
+    endtask
+
+    // Waits for a state, with a limit in cycles; returns the cycles waited or -1
+    task automatic wait_state(scv_seq_state_e state, longint limit, output longint waited);
+      waited = 0;
+      while (vif.status.state != state) begin
+        @(negedge vif.clk);
+        waited++;
+        if (waited > limit) begin
+          waited = -1;
+          return;
+        end
+      end
+    endtask
+
+    task automatic wait_locked(longint limit, output longint waited);
+      waited = 0;
+      while (!vif.status.locked) begin
+        @(negedge vif.clk);
+        waited++;
+        if (waited > limit) begin
+          waited = -1;
+          return;
+        end
+      end
+    endtask
+
+    function automatic scv_cfg_t default_cfg();
+      scv_cfg_t c;
+      c = '0;
+      c.mode = MODE_2K;
+      c.guard = GUARD_1_32;
+      c.constel = CONST_QAM64;
+      c.afc_kp = 4'd4;
+      c.afc_ki = 4'd8;
+      c.tim_kp = 4'd4;
+      c.tim_ki = 4'd8;
+      c.starve_timeout = 16'd64;
+      c.lock_symbols = 4'd2;
+      c.loss_symbols = 4'd3;
+      return c;
+    endfunction
+
+    task automatic restart_dut();
+      vif.enable = 1'b0;
+      vif.cfg = default_cfg();
+      wait_cycles(10);
+      w.windows.delete();
+      w.states.delete();
+      w.state_cycles.delete();
+    endtask
+
+    function automatic longint symbol_cycles();
+      return longint'(period_of(w.chan.mode, w.chan.guard)) * CYCLES_PER_RSI;
+    endfunction
+
+    // Configured mode and guard, clean channel
+    task automatic test_acquisition();
+      longint  waited;
+      longint  nco_before;
+      longint  expected_coarse;
+      int      restart_windows;
+      int      first_restart;
+      longint  enabled_at;
+      real     restart_symbols;
+      window_t win;
+      $display("test: acquisition");
+      w.chan.present = 1;
+      vif.cfg = default_cfg();
+      vif.cfg.blind = 1'b1;
+      vif.enable = 1'b1;
+      enabled_at = w.cycle;
+      wait_state(SEQ_SEARCH, 100_000, waited);
+      check(waited >= 0, "AGC settles into SEARCH");
+      check(vif.presync_cmd.search && vif.presync_cmd.blind, "presync searches blind");
+      check(!vif.framer_cmd.run, "framer idle while searching");
+      nco_before = longint'(vif.nco_freq);
+      wait_state(SEQ_FFT_START, 10 * symbol_cycles(), waited);
+      check(waited >= 0, "guard found, FFT started");
+      check(
+          vif.framer_cmd.run && vif.framer_cmd.mode == MODE_2K
+            && vif.framer_cmd.guard == GUARD_1_32,
+          "framer runs in the detected mode");
+      check(longint'(vif.framer_cmd.start) % period_of(MODE_2K, GUARD_1_32) == w.chan.offset,
+            $sformatf("window start %0d on the symbol grid", vif.framer_cmd.start));
+      check(vif.framer_cmd.start > w.rsi, "first window start lies ahead");
+      check(vif.int_search && !vif.int_wide, "narrow integer search during FFT start");
+      wait_cycles(40);
+      // Coarse step: frac x 2^7 / N in NCO units, truncated
+      expected_coarse = (longint'(w.chan.frac) * 128) >>> fft_log2(MODE_2K);
+      check(
+          longint'(vif.nco_freq) - nco_before == expected_coarse, $sformatf(
+          "coarse NCO step %0d, expected %0d", longint'(vif.nco_freq) - nco_before, expected_coarse
+          ));
+      // Rate preload from the slope of the integer-search symbols: 8 x 2^16 / N
+      wait_state(SEQ_INT_FREQ, 8 * symbol_cycles(), waited);
+      check(waited >= 0, "integer offset found");
+      while (!vif.resamp_rate_load) @(negedge vif.clk);
+      #1;
+      check(vif.resamp_rate == 32'h8000_0000 + (32'd8 << 16 >> fft_log2(MODE_2K)),
+            $sformatf("rate preload %08h", vif.resamp_rate));
+      wait_locked(16 * symbol_cycles(), waited);
+      check(waited >= 0, "locked");
+      check(vif.status.state == SEQ_TRACK, "tracking once locked");
+      check(vif.status.int_offset == INT_OFS_W'(w.chan.int_offset), "integer offset reported");
+      // Windows: exactly one restart, first with the found offset and pilot phase
+      restart_windows = 0;
+      first_restart   = -1;
+      foreach (w.windows[i]) begin
+        if (w.windows[i].restart) begin
+          restart_windows++;
+          if (first_restart < 0) first_restart = i;
+        end
+      end
+      check(restart_windows == 1, $sformatf("%0d restart windows", restart_windows));
+      if (first_restart >= 0) begin
+        win = w.windows[first_restart];
+        check(win.int_offset == w.chan.int_offset, "restart window carries the integer offset");
+        check(win.sp_phase == (win.count + w.chan.sp_phase) % 4, "restart window pilot phase");
+        check(win.deliver && !win.transient, "restart window delivered and stored");
+        for (int i = 0; i < first_restart; i++) begin
+          check(!w.windows[i].deliver && w.windows[i].transient, $sformatf(
+                "window %0d before the restart held back", i));
+        end
+        check(first_restart <= 5, $sformatf("restart at window %0d", first_restart));
+        // The restart symbol leaves the data delay and the deinterleaver four symbols
+        // later, which must fall within 14 symbols of the enable
+        restart_symbols = real'(win.start_cycle - enabled_at) / real'(symbol_cycles());
+        $display("acquisition: restart window %.2f symbols after enable", restart_symbols);
+        check(restart_symbols + 4.0 <= 14.0, "first soft bits within 14 symbols");
+      end
+      // Handover: the integer offset moves into the NCO at a window boundary
+      wait_cycles(3 * symbol_cycles());
+      check(vif.framer_cmd.int_offset == '0, "framer shift cleared after the handover");
+      check(w.residual_offset() == 0, $sformatf(
+            "NCO holds the integer offset, residual %0d", w.residual_offset()));
+      begin
+        int transients;
+        transients = 0;
+        for (int i = first_restart + 1; i < w.windows.size(); i++) begin
+          if (w.windows[i].transient) begin
+            transients++;
+            check(w.windows[i].int_offset == 0, "transient window already without shift");
+            check(w.windows[i-1].int_offset == w.chan.int_offset,
+                  "window before the transient keeps the shift");
+          end
+        end
+        check(transients == 1, $sformatf("%0d transient windows at the handover", transients));
+      end
+      check(vif.status.locked && vif.status.state == SEQ_TRACK, "still locked after the handover");
+      check(vif.status.freq == NCO_W'((longint'(vif.nco_freq) + longint'(vif.afc_word)
+                                      + (longint'(vif.derot_freq) >>> 1))),
+            "FREQ sums NCO, tuner and half the derotator");
+      check(vif.status.acq_symbols > 4 && vif.status.acq_symbols < 20, $sformatf(
+            "acquisition took %0d symbols", vif.status.acq_symbols));
+      // Timing loop kept the rate loaded
+      check(vif.resamp_rate != 32'h8000_0000, "rate preloaded from the slope");
+    endtask
+
+    task automatic test_search_timeout();
+      longint waited;
+      longint start;
+      bit     saw_agc;
+      $display("test: search timeout");
+      restart_dut();
+      w.chan.present = 0;
+      vif.enable = 1'b1;
+      wait_state(SEQ_SEARCH, 100_000, waited);
+      check(waited >= 0, "SEARCH entered");
+      start   = w.cycle;
+      saw_agc = 0;
+      while (w.cycle - start < 6 * 10240 * CYCLES_PER_RSI) begin
+        @(negedge vif.clk);
+        if (vif.status.state == SEQ_AGC) saw_agc = 1;
+        if (!(vif.status.state inside {SEQ_SEARCH, SEQ_AGC})) begin
+          check(0, "only AGC and SEARCH without signal");
+        end
+        if (saw_agc && vif.status.state == SEQ_SEARCH) break;
+      end
+      check(saw_agc, "search times out through AGC");
+      check(w.cycle - start <= 4 * 10240 * CYCLES_PER_RSI + 50_000, "search timeout within bound");
+    endtask
+
+    // The integer search never succeeds: narrow try, widened retry, back to search
+    task automatic test_fft_timeout();
+      longint waited;
+      longint left_search;
+      bit     wide_seen;
+      $display("test: FFT start timeout and widened retry");
+      restart_dut();
+      w.chan.present = 1;
+      w.chan.int_offset = 129;
+      vif.enable = 1'b1;
+      wait_state(SEQ_FFT_START, 20 * symbol_cycles(), waited);
+      check(waited >= 0, "FFT start reached");
+      left_search = w.cycle;
+      wait_state(SEQ_RETRY, 8 * symbol_cycles(), waited);
+      check(waited >= 0, "RETRY after the narrow search failed");
+      wait_state(SEQ_FFT_START, 100, waited);
+      check(waited >= 0 && vif.int_wide, "widened integer search");
+      wide_seen = 0;
+      // The widened search covers 129 carriers
+      wait_locked(12 * symbol_cycles(), waited);
+      check(waited >= 0, "widened retry locks at 129 carriers");
+      check(vif.status.int_offset == INT_OFS_W'(129), "offset 129 found");
+      check(!vif.int_wide, "widening dropped after lock");
+      w.chan.int_offset = 37;
+
+      // Offset beyond 129 carriers: both tries fail and the sequencer searches again
+      restart_dut();
+      w.chan.int_offset = 140;
+      vif.enable = 1'b1;
+      wait_state(SEQ_FFT_START, 20 * symbol_cycles(), waited);
+      left_search = w.cycle;
+      wait_state(SEQ_RETRY, 8 * symbol_cycles(), waited);
+      check(waited >= 0, "RETRY");
+      wait_state(SEQ_SEARCH, 8 * symbol_cycles(), waited);
+      check(waited >= 0, "back to SEARCH after the widened retry");
+      check(w.cycle - left_search <= 4 * 10240 * CYCLES_PER_RSI, $sformatf(
+            "return to SEARCH after %0d cycles", w.cycle - left_search));
+      check(!vif.framer_cmd.run, "framer stopped in SEARCH");
+      check(vif.int_wide, "next attempt stays wide");
+      w.chan.int_offset = 37;
+    endtask
+
+    task automatic test_loss_relock();
+      longint waited;
+      longint lost_at;
+      int unsigned relocks;
+      $display("test: loss and relock");
+      restart_dut();
+      w.chan.present = 1;
+      vif.enable = 1'b1;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "locked before the loss");
+      relocks = vif.status.relocks;
+      wait_cycles(4 * symbol_cycles());
+      w.chan.present = 0;
+      lost_at = w.cycle;
+      wait_state(SEQ_SEARCH, 8 * symbol_cycles(), waited);
+      check(waited >= 0, "loss detected");
+      check(!vif.status.locked, "lock dropped");
+      check(w.cycle - lost_at <= (vif.cfg.loss_symbols + 2) * symbol_cycles(), $sformatf(
+            "loss after %0d cycles", w.cycle - lost_at));
+      wait_cycles(2 * symbol_cycles());
+      // Signal returns in the other mode with blind search
+      w.chan.mode = MODE_8K;
+      w.chan.guard = GUARD_1_8;
+      w.chan.int_offset = -20;
+      w.chan.present = 1;
+      vif.cfg.blind = 1'b1;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "relocked in 8K");
+      check(vif.status.mode == MODE_8K && vif.status.guard == GUARD_1_8, "8K guard 1/8 in use");
+      check(vif.status.relocks == relocks + 1, "relock counted");
+      check(vif.status.int_offset == INT_OFS_W'(-20), "8K offset found");
+      w.chan.mode = MODE_2K;
+      w.chan.guard = GUARD_1_32;
+      w.chan.int_offset = 37;
+      vif.cfg.blind = 1'b0;
+    endtask
+
+    task automatic test_starvation_gap();
+      longint waited;
+      longint stopped;
+      $display("test: starvation and gap");
+      restart_dut();
+      w.chan.present = 1;
+      vif.enable = 1'b1;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "locked before starvation");
+      w.starve = 1;
+      stopped  = w.cycle;
+      wait_state(SEQ_SEARCH, 200_000, waited);
+      check(waited >= 0, "starvation returns to SEARCH");
+      // The last sample came up to one ADC period before the stop
+      check(
+          w.cycle - stopped <= vif.cfg.starve_timeout * 64 + 10
+            && w.cycle - stopped >= vif.cfg.starve_timeout * 64 - CYCLES_PER_ADC,
+          $sformatf("starvation after %0d cycles", w.cycle - stopped));
+      w.starve = 0;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "relocked after starvation");
+      @(negedge vif.clk);
+      vif.sample_gap = 1'b1;
+      @(negedge vif.clk);
+      vif.sample_gap = 1'b0;
+      wait_cycles(2);
+      check(vif.status.state == SEQ_SEARCH && !vif.status.locked, "gap returns to SEARCH");
+    endtask
+
+    task automatic test_tps_fifo();
+      longint                       waited;
+      int                           pushed;
+      int                           pops;
+      bit                           expected_bit;
+      logic        [APB_DATA_W-1:0] word;
+      int unsigned                  first_count;
+      $display("test: TPS FIFO");
+      restart_dut();
+      w.chan.present = 1;
+      vif.enable = 1'b1;
+      wait_locked(40 * symbol_cycles(), waited);
+      // Let the handover pass, drain, then let 20 symbols arrive without reading
+      wait_cycles(4 * symbol_cycles());
+      while (vif.tps_word[31]) begin
+        vif.tps_pop = 1'b1;
+        @(negedge vif.clk);
+        vif.tps_pop = 1'b0;
+        #1;
+      end
+      overflow_pulses = 0;
+      tps_cells = 0;
+      wait_cycles(20 * symbol_cycles());
+      check(vif.status.state == SEQ_TRACK, "tracking through the TPS test");
+      check(tps_cells >= 19 && overflow_pulses == tps_cells - 16, $sformatf(
+            "%0d overflow pulses for %0d bits", overflow_pulses, tps_cells));
+      pops = 0;
+      first_count = vif.tps_word[8:1];
+      while (vif.tps_word[31]) begin
+        word = vif.tps_word;
+        expected_bit = ((int'(word[8:1]) % 3) == 0);
+        check(word[0] == expected_bit, $sformatf("TPS bit of symbol %0d", word[8:1]));
+        check(word[8:1] == 8'(first_count + pops), $sformatf(
+              "oldest bits kept, in order: %0d after %0d", word[8:1], first_count));
+        vif.tps_pop = 1'b1;
+        @(negedge vif.clk);
+        vif.tps_pop = 1'b0;
+        #1;
+        pops++;
+        if (pops > 20) break;
+      end
+      check(pops == 16, $sformatf("%0d TPS entries held", pops));
+      check(vif.status.tps_empty && vif.tps_word == '0, "TPS FIFO empty after reading");
+    endtask
+
+    task automatic test_resync();
+      longint waited;
+      int     flushes;
+      $display("test: resync after commit");
+      restart_dut();
+      w.chan.present = 1;
+      vif.enable = 1'b1;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "locked before the commit");
+      // A field that does not touch the sample stream: no resync
+      @(negedge vif.clk);
+      vif.cfg.constel = CONST_QAM16;
+      vif.cfg.fi_set  = 2'd1;
+      wait_cycles(2 * symbol_cycles());
+      check(vif.status.locked && vif.status.state == SEQ_TRACK, "no resync for a demap change");
+      // Notch enable alters the sample stream
+      flush_pulses = 0;
+      @(negedge vif.clk);
+      vif.cfg.notch_enable = 1'b1;
+      wait_cycles(3);
+      check(vif.status.state == SEQ_SEARCH && !vif.status.locked && !vif.framer_cmd.run,
+            "notch enable commit resyncs from search");
+      check(flush_pulses == 1, "chest flushed on resync");
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "relocked after resync");
+      // Mode change while searching restarts the search in the new mode
+      w.chan.present = 0;
+      wait_state(SEQ_SEARCH, 10 * symbol_cycles(), waited);
+      @(negedge vif.clk);
+      vif.cfg.mode = MODE_8K;
+      vif.cfg.guard = GUARD_1_8;
+      w.chan.mode = MODE_8K;
+      w.chan.guard = GUARD_1_8;
+      w.chan.present = 1;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "locks after a mode commit made during search");
+      check(vif.status.mode == MODE_8K, "8K after the commit");
+      w.chan.mode = MODE_2K;
+      w.chan.guard = GUARD_1_32;
+      vif.cfg = default_cfg();
+    endtask
+
+    task automatic test_tuner_settle();
+      longint waited;
+      longint settle_start;
+      int     step;
+      int     first_after;
+      $display("test: tuner AFC settling");
+      restart_dut();
+      vif.cfg = default_cfg();
+      vif.cfg.afc_tuner = 1'b1;
+      vif.cfg.tuner_settle = 16'd4;
+      w.chan.tuner_delay = 3000;
+      w.chan.present = 1;
+      w.chan.int_offset = 64;
+      vif.enable = 1'b1;
+      wait_state(SEQ_SETTLE, 40 * symbol_cycles(), waited);
+      check(waited >= 0, "tuner handover enters SETTLE");
+      settle_start = w.cycle;
+      step = int'(vif.afc_word);
+      wait_cycles(20);
+      step = int'(vif.afc_word);
+      check(longint'(step) / nco_per_carrier(MODE_2K) == 64, $sformatf(
+            "tuner word step %0d holds 64 carriers", step));
+      check(vif.nco_freq == '0, "NCO cleared after the tuner handover");
+      wait_state(SEQ_FFT_START, 4 * 4096 + 100, waited);
+      check(waited >= 0 && w.cycle - settle_start >= 4 * 1024, $sformatf(
+            "settled for %0d cycles", w.cycle - settle_start));
+      wait_state(SEQ_TRACK, 8 * symbol_cycles(), waited);
+      check(waited >= 0, "back in TRACK after the re-measure");
+      check(vif.status.locked, "lock held through the tuner step");
+      wait_cycles(3 * symbol_cycles());
+      // No window framed between the step and the restart is delivered
+      first_after = -1;
+      foreach (w.windows[i]) begin
+        if (w.windows[i].start_cycle > settle_start && w.windows[i].restart) begin
+          first_after = i;
+          break;
+        end
+      end
+      check(first_after > 0, "pilot store restarted after settling");
+      foreach (w.windows[i]) begin
+        if (w.windows[i].start_cycle > settle_start && (first_after < 0 || i < first_after)) begin
+          check(!w.windows[i].deliver && w.windows[i].transient, $sformatf(
+                "window %0d during settling discarded", i));
+        end
+      end
+      check(w.residual_offset() == 0, "tuner carries the offset");
+      vif.cfg = default_cfg();
+      w.chan.int_offset = 37;
+    endtask
+
+    task automatic test_window_moves();
+      longint waited;
+      int     total;
+      int     moves;
+      int     target;
+      $display("test: window moves");
+      restart_dut();
+      w.chan.present = 1;
+      vif.enable = 1'b1;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "locked before the moves");
+      wait_cycles(3 * symbol_cycles());
+      total = 0;
+      moves = 0;
+      target = 40;
+      // One chest result per symbol with an absolute target
+      for (int n = 0; n < 32; n++) begin
+        @(negedge vif.clk);
+        vif.chest_result.valid = 1'b1;
+        vif.chest_result.target = WIN_OFS_W'(target);
+        @(negedge vif.clk);
+        vif.chest_result.valid = 1'b0;
+        for (int c = 0; c < 8; c++) begin
+          @(negedge vif.clk);
+          #1;
+          if (vif.move_valid) begin
+            moves++;
+            total += int'(vif.move_samples);
+            check(vif.move_samples <= 16 && vif.move_samples >= -16, "bounded step");
+          end
+        end
+        if (n == 12) target = -5;
+      end
+      check(total == -5, $sformatf("window moved %0d samples in total", total));
+      check(moves == 6, $sformatf("%0d moves", moves));
+      check(vif.status.locked, "lock held through the moves");
+      // Positive CPE drives the derotator up once tracking updates run
+      wait_cycles(4 * symbol_cycles());
+      check(vif.derot_freq > 0, $sformatf("derotator %0d follows the CPE", vif.derot_freq));
+    endtask
+
+    task automatic monitor();
+      forever begin
+        @(negedge vif.clk);
+        #1;
+        if (vif.status.tps_overflow) overflow_pulses++;
+        if (vif.chest_flush) flush_pulses++;
+        if (vif.tps_cell.valid && vif.tps_cell.last) tps_cells++;
+      end
+    endtask
+
+    task automatic run();
+      string only;
+      fork
+        s.run();
+        monitor();
+      join_none
+      if (!$value$plusargs("test=%s", only)) only = "";
+      if (only == "" || only == "acquisition") test_acquisition();
+      if (only == "" || only == "search_timeout") test_search_timeout();
+      if (only == "" || only == "fft_timeout") test_fft_timeout();
+      if (only == "" || only == "loss_relock") test_loss_relock();
+      if (only == "" || only == "starvation_gap") test_starvation_gap();
+      if (only == "" || only == "tps_fifo") test_tps_fifo();
+      if (only == "" || only == "resync") test_resync();
+      if (only == "" || only == "window_moves") test_window_moves();
+      if (only == "" || only == "tuner_settle") test_tuner_settle();
+    endtask
+  endclass
+endpackage
+
+module tb_ctrl;
+  import scv_pkg::*;
+  import tb_ctrl_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 80_000_000;
+
+  logic clk;
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  ctrl_if vif (.clk(clk));
+
+  scv_ctrl dut (
+      .clk             (clk),
+      .rst_n           (vif.rst_n),
+      .cfg             (vif.cfg),
+      .enable          (vif.enable),
+      .sample_valid    (vif.sample_valid),
+      .sample_gap      (vif.sample_gap),
+      .presync_cmd     (vif.presync_cmd),
+      .presync_valid   (vif.presync_valid),
+      .presync_result  (vif.presync_result),
+      .framer_cmd      (vif.framer_cmd),
+      .move_valid      (vif.move_valid),
+      .move_samples    (vif.move_samples),
+      .boundary        (vif.boundary),
+      .boundary_tag    (vif.boundary_tag),
+      .overrun         (1'b0),
+      .gap_drop        (1'b0),
+      .postsync_result (vif.postsync_result),
+      .tps_cell        (vif.tps_cell),
+      .timing_drift    (vif.timing_drift),
+      .int_search      (vif.int_search),
+      .int_wide        (vif.int_wide),
+      .chest_result    (vif.chest_result),
+      .chest_flush     (vif.chest_flush),
+      .nco_freq        (vif.nco_freq),
+      .resamp_rate     (vif.resamp_rate),
+      .resamp_rate_load(vif.resamp_rate_load),
+      .derot_freq      (vif.derot_freq),
+      .afc_word        (vif.afc_word),
+      .tps_pop         (vif.tps_pop),
+      .tps_word        (vif.tps_word),
+      .status          (vif.status)
+  );
+
+  longint cycle;
+  initial cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: test did not finish in %0d cycles", cycle);
+  end
+
+  ctrl_test test;
+
+  initial begin
+    vif.rst_n = 1'b1;
+    vif.enable = 1'b0;
+    vif.cfg = '0;
+    vif.sample_valid = 1'b0;
+    vif.sample_gap = 1'b0;
+    vif.presync_valid = 1'b0;
+    vif.presync_result = '0;
+    vif.boundary = 1'b0;
+    vif.boundary_tag = '0;
+    vif.postsync_result = '0;
+    vif.tps_cell = '0;
+    vif.chest_result = '0;
+    vif.tps_pop = 1'b0;
+    #1 vif.rst_n = 1'b0;
+    #10 vif.rst_n = 1'b1;
+    test = new(vif);
+    test.run();
+    $display("ctrl: %0d checks, %0d failures, %0d cycles", test.checks, test.errors, cycle);
+    if (test.errors != 0) $fatal(1, "ctrl: FAILED");
+    $display("ctrl: PASSED");
+    $finish;
+  end
+endmodule

@@ -1,0 +1,135 @@
+// TPS raw-bit decision and FIFO
+//
+// We sum the differential products of the TPS cells of a symbol and push one
+// raw bit per symbol, with the low bits of its symbol count, into a small FIFO
+// that firmware pops through TPS_FIFO. When the FIFO is full the newest bit is
+// dropped and a one-cycle overflow pulse is raised.
+module scv_ctrl_tps
+  import scv_pkg::*;
+#(
+    parameter int unsigned DEPTH = TPS_FIFO_DEPTH
+) (
+    input  logic                           clk,
+    // rst_n also feeds the assertions' disable iff, which is not a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                           rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                           enable,
+    // Only the low count bits enter the FIFO word
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  scv_tps_cell_t                  tps_cell,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           pop,
+    output logic          [APB_DATA_W-1:0] word,
+    output logic                           empty,
+    output logic                           overflow
+);
+
+  localparam int unsigned SUM_W = METRIC_W + 8;
+  localparam int unsigned COUNT_BITS = 8;
+  localparam int unsigned ENTRY_W = COUNT_BITS + 1;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned LEVEL_W = PTR_W + 1;
+
+  // Sum over the TPS carriers of one symbol
+  logic signed [     SUM_W-1:0] sum_q;
+  logic signed [     SUM_W-1:0] sum_next;
+  logic                         push_q;
+  logic                         push_bit_q;
+  logic        [COUNT_BITS-1:0] push_count_q;
+
+  assign sum_next = sum_q + SUM_W'(tps_cell.value);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_q        <= '0;
+      push_q       <= 1'b0;
+      push_bit_q   <= 1'b0;
+      push_count_q <= '0;
+    end else begin
+      push_q <= 1'b0;
+      if (!enable) begin
+        sum_q <= '0;
+      end else if (tps_cell.valid) begin
+        if (tps_cell.last) begin
+          sum_q        <= '0;
+          push_q       <= 1'b1;
+          push_bit_q   <= sum_next[SUM_W-1];
+          push_count_q <= tps_cell.count[COUNT_BITS-1:0];
+        end else begin
+          sum_q <= sum_next;
+        end
+      end
+    end
+  end
+
+  // FIFO in flops
+  logic [  DEPTH-1:0][ENTRY_W-1:0] entries_q;
+  logic [  PTR_W-1:0]              head_q;
+  logic [  PTR_W-1:0]              tail_q;
+  logic [LEVEL_W-1:0]              level_q;
+  logic                            full;
+  logic                            do_pop;
+  logic                            do_push;
+
+  assign empty = (level_q == '0);
+  assign full = (level_q == LEVEL_W'(DEPTH));
+  assign do_pop = pop && !empty;
+  assign do_push = push_q && (!full || do_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q   <= '0;
+      tail_q   <= '0;
+      level_q  <= '0;
+      overflow <= 1'b0;
+    end else begin
+      overflow <= push_q && !do_push;
+      if (do_push) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (do_pop) begin
+        head_q <= head_q + 1'b1;
+      end
+      case ({
+        do_push, do_pop
+      })
+        2'b10:   level_q <= level_q + 1'b1;
+        2'b01:   level_q <= level_q - 1'b1;
+        default: level_q <= level_q;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (do_push) begin
+      entries_q[tail_q] <= {push_count_q, push_bit_q};
+    end
+  end
+
+  // TPS_FIFO layout: [0] raw bit, [8:1] symbol count, [31] valid
+  always_comb begin
+    word = '0;
+    if (!empty) begin
+      word[ENTRY_W-1:0]  = entries_q[head_q];
+      word[APB_DATA_W-1] = 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_level_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(level_q) <= DEPTH);
+
+  a_pointer_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(tail_q) - 32'(head_q)) % DEPTH == 32'(level_q) % DEPTH);
+
+  a_overflow_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push_q && full && !pop |=> overflow);
+
+  a_no_overflow_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push_q && !full |=> !overflow);
+`endif
+
+endmodule

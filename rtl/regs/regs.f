@@ -1,0 +1,2 @@
+rtl/regs/scv_regs_table.sv
+rtl/regs/scv_regs.sv
