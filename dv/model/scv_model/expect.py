@@ -1,0 +1,150 @@
+"""Model results for a case folder, computed on the samples the testbench drove."""
+
+import os
+
+import numpy as np
+
+from . import fileio, rx, tuner
+from . import params as P
+from .mapping import mer_against
+from .gen import build_segments
+from .tables import Tables
+
+
+class Expected:
+    """Every transmitted symbol in order, with the model's view of it."""
+
+    def __init__(self, folder, driven=None):
+        self.case, self.seed, self.starts, self.genie, self.tx = fileio.load_model(
+            os.path.join(folder, "model.npz"))
+        self.config = fileio.read_pairs(os.path.join(folder, "config.txt"))
+        self.run = fileio.read_pairs(os.path.join(folder, "run.txt"))
+        self.tables = Tables(self.case["table_seed"])
+        self.segments = build_segments(self.case)
+        self.zero_if = bool(self.config["input_zif"])
+        self.symbols = []
+        for index, seg in enumerate(self.segments):
+            self.symbols += [(index, s) for s in range(seg.symbols)]
+        self.results = None
+        if driven is not None:
+            self.receive(driven)
+
+    def receive(self, driven):
+        """driven: (samples, 7) rows of i0 q0 i1 q1 agc0 agc1 afc."""
+        samples = self.run["samples"]
+        rows = driven[:samples]
+        adc_i = rows[:, [0, 2]]
+        adc_q = rows[:, [1, 3]]
+        pre = tuner.undo(adc_i, adc_q, rows[:, 4:6], rows[:, 6], self.zero_if)
+        fi_set = None if self.config.get("fi_auto", 0) else self.config.get("fi_set", 3)
+        self.receiver = rx.Receiver(pre, self.genie, self.segments, self.starts, self.tables,
+                                    [t["cells"] for t in self.tx], fi_set=fi_set)
+        self.offsets = [np.zeros(seg.symbols) for seg in self.segments]
+        self.results = self.receiver.run(self.offsets)
+
+    def match_window(self, tx, carriers, cells, guess=None):
+        """Window offset of symbol tx at which the model's cells come closest to cells."""
+        index, s = self.symbols[tx]
+        seg = self.segments[index]
+        result = self.results[index]
+
+        def score(offset):
+            Y = self.receiver.spectrum(index, s, offset)
+            x, _ = rx.combine(Y, result.H[:, s], result.noise)
+            return mer_against(cells, x[carriers])
+
+        if guess is None:
+            reach = seg.Ng // 2 + 32
+            coarse = np.arange(-reach, reach + 1, 8)
+        else:
+            coarse = np.array([np.round(guess)])
+        best = max(coarse, key=score)
+        best = max(np.arange(best - 8, best + 9), key=score)
+        best = max(best + np.arange(-4, 5) / 8.0, key=score)
+        return float(best), score(best)
+
+    def use_windows(self, found, restarts=()):
+        """Rerun the model with the block's window offsets and pilot-store restarts.
+
+        found maps transmitted symbols to offsets, and symbols without one take
+        the nearest. restarts lists the transmitted symbols that were the first
+        out of the data delay after an acquisition.
+        """
+        for index, seg in enumerate(self.segments):
+            known = {s: found[tx] for tx, (i, s) in enumerate(self.symbols) if i == index and tx in found}
+            if not known:
+                continue
+            keys = np.array(sorted(known))
+            for s in range(seg.symbols):
+                self.offsets[index][s] = known[keys[np.argmin(np.abs(keys - s))]]
+        self.results = self.receiver.run(self.offsets, self.restart_lists(restarts))
+
+    def match_centre(self, symbols, restarts=()):
+        """Move the frequency interpolator's centre to where the block's cells agree best.
+
+        symbols holds (tx, carriers, cells) of aligned monitor symbols. The
+        centre is searched per segment over the pilot grid's delay span, first
+        in steps of N/48 and then N/384.
+        """
+        starts = self.restart_lists(restarts)
+        for index, seg in enumerate(self.segments):
+            mine = [(s, carriers, cells) for tx, carriers, cells in symbols
+                    for i, s in [self.symbols[tx]] if i == index][:6]
+            if not mine:
+                continue
+
+            def score(shift):
+                self.receiver.centre_shift[index] = shift
+                result = self.receiver.run(self.offsets, starts, only=index)[index]
+                error = sum(np.sum(np.abs(result.x[s, c] - x) ** 2) for s, c, x in mine)
+                return -error
+
+            span = seg.N / 3.0
+            best = max(np.arange(-span / 2, span / 2, seg.N / 48.0), key=score)
+            best = max(best + np.arange(-4, 5) * seg.N / 384.0, key=score)
+            self.receiver.centre_shift[index] = float(best)
+        self.results = self.receiver.run(self.offsets, starts)
+        return list(self.receiver.centre_shift)
+
+    def restart_lists(self, restarts):
+        starts = [[0] for _ in self.segments]
+        for tx in restarts:
+            index, s = self.symbols[tx]
+            starts[index].append(s)
+        return starts
+
+    def segment_of(self, tx):
+        index, s = self.symbols[tx]
+        return self.segments[index], s
+
+    def result_of(self, tx):
+        index, s = self.symbols[tx]
+        return self.results[index], s
+
+    def beats(self, tx):
+        seg, _ = self.segment_of(tx)
+        return P.beats_per_symbol(seg.mode, seg.constel, seg.alpha)
+
+    def soft(self, tx, odd):
+        result, s = self.result_of(tx)
+        return result.soft_streams(s, odd, self.config["soft4"])
+
+    def bits(self, tx, odd):
+        index, s = self.symbols[tx]
+        return self.results[index].bit_streams(s, odd, self.tx[index]["addr_bits"][s])
+
+    def tps_sent(self, tx):
+        index, s = self.symbols[tx]
+        return int(self.tx[index]["tps_bits"][s]), s == 0 and not self.segments[index].continues
+
+    def tps_model(self, tx):
+        result, s = self.result_of(tx)
+        return int(result.tps[s])
+
+    def mer(self, tx):
+        result, s = self.result_of(tx)
+        return float(result.mer[s])
+
+    def period_cycles(self):
+        seg = self.segments[0]
+        return P.symbol_len(seg.mode, seg.guard) * P.CYCLES_PER_SAMPLE

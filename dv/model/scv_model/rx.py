@@ -1,0 +1,260 @@
+"""Floating-point receiver with genie timing and frequency."""
+
+import numpy as np
+
+from . import dsp
+from . import params as P
+from .interleave import deinterleave, split_streams
+from .mapping import mer_db, soft_values
+
+LPF_PASS_HZ = 3.85e6
+LPF_STOP_HZ = 4.15e6
+INTERP_HALF = 12
+BLANK_MARGIN = 2
+
+# carriers whose own noise estimate exceeds the mean by this factor keep their own
+NOISY_CARRIER = 10.0
+
+# passband of frequency set 0..3 as a fraction of the pilot grid's delay span
+FI_BANDWIDTH = (0.125, 0.25, 0.5, 1.0)
+
+
+def frequency_kernel(beta, phase):
+    x = np.arange(-INTERP_HALF, INTERP_HALF + 1) - phase / 3.0
+    window = np.i0(6.0 * np.sqrt(np.clip(1 - (x / (INTERP_HALF + 1)) ** 2, 0, 1))) / np.i0(6.0)
+    weight = beta * np.sinc(beta * x) * window
+    return weight / weight.sum()
+
+
+def frequency_interpolate(grid, K, N, centre, beta):
+    """grid: (S, G) estimates on carriers 0, 3, ... K-1. Returns (S, K)."""
+    S, G = grid.shape
+    k = np.arange(K)
+    rotation = np.exp(2j * np.pi * (k - (K - 1) // 2) * centre / N)
+    centred = grid * rotation[None, ::3]
+    L = INTERP_HALF
+    extended = np.concatenate([centred[:, L:0:-1], centred, centred[:, -2:-L - 2:-1]], axis=1)
+    out = np.empty((S, K), dtype=complex)
+    for phase in range(3):
+        count = G if phase == 0 else G - 1
+        weight = frequency_kernel(beta, phase)
+        acc = np.zeros((S, count), dtype=complex)
+        for i, w in enumerate(weight):
+            # tap i sits at grid offset i - L from the target's left neighbour
+            acc += w * extended[:, i:i + count]
+        out[:, phase::3] = acc
+    return out * np.conj(rotation)[None, :]
+
+
+def notch(x, freq_hz):
+    """Remove a steady carrier at freq_hz, as a notch that has long since locked would."""
+    n = np.arange(len(x))
+    shift = np.exp(-2j * np.pi * freq_hz / P.ADC_RATE * n)
+    tone = np.mean(x * shift)
+    return x - tone * np.conj(shift)
+
+
+def temporal_interpolate(pilots, cmap, sp_start, restarts=(0,)):
+    """pilots: (S, K) raw pilot estimates. Returns (S, G) on the every-third grid.
+
+    The pilot history begins again at each symbol in restarts, as it does in
+    the block after every acquisition, so a symbol never uses a pilot from
+    before the restart that precedes it.
+    """
+    S = pilots.shape[0]
+    grid_k = np.arange(0, cmap.K, 3)
+    out = np.zeros((S, len(grid_k)), dtype=complex)
+    classes = (grid_k % 12) // 3
+    for pk in range(4):
+        cols = grid_k[classes == pk]
+        index = np.nonzero(classes == pk)[0]
+        first = (pk - sp_start) % 4
+        for s in range(S):
+            restart = max([r for r in restarts if r <= s], default=0)
+            before = s - ((s - first) % 4)
+            after = before if before == s else before + 4
+            have_before = before >= restart
+            have_after = after < S
+            if have_before and have_after:
+                t = 0.0 if after == before else (s - before) / 4.0
+                value = (1 - t) * pilots[before, cols] + t * pilots[after, cols]
+            elif have_before:
+                value = pilots[before, cols]
+            elif have_after:
+                value = pilots[after, cols]
+            else:
+                value = 0.0
+            out[s, index] = value
+    return out
+
+
+class SegmentResult:
+    """Expected cells, CSI, soft values, MER and TPS of one segment."""
+
+    def __init__(self, segment, cmap, bitperm):
+        self.segment = segment
+        self.cmap = cmap
+        self.bitperm = bitperm
+
+    def kinds(self, s):
+        return self.cmap.kind(self.segment.phase(s))
+
+    def soft_streams(self, s, odd, soft4):
+        seg = self.segment
+        index = self.cmap.data_index[seg.phase(s)]
+        soft = soft_values(self.x[s, index], self.csi[s, index], seg.constel, seg.alpha, soft4)
+        cells = deinterleave(soft, self.cmap.symperm, self.bitperm, odd)
+        return split_streams(cells, P.hierarchical(seg.constel, seg.alpha))
+
+    def bit_streams(self, s, odd, addr_bits):
+        seg = self.segment
+        cells = deinterleave(addr_bits, self.cmap.symperm, self.bitperm, odd)
+        return split_streams(cells, P.hierarchical(seg.constel, seg.alpha))
+
+
+class Receiver:
+    """Genie-timed receiver over the pre-tuner estimate of every branch.
+
+    Window offsets move a symbol's FFT window by a number of samples against
+    the centred window. The spectrum is turned back by the matching phase
+    ramp, so only the noise and interference inside the window change. The
+    checker uses this to place the model's windows where the block put its.
+    """
+
+    def __init__(self, pre, genie, segments, starts, tables, tx_cells, fi_set=3, genie_channel=False):
+        samples, self.branches = pre.shape
+        n = np.arange(samples)
+        y = pre / genie["scale"]
+        cw_hz = genie.get("cw_hz", np.nan)
+        if np.isfinite(cw_hz):
+            for b in range(self.branches):
+                y[:, b] = notch(y[:, b], cw_hz)
+        y = y * np.exp(-2j * np.pi * genie["freq_offset_hz"] / P.ADC_RATE * n)[:, None]
+        for at in genie["impulses"]:
+            y[max(at - BLANK_MARGIN, 0):at + genie["impulse_length"] + BLANK_MARGIN] = 0
+        for b in range(self.branches):
+            y[:, b] = dsp.fft_mask(y[:, b], P.ADC_RATE, LPF_PASS_HZ, LPF_STOP_HZ)
+        self.y = y
+        self.genie = genie
+        self.segments = segments
+        self.starts = starts
+        self.tables = tables
+        self.tx_cells = tx_cells
+        self.fi_set = fi_set
+        self.genie_channel = genie_channel
+        self.tau_min = genie["path_delays"].min()
+        self.tau_max = genie["path_delays"].max()
+        self.streams = {}
+        self.spectra = {}
+        self.centre_shift = [0.0] * len(segments)
+
+    def base(self, index):
+        """Start of the centred window of symbol 0, in OFDM samples from the segment start."""
+        seg = self.segments[index]
+        return seg.Ng + (self.tau_max - seg.Ng + self.tau_min) / 2
+
+    def stream(self, index, frac):
+        """The segment resampled at the transmit instants shifted by frac."""
+        key = (index, round(frac, 6))
+        if key not in self.streams:
+            seg = self.segments[index]
+            length = seg.symbols * (seg.N + seg.Ng) + 2 * seg.Ng + 64
+            t = self.starts[index] / 2.0 + frac + np.arange(-seg.Ng - 32, length - seg.Ng - 32)
+            positions = (1 + self.genie["eps"]) * (2 * t + 2 * self.genie["delay"])
+            self.streams[key] = np.stack([dsp.interpolate(self.y[:, b], positions)
+                                          for b in range(self.branches)])
+        return self.streams[key]
+
+    def spectrum(self, index, s, offset=0.0):
+        """Active carriers of symbol s of both branches, window moved by offset."""
+        seg = self.segments[index]
+        begin = s * (seg.N + seg.Ng) + self.base(index) + offset
+        whole = np.floor(begin)
+        data = self.stream(index, begin - whole)
+        first = int(whole) + seg.Ng + 32
+        window = data[:, first:first + seg.N]
+        signed, bins = P.carrier_bins(seg.mode)
+        turn = np.exp(-2j * np.pi * signed * offset / seg.N)
+        return (np.fft.fft(window, axis=1) / np.sqrt(seg.N))[:, bins] * turn[None, :]
+
+    def segment_spectra(self, index, offsets):
+        key = (index, tuple(offsets))
+        if key not in self.spectra:
+            self.spectra = {k: v for k, v in self.spectra.items() if k[0] != index}
+            self.spectra[key] = np.stack([self.spectrum(index, s, offsets[s])
+                                          for s in range(len(offsets))], axis=1)
+        return self.spectra[key]
+
+    def run(self, offsets=None, restarts=None, only=None):
+        results = []
+        for index, seg in enumerate(self.segments):
+            if only is not None and index != only:
+                results.append(None)
+                continue
+            shift = np.zeros(seg.symbols) if offsets is None else offsets[index]
+            Y = self.segment_spectra(index, shift)
+            results.append(self.estimate(index, Y, (0,) if restarts is None else restarts[index]))
+        return results
+
+    def estimate(self, index, Y, restarts):
+        seg = self.segments[index]
+        cells = self.tx_cells[index]
+        cmap = self.tables.maps[seg.mode]
+        N, K, S = seg.N, seg.K, seg.symbols
+        centre = (self.tau_max + self.tau_min) / 2 - (self.base(index) - seg.Ng) + self.centre_shift[index]
+        span = (self.tau_max - self.tau_min) + 1
+        H = np.empty_like(Y)
+        noise = np.empty((self.branches, K))
+        data_mask = np.stack([cmap.data[seg.phase(s)] for s in range(S)])
+        for b in range(self.branches):
+            if self.genie_channel:
+                H[b] = np.sum(Y[b] * np.conj(cells), axis=0) / np.sum(np.abs(cells) ** 2, axis=0)
+            else:
+                pilots = np.zeros((S, K), dtype=complex)
+                for s in range(S):
+                    sp = cmap.sp[seg.phase(s)]
+                    pilots[s, sp] = Y[b, s, sp] / cmap.pilot_value[sp]
+                grid = temporal_interpolate(pilots, cmap, seg.sp_start, restarts)
+                if self.fi_set is None:
+                    need = span / (N / 3.0) * 1.25
+                    beta = next((w for w in FI_BANDWIDTH if w >= need), 1.0)
+                else:
+                    beta = FI_BANDWIDTH[self.fi_set]
+                H[b] = frequency_interpolate(grid, K, N, centre, beta)
+            residual = np.abs(Y[b] - H[b] * cells) ** 2
+            residual = np.where(data_mask, residual, 0.0)
+            per_carrier = residual.sum(axis=0) / np.maximum(data_mask.sum(axis=0), 1)
+            mean = residual.sum() / data_mask.sum()
+            noise[b] = np.where(per_carrier > NOISY_CARRIER * mean, per_carrier, mean)
+
+        x, combined = combine(Y, H, noise)
+        csi = np.empty((S, K), dtype=np.int64)
+        mer = np.empty(S)
+        tps = np.full(S, -1, dtype=np.int64)
+        for s in range(S):
+            data = data_mask[s]
+            reference = data_mask[s - 1] if s > 0 else data
+            mean = combined[s - 1 if s > 0 else s][reference].mean()
+            csi[s] = np.clip(np.floor(combined[s] * 64.0 / mean + 0.5), 0, 255)
+            mer[s] = mer_db(x[s, data], seg.constel, seg.alpha)
+            if s > 0:
+                product = np.sum(Y[:, s, cmap.tps_list] * np.conj(Y[:, s - 1, cmap.tps_list]), axis=0)
+                tps[s] = int(product.real.sum() < 0)
+
+        result = SegmentResult(seg, cmap, self.tables.bitperm)
+        result.Y, result.H, result.x, result.csi, result.mer, result.tps = Y, H, x, csi, mer, tps
+        result.noise = noise
+        return result
+
+
+def combine(Y, H, noise):
+    """Maximal-ratio combining over the branch axis (first axis)."""
+    weight = noise.reshape(noise.shape[0], *([1] * (Y.ndim - 2)), noise.shape[-1])
+    combined = np.sum(np.abs(H) ** 2 / weight, axis=0)
+    x = np.sum(np.conj(H) * Y / weight, axis=0) / np.maximum(combined, 1e-30)
+    return x, combined
+
+
+def receive(pre, genie, segments, starts, tables, tx_cells, fi_set=3, genie_channel=False):
+    """pre: (samples, branches) pre-tuner estimate in rf units."""
+    return Receiver(pre, genie, segments, starts, tables, tx_cells, fi_set, genie_channel).run()

@@ -1,0 +1,374 @@
+#!/usr/bin/env python3
+"""Self-tests of the reference model, the generator and the checker."""
+
+import os
+import shutil
+import subprocess
+import sys
+import time
+import traceback
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+MODEL = os.path.dirname(HERE)
+ROOT = os.path.dirname(os.path.dirname(MODEL))
+SCRATCH = os.path.join(ROOT, "build", "model", "selftest")
+sys.path.insert(0, MODEL)
+
+from scv_model import cases, emulate, fileio, gen, tuner  # noqa: E402
+from scv_model import params as P  # noqa: E402
+from scv_model.check import Checker  # noqa: E402
+from scv_model.interleave import deinterleave, interleave  # noqa: E402
+from scv_model.tables import Tables  # noqa: E402
+
+TESTS = []
+
+
+def test(function):
+    TESTS.append(function)
+    return function
+
+
+def expect(condition, message):
+    if not condition:
+        raise AssertionError(message)
+
+
+# tables and interleavers
+
+@test
+def tables_structure():
+    tables = Tables(1)
+    for mode, cmap in tables.maps.items():
+        K = P.ACTIVE[mode]
+        expect(len(cmap.cp_list) == P.CONTINUAL[mode], "continual-pilot count")
+        expect(cmap.cp[0] and cmap.cp[K - 1], "continual pilots on the band edges")
+        expect(len(cmap.tps_list) == P.TPS_CARRIERS[mode], "TPS count")
+        expect(not np.any(cmap.tps & (cmap.cp | cmap.sp.any(axis=0))), "TPS on a pilot")
+        for phase in range(4):
+            expect(cmap.data[phase].sum() == P.DATA_CELLS[mode], f"data cells in phase {phase}")
+            expect(cmap.sp[phase].sum() >= K // 12, "scattered pilots")
+        grid = cmap.sp.any(axis=0)
+        expect(np.array_equal(np.nonzero(grid)[0], np.arange(0, K, 3)), "pilot grid every third carrier")
+        words = cmap.cmap_words()
+        expect(len(words) == P.FFT_SIZE[mode] and np.all(words[K:] == 0), "carrier map size")
+        expect(np.all(words[:K] & 0x80), "active bit")
+        expect(np.array_equal((words[:K] >> 4) & 1, cmap.cp.astype(int)), "continual bit")
+        expect(np.array_equal((words[:K] >> 6) & 1, cmap.ref), "reference bit")
+        cplist = cmap.cplist_words()
+        expect(len(cplist) <= P.CPLIST_ENTRIES[mode] and cplist[-1] == 0x8000, "continual-pilot list end")
+        expect(np.array_equal(np.sort(cmap.symperm), np.arange(P.DATA_CELLS[mode])), "H(q) permutation")
+    for row in tables.bitperm:
+        expect(np.array_equal(np.sort(row), np.arange(126)), "bit permutation")
+    expect(Tables(1).maps[1].cp_list.tolist() == tables.maps[1].cp_list.tolist(), "tables repeat by seed")
+
+
+@test
+def interleaver_inverse():
+    tables = Tables(3)
+    rng = np.random.default_rng(5)
+    for mode in (0, 1):
+        cmap = tables.maps[mode]
+        bits = rng.integers(0, 2, size=(P.DATA_CELLS[mode], 6))
+        for odd in (0, 1):
+            cells = interleave(bits, cmap.symperm, tables.bitperm, odd)
+            expect(np.array_equal(deinterleave(cells, cmap.symperm, tables.bitperm, odd), bits),
+                   f"mode {mode} odd {odd}")
+
+
+@test
+def tuner_round_trip():
+    rng = np.random.default_rng(2)
+    rf = 3000 * (rng.standard_normal((4000, 2)) + 1j * rng.standard_normal((4000, 2)))
+    agc = np.tile([1200, 1300], (4000, 1))
+    afc = rng.integers(-5000, 5000, 4000)
+    i, q = tuner.drive(rf, agc, afc, True)
+    back = tuner.undo(i, q, agc, afc, True)
+    error = np.abs(back - rf) * tuner.gain_linear(agc)
+    expect(error.max() <= 0.75, f"zero-IF round trip error {error.max():.2f} LSB")
+    expect(abs(tuner.gain_linear(2048 + 32 * 6) - 10 ** (6 / 20)) < 1e-12, "gain law")
+    phase = tuner.nco_phase(np.array([1 << 22, 1 << 22, 0]))
+    expect(np.allclose(phase, [0, 0.25, 0.5]), "frequency word accumulates from the next sample")
+
+
+# model against its own transmitter
+
+def small_case(mode, constel, alpha=0, symbols=None, snr=40.0, **channel):
+    name = "2k" if mode == 0 else "8k"
+    symbols = symbols or (8 if mode == 0 else 6)
+    chan = {"snr_db": snr, "freq_offset": 0.3}
+    chan.update(channel)
+    return cases.case([cases.segment(name, "g8", constel, symbols, alpha=alpha)], chan, lead=500)
+
+
+@test
+def loopback_error_free():
+    for mode in (0, 1):
+        for constel, alpha in ((0, 0), (1, 0), (2, 0), (1, 2), (2, 3), (2, 1)):
+            case = small_case(mode, constel, alpha)
+            results, tx = gen.model_run(case, 7)
+            result, record = results[0], tx[0]
+            for s in range(result.segment.symbols):
+                for soft4 in (0, 1):
+                    got = result.soft_streams(s, s % 2, soft4)
+                    sent = result.bit_streams(s, s % 2, record["addr_bits"][s])
+                    for g, b in zip(got, sent):
+                        expect(np.all((g < 0) == (b == 1)) and np.all(g != 0),
+                               f"mode {mode} constellation {constel} alpha {alpha} symbol {s}")
+                payload = record["payload"][s]
+                hier = P.hierarchical(constel, alpha)
+                hp = result.bit_streams(s, s % 2, record["addr_bits"][s])[0]
+                expect(np.array_equal(hp, payload[:, :2].reshape(-1) if hier else payload.reshape(-1)),
+                       "payload order")
+            expect(np.all(result.tps[1:] == record["tps_bits"][1:]), f"TPS bits mode {mode}")
+
+
+@test
+def mer_at_20_db():
+    one = small_case(0, 1, symbols=16, snr=20.0, branch_gain_db=[0.0, -300.0])
+    two = small_case(0, 1, symbols=16, snr=20.0)
+    mer_one = gen.model_run(one, 3, genie_channel=True)[0][0].mer.mean()
+    mer_two = gen.model_run(two, 3, genie_channel=True)[0][0].mer.mean()
+    mer_pilots = gen.model_run(two, 3)[0][0].mer.mean()
+    print(f"    MER one branch {mer_one:.2f} dB, two branches {mer_two:.2f} dB, "
+          f"pilot-based estimate {mer_pilots:.2f} dB")
+    expect(abs(mer_one - 20.0) <= 0.5, "one branch at 20 dB")
+    expect(abs(mer_two - 23.0) <= 0.5, "two branches at 20 dB each")
+    expect(20.5 <= mer_pilots <= mer_two, "pilot-based estimate")
+
+
+@test
+def generator_files():
+    folder = os.path.join(SCRATCH, "gen")
+    started = time.time()
+    gen.generate("awgn_2k_g4_qpsk", folder, seed=4)
+    elapsed = time.time() - started
+    expect(elapsed < 10, f"2K generation took {elapsed:.1f} s")
+    run = fileio.read_pairs(os.path.join(folder, "run.txt"))
+    config = fileio.read_pairs(os.path.join(folder, "config.txt"))
+    rf = fileio.read_table(os.path.join(folder, "rf.txt"), 4)
+    expect(len(rf) == run["samples"], "rf.txt length")
+    level = np.sqrt(np.mean(rf[:, 0].astype(float) ** 2 + rf[:, 1].astype(float) ** 2))
+    expect(7000 < level < 10000, f"rf level {level:.0f}")
+    for key in ("blind", "mode", "guard", "input_zif", "afc_tuner", "parity", "constel", "alpha", "soft4",
+                "data_cells_2k", "data_cells_8k", "fi_set", "agc_target", "agc_shift"):
+        expect(key in config, f"config.txt lacks {key}")
+    for key in ("samples", "hp_stall_pct", "lp_stall_pct", "mon_stall_pct", "reset_core_at", "reset_adc_at",
+                "reset_len", "min_symbols"):
+        expect(key in run, f"run.txt lacks {key}")
+    sels = {}
+    with open(os.path.join(folder, "tables.txt")) as handle:
+        for line in handle:
+            sel, region, index, value = line.split()
+            sels[(sel, region)] = sels.get((sel, region), 0) + 1
+            int(index), int(value)
+    expect(sels[("cmap", "2k")] == 2048 and sels[("cmap", "8k")] == 8192, "carrier map lines")
+    expect(sels[("symperm", "8k")] == 6048 and sels[("bitperm", "-")] == 756, "permutation lines")
+    gen.generate("awgn_2k_g4_qpsk", os.path.join(SCRATCH, "gen_again"), seed=4)
+    with open(os.path.join(SCRATCH, "gen_again", "rf.txt")) as a, open(os.path.join(folder, "rf.txt")) as b:
+        expect(a.read() == b.read(), "generation repeats by seed")
+
+
+@test
+def reconfiguration_commits():
+    folder = os.path.join(SCRATCH, "reconfig")
+    gen.generate("reconfig_2k_8k", folder, seed=1)
+    run = fileio.read_pairs(os.path.join(folder, "run.txt"))
+    expect(run["commits"] == 2, "two commits")
+    expect(run["commit0_constel"] == 2 and run["commit0_mode"] == 0, "constellation change first")
+    expect(run["commit1_mode"] == 1 and run["commit1_constel"] == 0, "mode change second")
+    segments = gen.build_segments(cases.get("reconfig_2k_8k"))
+    expect(segments[1].continues and not segments[2].continues, "second segment continues the first")
+    expect(segments[1].sp_start == (segments[0].sp_start + segments[0].symbols) % 4, "pilot phase runs on")
+    boundary = cases.get("reconfig_2k_8k")["lead"] + 14 * 2 * 2560
+    expect(boundary - 2048 - 10 <= run["commit0_at"] <= boundary - 2048 + 10, "first commit half a symbol ahead")
+
+
+# checker
+
+def run_checker(folder):
+    report = Checker(folder).run()
+    return {name: ok for name, ok, _ in report.rows}, report
+
+
+def fresh(name, source):
+    target = os.path.join(SCRATCH, name)
+    shutil.rmtree(target, ignore_errors=True)
+    shutil.copytree(source, target)
+    return target
+
+
+def edit_rows(folder, file, columns, change):
+    path = os.path.join(folder, file)
+    rows = np.loadtxt(path, dtype=np.int64, ndmin=2)
+    rows = change(rows)
+    np.savetxt(path, rows.reshape(-1, columns), fmt="%d")
+
+
+def edit_pairs(folder, key, value):
+    path = os.path.join(folder, "regs.txt")
+    pairs = fileio.read_pairs(path)
+    pairs[key] = value
+    fileio.write_pairs(path, pairs)
+
+
+@test
+def checker_passes_and_fails():
+    base = os.path.join(SCRATCH, "base")
+    shutil.rmtree(base, ignore_errors=True)
+    gen.generate("awgn_2k_g4_16qam", base, seed=2)
+    emulate.emulate(base, window=-137.375, centre=-200.0)
+    checker = Checker(base)
+    report = checker.run()
+    rows = {name: ok for name, ok, _ in report.rows}
+    if not all(rows.values()):
+        report.print(base)
+    expect(all(rows.values()), "clean emulated output with its own window and interpolator must pass")
+    expect(abs(checker.centres[0] + 200.0) <= 8, f"interpolator centre found at {checker.centres[0]:+.0f}")
+
+    env = dict(os.environ, PYTHONPATH=MODEL)
+    status = subprocess.run([sys.executable, "-m", "scv_model.check", "--dir", base], env=env,
+                            capture_output=True).returncode
+    expect(status == 0, "command-line exit status on a pass")
+
+    def first_symbol_rows(rows):
+        return np.nonzero(rows[:, 0] == rows[0, 0])[0]
+
+    def soft_noise(rows):
+        rng = np.random.default_rng(1)
+        hit = rng.random(len(rows)) < 0.05
+        rows[hit, 3] = np.clip(rows[hit, 3] + 3, -7, 7)
+        return rows
+
+    def drop_beat(rows):
+        return np.delete(rows, len(rows) // 2, axis=0)
+
+    def early_last(rows):
+        rows[first_symbol_rows(rows)[10], 2] = 1
+        return rows
+
+    def duplicate(rows):
+        index = first_symbol_rows(rows)
+        return np.concatenate([rows, rows[index]])
+
+    def flip_tps(rows):
+        rows[:, 1] ^= 1
+        return rows
+
+    def cell_noise(rows):
+        rng = np.random.default_rng(2)
+        rows[:, 5] += np.round(rng.standard_normal(len(rows)) * 60).astype(np.int64)
+        return rows
+
+    def adc_offset(rows):
+        rows[1000:1100, 0] += 3
+        return rows
+
+    def bad_carrier_order(rows):
+        index = first_symbol_rows(rows)
+        rows[index[[100, 101]], 1] = rows[index[[101, 100]], 1]
+        return rows
+
+    corruptions = [
+        ("soft_noise", lambda f: edit_rows(f, "hp.txt", 5, soft_noise), "HP soft values"),
+        ("drop_beat", lambda f: edit_rows(f, "hp.txt", 5, drop_beat), "HP whole symbols"),
+        ("early_last", lambda f: edit_rows(f, "hp.txt", 5, early_last), "HP whole symbols"),
+        ("duplicate", lambda f: edit_rows(f, "hp.txt", 5, duplicate), "HP order"),
+        ("tps_flip", lambda f: edit_rows(f, "tps.txt", 2, flip_tps), "TPS bits"),
+        ("cell_noise", lambda f: edit_rows(f, "mon.txt", 8, cell_noise), "equalized cells"),
+        ("carrier_order", lambda f: edit_rows(f, "mon.txt", 8, bad_carrier_order), "monitor format"),
+        ("adc", lambda f: edit_rows(f, "adc_driven.txt", 7, adc_offset), "tuner"),
+        ("mer_register", lambda f: edit_pairs(f, "MER", fileio.read_pairs(os.path.join(f, "regs.txt"))["MER"] + 16),
+         "MER register"),
+        ("delivered", lambda f: edit_pairs(f, "DELIVERED", 3), "DELIVERED"),
+        ("gap_flag", lambda f: edit_rows(f, "mon.txt", 8, lambda r: np.vstack([r[:50], [r[50, 0], r[50, 1], r[50, 2], 1,
+                                                                                   *r[50, 4:]], r[51:]])),
+         "monitor drops"),
+        ("missing_file", lambda f: os.remove(os.path.join(f, "mon.txt")), "files"),
+        ("garbage", lambda f: open(os.path.join(f, "tps.txt"), "a").write("12 x\n"), "files"),
+        ("missing_register", lambda f: open(os.path.join(f, "regs.txt"), "w").write("DELIVERED 11\n"),
+         "MER register"),
+    ]
+    for name, corrupt, row in corruptions:
+        folder = fresh("corrupt_" + name, base)
+        corrupt(folder)
+        rows, _ = run_checker(folder)
+        expect(rows.get(row) is False, f"{name}: row '{row}' did not fail")
+    folder = fresh("corrupt_exit", base)
+    os.remove(os.path.join(folder, "hp.txt"))
+    status = subprocess.run([sys.executable, "-m", "scv_model.check", "--dir", folder], env=env,
+                            capture_output=True).returncode
+    expect(status == 1, "command-line exit status on a failure")
+
+
+@test
+def checker_drops_and_hierarchy():
+    folder = os.path.join(SCRATCH, "stall")
+    shutil.rmtree(folder, ignore_errors=True)
+    gen.generate("hier_2k_a2", folder, seed=3)
+    emulate.emulate(folder, drop_every=3)
+    rows, report = run_checker(folder)
+    if not all(rows.values()):
+        report.print(folder)
+    expect(all(rows.values()), "hierarchical output with whole-symbol drops must pass")
+    expect("LP soft values" in rows, "LP stream checked")
+
+    bad = fresh("corrupt_drop_flag", folder)
+    edit_rows(bad, "hp.txt", 5, lambda r: np.column_stack([r[:, 0], np.zeros(len(r), dtype=np.int64), r[:, 2:]]))
+    rows, _ = run_checker(bad)
+    expect(rows.get("drop flags") is False, "missing drop flag not found")
+
+    bad = fresh("corrupt_lp_split", folder)
+    edit_rows(bad, "lp.txt", 5, lambda r: r[:-7])
+    rows, _ = run_checker(bad)
+    expect(rows.get("LP whole symbols") is False, "split LP symbol not found")
+
+
+@test
+def checker_count_restart():
+    folder = os.path.join(SCRATCH, "restart")
+    shutil.rmtree(folder, ignore_errors=True)
+    gen.generate("reset_core_2k", folder, seed=1)
+    emulate.emulate(folder, restart=16)
+    rows, report = run_checker(folder)
+    if not all(rows.values()):
+        report.print(folder)
+    expect(all(rows.values()), "symbol counts that restart after a reset must pass")
+
+
+@test
+def checker_cycle_limit():
+    folder = os.path.join(SCRATCH, "cycles")
+    shutil.rmtree(folder, ignore_errors=True)
+    gen.generate("cycles_8k_g32", folder, seed=1)
+    emulate.emulate(folder)
+    rows, _ = run_checker(folder)
+    expect(rows.get("cycle use") is True, "cycle use within the limit")
+    edit_pairs(folder, "CYCLES_MAX", int(0.9 * 388608))
+    rows, _ = run_checker(folder)
+    expect(rows.get("cycle use") is False, "cycle use beyond 85% not found")
+
+
+def main():
+    os.makedirs(SCRATCH, exist_ok=True)
+    names = sys.argv[1:]
+    failed = 0
+    for function in TESTS:
+        if names and function.__name__ not in names:
+            continue
+        started = time.time()
+        try:
+            function()
+            status = "PASS"
+        except Exception:
+            status = "FAIL"
+            failed += 1
+            traceback.print_exc()
+        print(f"{status}  {function.__name__} ({time.time() - started:.1f} s)", flush=True)
+    print(f"{'PASS' if failed == 0 else 'FAIL'}: {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
