@@ -21,8 +21,8 @@ lint-verilator:
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(SMALL_F) --top-module scv_demod
 
 lint-slang:
-	slang --quiet -Weverything --top scv_demod -f $(SHIPPED_F)
-	slang --quiet -Weverything --top scv_demod -f $(SMALL_F)
+	slang --quiet -Werror --top scv_demod -f $(SHIPPED_F)
+	slang --quiet -Werror --top scv_demod -f $(SMALL_F)
 
 # Self-checking unit and top-level tests, known issues excepted
 test:

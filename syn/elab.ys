@@ -1,5 +1,5 @@
 # Elaboration check of the shipped build
-read_slang -f rtl/scv_demod.f --top scv_demod
+read_slang --ignore-assertions -D SYNTHESIS -f rtl/scv_demod.f --top scv_demod
 hierarchy -check -top scv_demod
 proc
 flatten
