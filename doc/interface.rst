@@ -31,7 +31,9 @@ Ports
      - in
      - 2 x 12
      - ADC words per branch, two's complement, sampled on ``clk_adc``. ``adc_q``
-       is ignored for real low-IF input
+       is ignored for real low-IF input. At low IF the wanted spectrum lies
+       above 32/7 MHz and is not inverted, so ``adc_i`` mixed by (-j)^n gives
+       the baseband signal
    * - ``clk``
      - in
      - 1
@@ -48,7 +50,9 @@ Ports
    * - ``agc_word``
      - out
      - 2 x 12
-     - tuner gain word per branch, unsigned, registered on ``clk``
+     - tuner gain word per branch, unsigned, registered on ``clk``. A larger
+       word asks for more gain. The testbench tuner applies
+       (``agc_word`` - 2048)/32 dB
    * - ``afc_word``
      - out
      - 24
@@ -163,7 +167,8 @@ Sequencer bound
 Every waiting state of the sequencer has a timeout. From any state the
 sequencer reaches ``SEARCH`` or ``TRACK`` within 4 x 10240 resampled samples
 (four 8K symbols at guard 1/4), or within the starvation timeout when no
-sample arrives, whichever is larger.
+sample arrives, whichever is larger. After a step of ``afc_word`` the bound
+grows by ``TUNER_SETTLE`` x 1024 cycles.
 
 Configuration
 -------------
@@ -188,8 +193,8 @@ output buffer leave whole. Other fields take effect with the next framed
 symbol and no symbol is lost.
 
 A commit written in the same cycle as a boundary strobe applies at the
-following strobe. Shadow writes made while a commit is pending are included in
-it.
+following strobe. Shadow writes made while a commit is pending, including one in
+the strobe cycle itself, are included in it.
 
 Registers
 ---------
@@ -338,7 +343,9 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
      - [11:0] measured delay spread in samples, [13:12] frequency interpolator
        set in use
 
-Statistics (``stat``) are 32-bit saturating counters, cleared by any write.
+Statistics (``stat``) are 32-bit saturating counters, cleared by any write. An
+event in the cycle of the clearing write leaves the counter at 1. An access to an
+address that is not a multiple of 4 answers ``pslverr``.
 
 Shadow configuration, with the active copy at offset + 0x80 (read-only):
 
@@ -392,7 +399,7 @@ Shadow configuration, with the active copy at offset + 0x80 (read-only):
      - ``CFG_TIMING``
      - 0x04000000
      - [15:0] ``TUNER_SETTLE`` in units of 1024 cycles, [31:16] ``STARVE`` in
-       units of 64 cycles
+       units of 64 cycles (0 turns starvation detection off)
    * - 0x124
      - ``CFG_LOCK``
      - 0x00000042
@@ -527,7 +534,8 @@ values.
      - 
      - last beat of the symbol
 
-The bits of a symbol leave in the order of its output cells u = 0 to D-1, and
+The symbol count and the drop flag are the same on every beat of a symbol. The
+bits of a symbol leave in the order of its output cells u = 0 to D-1, and
 within a cell in rising bit index e. Without hierarchy every bit goes to the HP
 port and the LP port is idle. With hierarchy (``ALPHA`` not 0) bits 0 and 1 of
 every cell go to HP and the rest to LP, so HP carries D beats and LP D or 2D.
@@ -572,7 +580,16 @@ For a coordinate u in unnormalized units (grid spacing 2) the bit metrics
 before CSI weighting are: sign bit, u; 16-QAM magnitude bit, abs(u) - (alpha +
 1); 64-QAM first magnitude bit, abs(u) - (alpha + 3); 64-QAM second magnitude
 bit, abs(abs(u) - (alpha + 3)) - 2. A soft value is the metric times CSI/64,
-times 2 for 4-bit or 1 for 3-bit soft bits, rounded and saturated.
+times 2 for 4-bit or 1 for 3-bit soft bits, rounded half away from zero and
+saturated.
+
+A top-level test compares soft values with the reference model on the same
+samples. At least 99 % of them must be within 1 of the model's value, and at
+least 99.5 % of those whose model value is 2 or more in magnitude must have the
+same sign. The uncoded bit error rate, taken from the signs with a soft value of
+0 counted as half an error, must not exceed 1.3 times the model's plus 2e-4. The
+first symbol after an acquisition is left out of the value comparison, because
+its CSI uses a running mean.
 
 Monitor stream
 ~~~~~~~~~~~~~~
@@ -608,7 +625,8 @@ Monitor stream
      - 
      - last active carrier of the symbol
 
-The monitor carries every active cell of every symbol that reaches the
+A continual pilot that is also a scattered pilot in the symbol's phase has
+kind 1. The monitor carries every active cell of every symbol that reaches the
 equalizer, in carrier order, at unit mean power for data cells. It has a
 16-entry FIFO. A cell that finds the FIFO full is dropped and counted, sets
 ``IRQ_STATUS.MON_DROP``, and the next beat that leaves carries the gap flag. A
@@ -619,14 +637,16 @@ CSI is sum\ :sub:`b` abs(H\ :sub:`b`)\ :sup:`2` / s\ :sub:`b` for the cell's
 carrier, where H is the channel estimate and s the tracked noise power of
 branch b, scaled so that the mean over the previous symbol's data cells reads
 64, and saturated at 255. The first symbol after acquisition uses its own
-running mean.
+running mean. A top-level test requires at least 95 % of the data cells' CSI
+values to be within 8 or 15 % of the model's, whichever is larger.
 
 Equalized cells are x = sum\ :sub:`b` conj(H\ :sub:`b`) Y\ :sub:`b` /
 s\ :sub:`b` divided by sum\ :sub:`b` abs(H\ :sub:`b`)\ :sup:`2` /
 s\ :sub:`b`. A top-level test compares them with the reference model as an
 error vector: the MER of the RTL cells, measured against the model's cells,
 must exceed the model's own MER by 10 dB or more, and the RTL's MER must be
-within 0.3 dB of the model's.
+within 0.3 dB of the model's. The model's cells are computed for the block's
+FFT window positions and pilot history, which the test finds from the data.
 
 MER
 ~~~
