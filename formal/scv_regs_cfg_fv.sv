@@ -34,6 +34,7 @@ module scv_regs_cfg_fv
 
   scv_cfg_t                      cfg;
   logic                          rx_enable;
+  logic                          resync;
   logic                          pready;
   logic                          pslverr;
   logic                          irq;
@@ -62,6 +63,7 @@ module scv_regs_cfg_fv
       .pslverr         (pslverr),
       .cfg             (cfg),
       .rx_enable       (rx_enable),
+      .resync          (resync),
       .boundary        (boundary),
       .busy_modes      (busy_modes),
       .ctrl_status     (ctrl_status),

@@ -22,6 +22,7 @@ module scv_ctrl
     input scv_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     enable,
+    input logic     resync,
     input logic     sample_valid,
     input logic     sample_gap,
 
@@ -250,7 +251,7 @@ module scv_ctrl
   assign excursion_over = (excursion_q >= EXCURSION_LIMIT);
   assign starving = (cfg.starve_timeout != '0) && !starve_fired_q
                   && (TIMER_W'(starve_q) >= starve_limit);
-  assign resync_change = (resync_fields != resync_prev_q);
+  assign resync_change = (resync_fields != resync_prev_q) || resync;
   assign snapshot = boundary_q && run_q;
   assign acquiring = (state_q == SEQ_COARSE) || (state_q == SEQ_FFT_START)
                    || (state_q == SEQ_INT_FREQ) || (state_q == SEQ_FILL)

@@ -33,6 +33,7 @@ module scv_regs
 
     output scv_cfg_t       cfg,
     output logic           rx_enable,
+    output logic           resync,
     input  logic           boundary,
     input  logic     [1:0] busy_modes,
 
@@ -604,9 +605,8 @@ module scv_regs
   assign cfg = active_q;
   assign irq = irq_q && alive_q;
 
-  // RESYNC drops the enable for one cycle, which sends the sequencer back
-  // through search. There is no separate resync port towards scv_ctrl.
-  assign rx_enable = enable_q && !resync_q;
+  assign rx_enable = enable_q;
+  assign resync    = resync_q && enable_q;
 
   // Statistics and monitor values
   logic [NUM_STATS-1:0] stat_event;

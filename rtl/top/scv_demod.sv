@@ -64,6 +64,7 @@ module scv_demod
   // Configuration
   scv_cfg_t                        cfg;
   logic                            rx_enable;
+  logic                            resync;
   logic                            boundary;
   scv_tag_t                        boundary_tag;
 
@@ -437,6 +438,7 @@ module scv_demod
     .rst_n            (rst_core_n),
     .cfg              (cfg),
     .enable           (rx_enable),
+    .resync           (resync),
     .sample_valid     (front_valid),
     .sample_gap       (sample_gap),
     .presync_cmd      (presync_cmd),
@@ -497,6 +499,7 @@ module scv_demod
     .pslverr          (pslverr),
     .cfg              (cfg),
     .rx_enable        (rx_enable),
+    .resync           (resync),
     .boundary         (boundary),
     .busy_modes       (busy_modes),
     .ctrl_status      (ctrl_status),

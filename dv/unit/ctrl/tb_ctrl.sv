@@ -841,6 +841,7 @@ module tb_ctrl;
       .rst_n           (vif.rst_n),
       .cfg             (vif.cfg),
       .enable          (vif.enable),
+      .resync          (1'b0),
       .sample_valid    (vif.sample_valid),
       .sample_gap      (vif.sample_gap),
       .presync_cmd     (vif.presync_cmd),

@@ -24,6 +24,7 @@ interface regs_if
 
   scv_cfg_t                                  cfg;
   logic                                      rx_enable;
+  logic                                      resync;
   logic                                      boundary;
   logic              [             1:0]      busy_modes;
   scv_ctrl_status_t                          ctrl_status;
@@ -486,6 +487,7 @@ package tb_regs_pkg;
 
     task automatic test_enable_resync();
       bit saw_low;
+      int saw_pulse = 0;
       expect_write(18'h004, 32'h1, 0, "CTRL.ENABLE");
       check(vif.rx_enable, "rx_enable follows ENABLE");
       expect_read(18'h004, 32'h1, "CTRL readback");
@@ -495,9 +497,11 @@ package tb_regs_pkg;
         repeat (6) begin
           @(posedge vif.clk);
           if (!vif.rx_enable) saw_low = 1;
+          if (vif.resync) saw_pulse++;
         end
       join
-      check(saw_low, "RESYNC drops rx_enable for a cycle");
+      check(!saw_low, "RESYNC keeps rx_enable");
+      check(saw_pulse == 1, "RESYNC gives one resync pulse");
       check(vif.rx_enable, "rx_enable back after RESYNC");
       expect_read(18'h004, 32'h1, "RESYNC reads 0");
       expect_write(18'h004, 32'h0, 0, "CTRL disable");
@@ -901,6 +905,7 @@ module tb_regs;
       .pslverr         (vif.pslverr),
       .cfg             (vif.cfg),
       .rx_enable       (vif.rx_enable),
+      .resync          (vif.resync),
       .boundary        (boundary),
       .busy_modes      (vif.busy_modes),
       .ctrl_status     (ctrl_status),
