@@ -1,0 +1,52 @@
+# Equalizer unit test
+TB_TOP := tb_eq
+include ../../common.mk
+
+# Keep the source folders free of byte code
+export PYTHONDONTWRITEBYTECODE := 1
+
+BUILD := $(BUILD_ROOT)/eq
+SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/eq/eq.f)) tb_eq.sv
+SEED  ?= 7
+
+.PHONY: test test_full test_small lint clean
+
+# The small build used by the proofs: 16 carriers, 6-bit carrier index
+SMALL_BUILD := $(BUILD)/small
+
+$(BUILD)/obj/V$(TB_TOP): $(SRCS)
+	mkdir -p $(BUILD)
+	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj $(SRCS)
+
+test: test_full test_small
+
+test_full: $(BUILD)/obj/V$(TB_TOP)
+	$(PYTHON) gen_eq.py --seed $(SEED) --out $(BUILD)/stim.txt
+	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +stim=$(BUILD)/stim.txt +out=$(BUILD)/out.txt \
+	  +mon=$(BUILD)/mon.txt +summary=$(BUILD)/summary.txt +split=800
+	$(PYTHON) check_eq.py $(BUILD)/stim.txt $(BUILD)/out.txt $(BUILD)/mon.txt 800 $(BUILD)/summary.txt
+	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +stim=$(BUILD)/stim.txt +out=$(BUILD)/out.txt \
+	  +mon=$(BUILD)/mon.txt +summary=$(BUILD)/summary.txt +split=800 +reset_at=1300
+	$(PYTHON) check_eq.py $(BUILD)/stim.txt $(BUILD)/out.txt $(BUILD)/mon.txt 800 $(BUILD)/summary.txt
+
+$(SMALL_BUILD)/obj/V$(TB_TOP): $(SRCS)
+	mkdir -p $(SMALL_BUILD)
+	$(VERILATOR) $(VFLAGS_COMMON) +define+SCV_SMALL -Mdir $(SMALL_BUILD)/obj $(SRCS)
+
+test_small: $(SMALL_BUILD)/obj/V$(TB_TOP)
+	$(PYTHON) gen_eq.py --seed $(SEED) --symbols 40 --cells 14 --carriers 16 --out $(SMALL_BUILD)/stim.txt
+	$(SMALL_BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +stim=$(SMALL_BUILD)/stim.txt \
+	  +out=$(SMALL_BUILD)/out.txt +mon=$(SMALL_BUILD)/mon.txt +summary=$(SMALL_BUILD)/summary.txt +split=200
+	$(PYTHON) check_eq.py $(SMALL_BUILD)/stim.txt $(SMALL_BUILD)/out.txt $(SMALL_BUILD)/mon.txt 200 \
+	  $(SMALL_BUILD)/summary.txt
+
+LINT_SRCS := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/eq/eq.f))
+
+lint:
+	$(VERILATOR) --lint-only -Wall lint.vlt --top-module scv_eq $(LINT_SRCS)
+	$(VERILATOR) --lint-only -Wall lint.vlt +define+SCV_SMALL --top-module scv_eq $(LINT_SRCS)
+	slang --top scv_eq $(LINT_SRCS)
+	slang -DSCV_SMALL --top scv_eq $(LINT_SRCS)
+
+clean:
+	rm -rf $(BUILD)

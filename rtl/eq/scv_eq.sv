@@ -1,0 +1,608 @@
+// Maximal-ratio combining equalizer with CSI and the monitor stream
+//
+// Each cell is combined as sum(conj(H_b) Y_b / s_b) / sum(|H_b|^2 / s_b), with
+// the reciprocal of the denominator from a seed table and Newton steps. CSI is
+// the same denominator scaled so that the previous symbol's data cells average
+// 64, using a second reciprocal of that symbol's sum. The pipeline never
+// stalls, because the input is admitted against credits in the output FIFO,
+// and a copy of every cell goes to the monitor FIFO or is dropped there.
+module scv_eq
+  import scv_pkg::*;
+#(
+    parameter type chcell_t = scv_chcell_t,
+    parameter type eqcell_t = scv_eqcell_t
+) (
+    input  logic                          clk,
+    // The reset also disables the concurrent assertions, which Verilator sees
+    // as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                          rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                          in_valid,
+    output logic                          in_ready,
+    input  chcell_t                       in_cell,
+    output logic                          out_valid,
+    input  logic                          out_ready,
+    output eqcell_t                       out_cell,
+    output logic                          m_axis_mon_tvalid,
+    input  logic                          m_axis_mon_tready,
+    output logic    [     AXIS_MON_W-1:0] m_axis_mon_tdata,
+    output logic    [AXIS_MON_USER_W-1:0] m_axis_mon_tuser,
+    output logic                          m_axis_mon_tlast,
+    output logic                          mon_drop,
+    output logic    [                1:0] busy_modes
+);
+
+  localparam int unsigned PROD_W = CELL_W + CHAN_W;
+  localparam int unsigned NUM_W = PROD_W + 3;
+  localparam int unsigned DEN_W = PROD_W + 2;
+  localparam int unsigned SUM_W = DEN_W + CARRIER_W + 1;
+  localparam int unsigned COUNT_W = CARRIER_W + 1;
+  localparam int unsigned NOISE_SHIFT_W = 4;
+  localparam int unsigned DEN_LZ_W = $clog2(DEN_W + 1);
+  localparam int unsigned SUM_LZ_W = $clog2(SUM_W + 1);
+  localparam int unsigned MANT_W = 17;
+  localparam int unsigned RECIP_W = 18;
+  localparam int unsigned RECIP_LATENCY = 9;
+  localparam int unsigned NORM_W = DEN_W + 3;
+  localparam int unsigned NORM_DROP = 10;
+  localparam int unsigned X_PROD_W = NORM_W - NORM_DROP + RECIP_W + 1;
+  localparam int unsigned X_SHIFT = (RECIP_W - 1) + (DEN_W - 1) - EQ_FRAC - NORM_DROP;
+  localparam int unsigned CSI_PROD_W = MANT_W + RECIP_W;
+  localparam int unsigned RATIO_W = 18;
+  localparam int unsigned SCALED_W = RATIO_W + COUNT_W;
+  localparam int CSI_SHIFT_BIAS = int'(SUM_W) - int'(DEN_W) + 10;
+  localparam int unsigned LATENCY = 19;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OCC_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned MODE_CNT_W = OCC_W;
+  localparam int signed X_MAX = (1 <<< (EQ_W - 1)) - 1;
+
+  typedef struct packed {
+    logic [AXIS_MON_W-1:0]      data;
+    logic [AXIS_MON_USER_W-1:0] user;
+    logic                       last;
+  } mon_beat_t;
+
+  // Admission against output credits
+  logic             in_fire;
+  logic             out_fire;
+  logic [OCC_W-1:0] occupancy;
+  logic             running;
+
+  assign in_ready = running && (occupancy < OCC_W'(OUT_DEPTH));
+  assign in_fire  = in_valid && in_ready;
+  assign out_fire = out_valid && out_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running   <= 1'b0;
+      occupancy <= '0;
+    end else begin
+      running   <= 1'b1;
+      occupancy <= occupancy + OCC_W'(in_fire) - OCC_W'(out_fire);
+    end
+  end
+
+  // Header and valid pipeline
+  scv_cell_hdr_t             hdr_q   [1:LATENCY];
+  logic          [LATENCY:1] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LATENCY-1:1], in_fire};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hdr_q[1] <= in_cell.hdr;
+    for (int s = 2; s <= int'(LATENCY); s++) begin
+      hdr_q[s] <= hdr_q[s-1];
+    end
+  end
+
+  // Input register
+  scv_cell_val_t [NUM_BRANCHES-1:0] y_1;
+  scv_chan_val_t [NUM_BRANCHES-1:0] h_1;
+
+  always_ff @(posedge clk) begin
+    y_1 <= in_cell.y;
+    h_1 <= in_cell.h;
+  end
+
+  // Products
+  logic signed [PROD_W-1:0] hr_yr_2[NUM_BRANCHES];
+  logic signed [PROD_W-1:0] hi_yi_2[NUM_BRANCHES];
+  logic signed [PROD_W-1:0] hr_yi_2[NUM_BRANCHES];
+  logic signed [PROD_W-1:0] hi_yr_2[NUM_BRANCHES];
+  logic signed [PROD_W-1:0] hr_hr_2[NUM_BRANCHES];
+  logic signed [PROD_W-1:0] hi_hi_2[NUM_BRANCHES];
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+      hr_yr_2[b] <= h_1[b].re * y_1[b].re;
+      hi_yi_2[b] <= h_1[b].im * y_1[b].im;
+      hr_yi_2[b] <= h_1[b].re * y_1[b].im;
+      hi_yr_2[b] <= h_1[b].im * y_1[b].re;
+      hr_hr_2[b] <= h_1[b].re * h_1[b].re;
+      hi_hi_2[b] <= h_1[b].im * h_1[b].im;
+    end
+  end
+
+  // Per-branch terms
+  logic signed [NUM_W-1:0] num_re_3[NUM_BRANCHES];
+  logic signed [NUM_W-1:0] num_im_3[NUM_BRANCHES];
+  logic        [DEN_W-1:0] pow_3   [NUM_BRANCHES];
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+      num_re_3[b] <= NUM_W'(hr_yr_2[b]) + NUM_W'(hi_yi_2[b]);
+      num_im_3[b] <= NUM_W'(hr_yi_2[b]) - NUM_W'(hi_yr_2[b]);
+      pow_3[b]    <= DEN_W'($unsigned(hr_hr_2[b])) + DEN_W'($unsigned(hi_hi_2[b]));
+    end
+  end
+
+  // Noise weighting
+  // Per-carrier noise tracking is not built yet, so s_b = 1 for every branch
+  // and the weight is a shift of zero. The stage keeps its place in the pipe.
+  logic        [NUM_BRANCHES-1:0][NOISE_SHIFT_W-1:0] noise_shift;
+  logic signed [       NUM_W-1:0]                    num_re_4    [NUM_BRANCHES];
+  logic signed [       NUM_W-1:0]                    num_im_4    [NUM_BRANCHES];
+  logic        [       DEN_W-1:0]                    pow_4       [NUM_BRANCHES];
+
+  assign noise_shift = '0;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+      num_re_4[b] <= num_re_3[b] >>> noise_shift[b];
+      num_im_4[b] <= num_im_3[b] >>> noise_shift[b];
+      pow_4[b]    <= pow_3[b] >> noise_shift[b];
+    end
+  end
+
+  // Branch sums
+  logic signed [NUM_W-1:0] num_re_5;
+  logic signed [NUM_W-1:0] num_im_5;
+  logic        [DEN_W-1:0] den_5;
+  logic signed [NUM_W-1:0] num_re_sum;
+  logic signed [NUM_W-1:0] num_im_sum;
+  logic        [DEN_W-1:0] den_sum;
+
+  always_comb begin
+    num_re_sum = '0;
+    num_im_sum = '0;
+    den_sum    = '0;
+    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+      num_re_sum = num_re_sum + num_re_4[b];
+      num_im_sum = num_im_sum + num_im_4[b];
+      den_sum    = den_sum + pow_4[b];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    num_re_5 <= num_re_sum;
+    num_im_5 <= num_im_sum;
+    den_5    <= den_sum;
+  end
+
+  // CSI normalization sum
+  // The first symbol after acquisition or reset has no previous mean, so it is
+  // scaled by its own running mean over the data cells up to this cell.
+  logic               data_5;
+  logic               first_5;
+  logic               last_5;
+  logic               running_now;
+  logic               running_sym;
+  logic [  SUM_W-1:0] sum_acc;
+  logic [COUNT_W-1:0] cnt_acc;
+  logic [  SUM_W-1:0] sum_prev;
+  logic [COUNT_W-1:0] cnt_prev;
+  logic               prev_valid;
+  logic [  SUM_W-1:0] base_sum;
+  logic [COUNT_W-1:0] base_cnt;
+  logic [  SUM_W-1:0] run_sum;
+  logic [COUNT_W-1:0] run_cnt;
+  logic [  SUM_W-1:0] total_sum;
+  logic [COUNT_W-1:0] total_cnt;
+  logic [  SUM_W-1:0] sel_sum_6;
+  logic [COUNT_W-1:0] sel_cnt_6;
+
+  assign data_5      = valid_q[5] && (hdr_q[5].kind == CELL_DATA);
+  assign first_5     = valid_q[5] && hdr_q[5].first;
+  assign last_5      = valid_q[5] && hdr_q[5].last;
+  assign running_now = first_5 ? (hdr_q[5].tag.flags.restart || !prev_valid) : running_sym;
+  assign base_sum    = first_5 ? '0 : sum_acc;
+  assign base_cnt    = first_5 ? '0 : cnt_acc;
+  assign run_sum     = base_sum + SUM_W'(den_5);
+  assign run_cnt     = base_cnt + 1'b1;
+  assign total_sum   = data_5 ? run_sum : base_sum;
+  assign total_cnt   = data_5 ? run_cnt : base_cnt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_sym <= 1'b1;
+      sum_acc     <= '0;
+      cnt_acc     <= '0;
+      sum_prev    <= '0;
+      cnt_prev    <= '0;
+      prev_valid  <= 1'b0;
+    end else if (valid_q[5]) begin
+      running_sym <= running_now;
+      sum_acc     <= total_sum;
+      cnt_acc     <= total_cnt;
+      if (last_5 && (total_cnt != '0) && (total_sum != '0)) begin
+        sum_prev   <= total_sum;
+        cnt_prev   <= total_cnt;
+        prev_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sel_sum_6 <= running_now ? run_sum : sum_prev;
+    sel_cnt_6 <= running_now ? run_cnt : cnt_prev;
+  end
+
+  // Reciprocals of the cell power and of the symbol sum
+  logic                den_zero_14;
+  logic [DEN_LZ_W-1:0] den_lz_14;
+  logic [  MANT_W-1:0] den_mant_14;
+  logic [ RECIP_W-1:0] den_recip_14;
+  logic                sum_zero_15;
+  logic [SUM_LZ_W-1:0] sum_lz_15;
+  logic [ RECIP_W-1:0] sum_recip_15;
+  // Only the reciprocal of the sum is needed, not its mantissa
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  MANT_W-1:0] sum_mant_15;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  scv_eq_recip #(
+      .IN_W(DEN_W)
+  ) u_den_recip (
+      .clk      (clk),
+      .in_value (den_5),
+      .out_zero (den_zero_14),
+      .out_lz   (den_lz_14),
+      .out_mant (den_mant_14),
+      .out_recip(den_recip_14)
+  );
+
+  scv_eq_recip #(
+      .IN_W(SUM_W)
+  ) u_sum_recip (
+      .clk      (clk),
+      .in_value (sel_sum_6),
+      .out_zero (sum_zero_15),
+      .out_lz   (sum_lz_15),
+      .out_mant (sum_mant_15),
+      .out_recip(sum_recip_15)
+  );
+
+  // Delay lines to the reciprocal outputs
+  logic signed [        NUM_W-1:0]              num_re_dly[RECIP_LATENCY];
+  logic signed [        NUM_W-1:0]              num_im_dly[RECIP_LATENCY];
+  logic        [RECIP_LATENCY-1:0][COUNT_W-1:0] cnt_dly;
+
+  always_ff @(posedge clk) begin
+    num_re_dly[0] <= num_re_5;
+    num_im_dly[0] <= num_im_5;
+    for (int s = 1; s < int'(RECIP_LATENCY); s++) begin
+      num_re_dly[s] <= num_re_dly[s-1];
+      num_im_dly[s] <= num_im_dly[s-1];
+    end
+    cnt_dly <= {cnt_dly[RECIP_LATENCY-2:0], sel_cnt_6};
+  end
+
+  // Normalize the numerator by the denominator shift
+  localparam int unsigned WIDE_W = NUM_W + DEN_W;
+
+  logic signed [  WIDE_W-1:0] wide_re;
+  logic signed [  WIDE_W-1:0] wide_im;
+  // The low bits fall away when the quotient is formed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [  NORM_W-1:0] norm_re_15;
+  logic signed [  NORM_W-1:0] norm_im_15;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       ovf_re_15;
+  logic                       ovf_im_15;
+  logic                       neg_re_15;
+  logic                       neg_im_15;
+  logic                       den_zero_15;
+  logic        [DEN_LZ_W-1:0] den_lz_15;
+  logic        [  MANT_W-1:0] den_mant_15;
+  logic        [ RECIP_W-1:0] den_recip_15;
+
+  assign wide_re = WIDE_W'(num_re_dly[RECIP_LATENCY-1]) <<< den_lz_14;
+  assign wide_im = WIDE_W'(num_im_dly[RECIP_LATENCY-1]) <<< den_lz_14;
+
+  always_ff @(posedge clk) begin
+    norm_re_15   <= NORM_W'(wide_re);
+    norm_im_15   <= NORM_W'(wide_im);
+    ovf_re_15    <= !(&wide_re[WIDE_W-1:NORM_W-1] || !(|wide_re[WIDE_W-1:NORM_W-1]));
+    ovf_im_15    <= !(&wide_im[WIDE_W-1:NORM_W-1] || !(|wide_im[WIDE_W-1:NORM_W-1]));
+    neg_re_15    <= wide_re[WIDE_W-1];
+    neg_im_15    <= wide_im[WIDE_W-1];
+    den_zero_15  <= den_zero_14;
+    den_lz_15    <= den_lz_14;
+    den_mant_15  <= den_mant_14;
+    den_recip_15 <= den_recip_14;
+  end
+
+  // Quotient and CSI ratio products
+  logic signed [        X_PROD_W-1:0] x_prod_re_16;
+  logic signed [        X_PROD_W-1:0] x_prod_im_16;
+  logic                               x_sat_re_16;
+  logic                               x_sat_im_16;
+  logic                               x_neg_re_16;
+  logic                               x_neg_im_16;
+  logic                               x_zero_16;
+  logic        [      CSI_PROD_W-1:0] ratio_16;
+  logic                               csi_zero_16;
+  logic signed [                 7:0] csi_shift_16;
+  logic        [         COUNT_W-1:0] cnt_16;
+
+  logic signed [NORM_W-NORM_DROP-1:0] trunc_re;
+  logic signed [NORM_W-NORM_DROP-1:0] trunc_im;
+
+  assign trunc_re = norm_re_15[NORM_W-1:NORM_DROP];
+  assign trunc_im = norm_im_15[NORM_W-1:NORM_DROP];
+
+  always_ff @(posedge clk) begin
+    x_prod_re_16 <= X_PROD_W'(trunc_re) * X_PROD_W'($signed({1'b0, den_recip_15}));
+    x_prod_im_16 <= X_PROD_W'(trunc_im) * X_PROD_W'($signed({1'b0, den_recip_15}));
+    x_sat_re_16 <= ovf_re_15;
+    x_sat_im_16 <= ovf_im_15;
+    x_neg_re_16 <= neg_re_15;
+    x_neg_im_16 <= neg_im_15;
+    x_zero_16 <= den_zero_15;
+    ratio_16 <= den_mant_15 * sum_recip_15;
+    csi_zero_16 <= den_zero_15 || sum_zero_15;
+    csi_shift_16 <= 8'(signed'({1'b0, den_lz_15})) - 8'(signed'({1'b0, sum_lz_15}))
+        + 8'(CSI_SHIFT_BIAS);
+    cnt_16 <= cnt_dly[RECIP_LATENCY-1];
+  end
+
+  // Round and saturate the cell, scale the CSI by the cell count
+  scv_eq_val_t                x_17;
+  logic        [SCALED_W-1:0] scaled_17;
+  logic                       csi_zero_17;
+  logic signed [         7:0] csi_shift_17;
+
+  function automatic logic signed [EQ_W-1:0] round_sat(input logic signed [X_PROD_W-1:0] value,
+                                                       input logic sat, input logic negative,
+                                                       input logic zero);
+    logic signed [X_PROD_W-1:0] rounded;
+    rounded = (value + (X_PROD_W'(1) <<< (X_SHIFT - 1))) >>> X_SHIFT;
+    if (zero) begin
+      return '0;
+    end else if (sat) begin
+      return negative ? EQ_W'(-X_MAX) : EQ_W'(X_MAX);
+    end else if (rounded > X_PROD_W'(X_MAX)) begin
+      return EQ_W'(X_MAX);
+    end else if (rounded < -X_PROD_W'(X_MAX)) begin
+      return EQ_W'(-X_MAX);
+    end else begin
+      return EQ_W'(rounded);
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    x_17.re      <= round_sat(x_prod_re_16, x_sat_re_16, x_neg_re_16, x_zero_16);
+    x_17.im      <= round_sat(x_prod_im_16, x_sat_im_16, x_neg_im_16, x_zero_16);
+    scaled_17    <= RATIO_W'(ratio_16 >> RECIP_W - 1) * cnt_16;
+    csi_zero_17  <= csi_zero_16;
+    csi_shift_17 <= csi_shift_16;
+  end
+
+  // CSI shift, keeping one extra bit for rounding
+  scv_eq_val_t                x_18;
+  logic        [SCALED_W-1:0] half_18;
+  logic                       csi_sat_18;
+  logic                       csi_zero_18;
+
+  always_ff @(posedge clk) begin
+    x_18        <= x_17;
+    csi_zero_18 <= csi_zero_17;
+    csi_sat_18  <= (csi_shift_17 <= 0);
+    if (csi_shift_17 <= 0 || csi_shift_17 > 8'(SCALED_W)) begin
+      half_18 <= '0;
+    end else begin
+      half_18 <= scaled_17 >> (csi_shift_17 - 1);
+    end
+  end
+
+  // CSI round and saturate
+  scv_eq_val_t                x_19;
+  logic        [   CSI_W-1:0] csi_19;
+  logic        [SCALED_W-1:0] csi_round;
+
+  assign csi_round = (half_18 + 1'b1) >> 1;
+
+  always_ff @(posedge clk) begin
+    x_19 <= x_18;
+    if (csi_zero_18) begin
+      csi_19 <= '0;
+    end else if (csi_sat_18 || csi_round > SCALED_W'((1 << CSI_W) - 1)) begin
+      csi_19 <= '1;
+    end else begin
+      csi_19 <= CSI_W'(csi_round);
+    end
+  end
+
+  // Output FIFO
+  eqcell_t             pipe_cell;
+  logic                out_empty;
+  logic                out_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [OCC_W-1:0] out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    pipe_cell     = '0;
+    pipe_cell.hdr = hdr_q[LATENCY];
+    pipe_cell.x   = x_19;
+    pipe_cell.csi = csi_19;
+  end
+
+  scv_eq_fifo #(
+      .data_t(eqcell_t),
+      .DEPTH (OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (valid_q[LATENCY]),
+      .push_data(pipe_cell),
+      .pop      (out_fire),
+      .head     (out_cell),
+      .empty    (out_empty),
+      .full     (out_full),
+      .count    (out_count)
+  );
+
+  assign out_valid = !out_empty;
+
+  // Monitor FIFO, dropping at its input when full
+  localparam int unsigned MON_COUNT_W = $clog2(MON_FIFO_DEPTH + 1);
+
+  mon_beat_t                   mon_beat;
+  mon_beat_t                   mon_head;
+  logic                        mon_push;
+  logic                        mon_empty;
+  logic                        mon_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [MON_COUNT_W-1:0] mon_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        gap_pending;
+
+  always_comb begin
+    mon_beat             = '0;
+    mon_beat.data[11:0]  = x_19.re;
+    mon_beat.data[23:12] = x_19.im;
+    mon_beat.data[31:24] = csi_19;
+    mon_beat.user[15:0]  = hdr_q[LATENCY].tag.count;
+    mon_beat.user[28:16] = 13'(hdr_q[LATENCY].carrier);
+    mon_beat.user[29]    = gap_pending;
+    mon_beat.user[31:30] = hdr_q[LATENCY].kind[1:0];
+    mon_beat.last        = hdr_q[LATENCY].last;
+  end
+
+  assign mon_push = valid_q[LATENCY] && !mon_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_pending <= 1'b0;
+      mon_drop    <= 1'b0;
+    end else begin
+      mon_drop <= valid_q[LATENCY] && mon_full;
+      if (valid_q[LATENCY]) begin
+        gap_pending <= mon_full;
+      end
+    end
+  end
+
+  scv_eq_fifo #(
+      .data_t(mon_beat_t),
+      .DEPTH (MON_FIFO_DEPTH)
+  ) u_mon_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (mon_push),
+      .push_data(mon_beat),
+      .pop      (m_axis_mon_tvalid && m_axis_mon_tready),
+      .head     (mon_head),
+      .empty    (mon_empty),
+      .full     (mon_full),
+      .count    (mon_count)
+  );
+
+  assign m_axis_mon_tvalid = !mon_empty;
+  assign m_axis_mon_tdata  = mon_head.data;
+  assign m_axis_mon_tuser  = mon_head.user;
+  assign m_axis_mon_tlast  = mon_head.last;
+
+  // Symbols held, per mode
+  logic [1:0][MODE_CNT_W-1:0] mode_cells;
+  logic                       in_mode;
+  logic                       out_mode;
+
+  assign in_mode  = in_cell.hdr.tag.cfg.mode;
+  assign out_mode = out_cell.hdr.tag.cfg.mode;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_cells <= '0;
+    end else begin
+      for (int m = 0; m < 2; m++) begin
+        mode_cells[m] <= mode_cells[m] + MODE_CNT_W'(in_fire && (in_mode == 1'(m)))
+            - MODE_CNT_W'(out_fire && (out_mode == 1'(m)));
+      end
+    end
+  end
+
+  assign busy_modes[0] = (mode_cells[0] != '0);
+  assign busy_modes[1] = (mode_cells[1] != '0);
+
+`ifndef SYNTHESIS
+  // Output order within a symbol
+  logic [CARRIER_W-1:0] last_carrier;
+  logic [SYM_CNT_W-1:0] last_count;
+  logic                 in_symbol;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_carrier <= '0;
+      last_count   <= '0;
+      in_symbol    <= 1'b0;
+    end else if (out_fire) begin
+      last_carrier <= out_cell.hdr.carrier;
+      last_count   <= out_cell.hdr.tag.count;
+      in_symbol    <= !out_cell.hdr.last;
+    end
+  end
+
+  // Assertions
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && !in_ready |=> in_valid && $stable(
+      in_cell
+  ));
+
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_cell
+  ));
+
+  a_mon_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_mon_tvalid && !m_axis_mon_tready |=> m_axis_mon_tvalid
+      && $stable(
+      m_axis_mon_tdata
+  ) && $stable(
+      m_axis_mon_tuser
+  ) && $stable(
+      m_axis_mon_tlast
+  ));
+
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= OCC_W'(OUT_DEPTH));
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q[LATENCY] |-> !out_full);
+
+  a_mon_drop_full :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q[LATENCY] && !mon_push |-> mon_full);
+
+  a_carrier_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_fire && in_symbol && !out_cell.hdr.first |->
+      out_cell.hdr.carrier > last_carrier && out_cell.hdr.tag.count == last_count);
+
+  a_symbol_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_fire && !in_symbol |-> out_cell.hdr.first);
+`endif
+
+endmodule
