@@ -4,6 +4,7 @@ rtl/wrap/scv_ram_1r1w.sv
 rtl/wrap/scv_rom.sv
 rtl/wrap/scv_sync.sv
 rtl/wrap/scv_rst_sync.sv
+rtl/wrap/scv_fifo.sv
 -f rtl/front/front.f
 -f rtl/r2c/r2c.f
 -f rtl/resamp/resamp.f

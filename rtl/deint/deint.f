@@ -1,4 +1,3 @@
-rtl/deint/scv_deint_fifo.sv
 rtl/deint/scv_deint_bitperm.sv
 rtl/deint/scv_deint_read.sv
 rtl/deint/scv_deint_port.sv

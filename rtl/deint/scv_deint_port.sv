@@ -131,11 +131,12 @@ module scv_deint_port
   assign fifo_in.word = mem_rdata;
   assign fifo_in.last = last_2;
 
-  scv_deint_fifo #(
+  scv_fifo #(
       .data_t(fetched_t),
       .DEPTH (FIFO_DEPTH)
   ) u_fifo (
       .clk      (clk),
+      .clear    (1'b0),
       .rst_n    (rst_n),
       .push     (read_2),
       .push_data(fifo_in),

@@ -479,11 +479,12 @@ module scv_demap
   logic [OCC_W-1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  scv_demap_fifo #(
+  scv_fifo #(
       .data_t(softcell_t),
       .DEPTH (OUT_DEPTH)
   ) u_out_fifo (
       .clk      (clk),
+      .clear    (1'b0),
       .rst_n    (rst_n),
       .push     (push),
       .push_data(push_cell),

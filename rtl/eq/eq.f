@@ -1,4 +1,3 @@
 rtl/eq/scv_eq_seed_pkg.sv
-rtl/eq/scv_eq_fifo.sv
 rtl/eq/scv_eq_recip.sv
 rtl/eq/scv_eq.sv

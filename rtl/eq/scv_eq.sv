@@ -446,11 +446,12 @@ module scv_eq
     pipe_cell.csi = csi_19;
   end
 
-  scv_eq_fifo #(
+  scv_fifo #(
       .data_t(eqcell_t),
       .DEPTH (OUT_DEPTH)
   ) u_out_fifo (
       .clk      (clk),
+      .clear    (1'b0),
       .rst_n    (rst_n),
       .push     (valid_q[LATENCY]),
       .push_data(pipe_cell),
@@ -502,11 +503,12 @@ module scv_eq
     end
   end
 
-  scv_eq_fifo #(
+  scv_fifo #(
       .data_t(mon_beat_t),
       .DEPTH (MON_FIFO_DEPTH)
   ) u_mon_fifo (
       .clk      (clk),
+      .clear    (1'b0),
       .rst_n    (rst_n),
       .push     (mon_push),
       .push_data(mon_beat),
