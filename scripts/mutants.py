@@ -22,7 +22,7 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(r'state|valid|ready|count|busy|first|last|enable|pending|full|empty|'
                            r'drop|commit|timeout|lock|start|done|release|owner|slot|ptr|pointer')
 SKIP = re.compile(r'^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|'
-                  r'logic|end|begin|else\s*begin|case|endcase|default|assert|assume|cover|a_|'
+                  r'logic|end|begin|else\s*begin|case|endcase|default|assert|assume|cover|a_|for\s*\(|.*rst_n|'
                   r'\)|\(|.*\$error|.*\$display)')
 
 
@@ -32,9 +32,15 @@ def candidate_lines(unit):
         if not name.endswith('.sv') or 'rom' in name or name.endswith('_pkg.sv'):
             continue
         path = os.path.join('rtl', unit, name)
+        checks = False
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, 1):
-                if SKIP.match(text) or not text.strip():
+                # Assertion sections are checks, not design, so no fault is drawn there
+                if text.startswith('`ifndef SYNTHESIS'):
+                    checks = True
+                elif text.startswith('`endif'):
+                    checks = False
+                if checks or SKIP.match(text) or not text.strip() or '|->' in text or '|=>' in text:
                     continue
                 if mutate(text) is None:
                     continue
