@@ -1,0 +1,42 @@
+# scv_chest unit test
+include ../../common.mk
+
+TB_TOP    = tb_chest
+BUILD     = $(BUILD_ROOT)/chest
+DATA      = $(BUILD)/data
+RTL_FILES = $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/chest/chest.f))
+TB_FILES  = $(CURDIR)/tb_chest.sv
+LINT_CFG  = $(ROOT)/dv/unit/postsync/lint.vlt
+
+.PHONY: test lint clean
+
+SCENARIOS = echo preecho long
+
+test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/obj_small/V$(TB_TOP) \
+      $(foreach s,$(SCENARIOS) small,$(DATA)_$(s)/cells_in.txt)
+	set -e; for s in $(SCENARIOS); do \
+	  echo "chest scenario $$s"; \
+	  $(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +data=$(DATA)_$$s; \
+	done; \
+	echo "chest scenario small"; \
+	$(BUILD)/obj_small/V$(TB_TOP) $(SIM_ARGS_COMMON) +data=$(DATA)_small +aux_latency=1
+
+$(DATA)_%/cells_in.txt: gen_chest.py ../postsync/ofdm_model.py $(ROOT)/scripts/gen_chest_coeffs.py
+	$(PYTHON) gen_chest.py --out $(DATA)_$* --seed $(SIM_SEED) --scenario $*
+
+$(BUILD)/obj/V$(TB_TOP): $(RTL_FILES) $(TB_FILES)
+	mkdir -p $(BUILD)
+	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj $(RTL_FILES) $(TB_FILES)
+
+$(BUILD)/obj_small/V$(TB_TOP): $(RTL_FILES) $(TB_FILES)
+	mkdir -p $(BUILD)
+	$(VERILATOR) $(VFLAGS_COMMON) +define+SCV_SMALL -Mdir $(BUILD)/obj_small $(RTL_FILES) $(TB_FILES)
+
+lint:
+	cd $(ROOT) && $(VERILATOR) --lint-only -Wall $(LINT_CFG) $(PKG_FILES) $(WRAP_FILES) -f rtl/chest/chest.f --top-module scv_chest
+	cd $(ROOT) && $(VERILATOR) --lint-only -Wall $(LINT_CFG) +define+SCV_SMALL $(PKG_FILES) $(WRAP_FILES) -f rtl/chest/chest.f --top-module scv_chest
+	cd $(ROOT) && slang -q $(PKG_FILES) $(WRAP_FILES) -f rtl/chest/chest.f --top scv_chest
+	cd $(ROOT) && slang -q -DSCV_SMALL $(PKG_FILES) $(WRAP_FILES) -f rtl/chest/chest.f --top scv_chest
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,207 @@
+#!/usr/bin/env python3
+"""Stimulus and expected results for the scv_postsync unit test."""
+import argparse
+import os
+
+import numpy as np
+
+from ofdm_model import CarrierMap, symbol_cells, multipath
+
+REF = {"2k": 8, "8k": 9, "2k_small": 5, "8k_small": 6}
+FFT_MAX = (1 << 17) - 1
+CELL_MAX = 2047
+CP_LIST = {"2k": 64, "8k": 256, "2k_small": 2, "8k_small": 4}
+# Timing slip per symbol of a 200 ppm clock offset at 8K, guard 1/4
+SLIP_200PPM = 200e-6 * (8192 + 2048)
+
+
+def rnd(x):
+    return np.floor(x + 0.5)
+
+
+class Scenario:
+    def __init__(self, seed, name):
+        self.rng = np.random.default_rng(seed)
+        self.mode = name if name.endswith("small") else ("8k" if name.startswith("8k") else "2k")
+        self.cmap = CarrierMap(self.mode)
+        self.channels = [multipath(self.cmap, [0, 7, 19], g) for g in
+                         ([1.0, 0.5j, -0.2], [0.8, -0.4, 0.3j])]
+        self.tps_state = np.ones(len(self.cmap.tps_list))
+        # Symbol plan: true integer offset, tag offset, search flags, timing
+        self.plan = []
+
+        def add(true, tag_offset, search, wide=0, restart=0, move=0, drift=37, slip=0.0):
+            self.plan.append(dict(true=true, tag_offset=tag_offset, search=search, wide=wide,
+                                  restart=restart, move=move, drift=drift, slip=slip))
+
+        if name == "2k":
+            add(64, 0, 1, restart=1, drift=0)
+            add(64, 0, 1, drift=0)
+            add(64, 64, 0)
+            add(64, 64, 0, move=2)
+            add(64, 64, 0)
+            add(-129, 0, 1, wide=1, restart=1)
+            add(-129, 0, 1, wide=1)
+            add(-129, -129, 0)
+            add(128, 0, 1, restart=1)
+            add(128, 0, 1)
+            add(128, 128, 0)
+            add(-64, 0, 1, restart=1)
+            add(-64, 0, 1)
+        elif name.endswith("small"):
+            # Small build: no search, the window moves and the drift turns the ramp
+            add(0, 0, 0, restart=1, drift=0)
+            add(0, 0, 0)
+            add(0, 0, 0, move=1)
+            add(0, 0, 0)
+        else:
+            # Uncompensated 200 ppm slip turns the pilot products across the band
+            add(64, 0, 1, restart=1, drift=0, slip=SLIP_200PPM)
+            add(64, 0, 1, drift=0, slip=SLIP_200PPM)
+            add(64, 64, 0, drift=0, slip=SLIP_200PPM)
+
+    def run(self, out_dir):
+        cm = self.cmap
+        n, kc, c = cm.fft_size, cm.carriers, (cm.carriers - 1) // 2
+        ref = REF[self.mode]
+        mode_bit = 1 if self.mode.startswith("8k") else 0
+        slip = 0.0
+        k = np.arange(kc)
+        stim, cells_out, results, tps_out = [], [], [], []
+        cp_state = None          # (mode, applied offset, stored pilots per branch)
+        tps_prev = None
+        search_state = None      # (mode, tag offset)
+        cpe_abs = np.zeros(2)
+        drift_acc = 0
+        common_phase = 0.0
+        win_offset = 0
+        for m, step in enumerate(self.plan):
+            count = 100 + m
+            sp_phase = count % 4
+            restart = step["restart"]
+            win_offset += step["move"]
+            timing_drift = step["drift"]
+            slip += step["slip"]
+            common_phase += self.rng.normal(0, 0.15)
+            bits = self.rng.integers(0, 2, len(cm.tps_list))
+            self.tps_state = self.tps_state * (1 - 2 * bits)
+            tx = symbol_cells(cm, sp_phase, self.tps_state, self.rng)
+            drift_acc = 0 if restart else drift_acc + timing_drift
+            tau_true = win_offset + drift_acc / 1024.0 + slip
+            ramp = 2 * np.pi * (k - c) * tau_true / n
+            exps = [ref - 4 + (m % 3), ref - 3 - (m % 2)] if m != 4 else [ref + 1, ref - 5]
+            buffers = []
+            for b in range(2):
+                y = 400.0 * tx * self.channels[b] * np.exp(1j * (ramp + common_phase + 0.3 * b))
+                y += (self.rng.normal(0, 15, kc) + 1j * self.rng.normal(0, 15, kc))
+                buf = (self.rng.normal(0, 15, n) + 1j * self.rng.normal(0, 15, n))
+                bins = (k - c + step["true"]) % n
+                buf[bins] = y
+                scale = 2.0 ** (ref - exps[b])
+                raw = buf * scale
+                word = np.clip(rnd(raw.real), -FFT_MAX - 1, FFT_MAX) + 1j * np.clip(rnd(raw.imag), -FFT_MAX - 1, FFT_MAX)
+                buffers.append(word)
+            stim.append((count, sp_phase, win_offset, step, restart, timing_drift, exps, buffers))
+
+            # Reference model of the unit
+            searched = step["search"] == 1
+            int_valid = searched and search_state == (self.mode, step["tag_offset"])
+            search_state = (self.mode, step["tag_offset"]) if searched else None
+            applied = step["true"] if int_valid else step["tag_offset"]
+            tau = win_offset + drift_acc / 1024.0
+            theta = 2 * np.pi * (k - c) * tau / n
+            bins = (k - c + applied) % n
+            y = [buffers[b][bins] * 2.0 ** (exps[b] - ref) for b in range(2)]
+            pilots = [y[b][cm.cp_list] * np.exp(-1j * theta[cm.cp_list]) for b in range(2)]
+            prev_ok = (cp_state is not None and cp_state[0] == self.mode and cp_state[1] == applied
+                       and not restart)
+            increments = np.zeros(2)
+            slope_word = -1
+            if prev_ok:
+                upper = cm.cp_list > c
+                z = sum(pilots[b] * np.conj(cp_state[2][b]) for b in range(2))
+                slope = np.angle(np.sum(z[upper])) - np.angle(np.sum(z[~upper]))
+                slope_word = int(rnd(slope / (2 * np.pi) * 65536)) % 65536
+            for b in range(2):
+                if prev_ok:
+                    increments[b] = np.angle(np.sum(pilots[b] * np.conj(cp_state[2][b])))
+                    cpe_abs[b] += increments[b]
+                else:
+                    cpe_abs[b] = 0.0
+            cp_state = (self.mode, applied, pilots)
+            cells = []
+            for b in range(2):
+                v = y[b] * np.exp(-1j * (cpe_abs[b] + theta))
+                cells.append(np.clip(rnd(v.real), -CELL_MAX - 1, CELL_MAX)
+                             + 1j * np.clip(rnd(v.imag), -CELL_MAX - 1, CELL_MAX))
+            for kk in range(kc):
+                cells_out.append((count, kk, cm.kind(kk, sp_phase), int(cm.ref_bit[kk]),
+                                  int(cm.grid[kk]), int(kk == 0), int(kk == kc - 1),
+                                  int(cells[0][kk].real), int(cells[0][kk].imag),
+                                  int(cells[1][kk].real), int(cells[1][kk].imag)))
+            tps_ok = tps_prev is not None and prev_ok
+            tps_now = [cells[b][cm.tps_list] for b in range(2)]
+            if tps_ok:
+                for i in range(len(cm.tps_list)):
+                    value = sum(tps_now[b][i].real * tps_prev[b][i].real
+                                + tps_now[b][i].imag * tps_prev[b][i].imag for b in range(2))
+                    tps_out.append((count, int(np.floor(value / 4)), int(i == len(cm.tps_list) - 1)))
+            tps_prev = tps_now
+            turn = 1 << 16
+            cpe_words = [int(rnd(increments[b] / (2 * np.pi) * turn)) % turn for b in range(2)]
+            # Pilot power only shows the pattern when the offset is right
+            expected_phase = sp_phase if applied == step["true"] else -1
+            # Pilot power decides only when every pattern has about as many pilots
+            counts = cm.sp.sum(axis=1)
+            if counts.min() < 0.9 * counts.max():
+                expected_phase = -1
+            results.append((count, cpe_words[0], cpe_words[1], int(int_valid), applied, expected_phase,
+                            slope_word))
+
+        with open(os.path.join(out_dir, "stim.txt"), "w") as f:
+            f.write(f"{len(stim)}\n")
+            for count, sp_phase, win, step, restart, drift, exps, buffers in stim:
+                f.write(f"{count} {mode_bit} {sp_phase} {win} {step['tag_offset']} {restart} "
+                        f"{step['search']} {step['wide']} {drift} {exps[0]} {exps[1]}\n")
+                for i in range(n):
+                    f.write(f"{int(buffers[0][i].real)} {int(buffers[0][i].imag)} "
+                            f"{int(buffers[1][i].real)} {int(buffers[1][i].imag)}\n")
+        with open(os.path.join(out_dir, "tables.txt"), "w") as f:
+            entries = []
+            for kk in range(n):
+                entries.append((0, mode_bit, kk, cm.entry(kk)))
+            for i in range(CP_LIST[self.mode]):
+                if i < len(cm.cp_list):
+                    word = int(cm.cp_list[i]) | ((1 << 15) if i == len(cm.cp_list) - 1 else 0)
+                else:
+                    word = 1 << 15
+                entries.append((1, mode_bit, i, word))
+            f.write(f"{len(entries)}\n")
+            for sel, region, addr, word in entries:
+                f.write(f"{sel} {region} {addr} {word}\n")
+        with open(os.path.join(out_dir, "exp_cells.txt"), "w") as f:
+            f.write(f"{len(cells_out)}\n")
+            for row in cells_out:
+                f.write(" ".join(str(v) for v in row) + "\n")
+        with open(os.path.join(out_dir, "exp_results.txt"), "w") as f:
+            f.write(f"{len(results)}\n")
+            for row in results:
+                f.write(" ".join(str(v) for v in row) + "\n")
+        with open(os.path.join(out_dir, "exp_tps.txt"), "w") as f:
+            f.write(f"{len(tps_out)}\n")
+            for row in tps_out:
+                f.write(" ".join(str(v) for v in row) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--scenario", choices=["2k", "8k_slip", "2k_small", "8k_small"], default="2k")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    Scenario(args.seed, args.scenario).run(args.out)
+
+
+if __name__ == "__main__":
+    main()

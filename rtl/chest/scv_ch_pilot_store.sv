@@ -1,0 +1,248 @@
+// Pilot store: the last two scattered pilots of every grid carrier and
+// branch, with the low bits of their symbol counts, and the linear temporal
+// interpolation between them. An update reads its entry in the cycle after
+// the grid cell is taken and writes it two cycles later. Interpolation reads
+// use the first cycle of the beat, so the single port never sees two users.
+module scv_ch_pilot_store
+  import scv_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = (CARRIERS_8K + 2) / 3,
+    localparam int unsigned INDEX_W = $clog2(DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                             update_valid,
+    input  logic          [     INDEX_W-1:0] update_index,
+    input  logic                             update_pilot,
+    input  logic                             update_restart,
+    input  logic                             update_ref_bit,
+    input  logic          [             7:0] update_time,
+    input  scv_cell_val_t [NUM_BRANCHES-1:0] update_y,
+    output logic                             update_done,
+
+    input  logic                             read_valid,
+    input  logic          [     INDEX_W-1:0] read_index,
+    input  logic          [             7:0] read_time,
+    output logic                             grid_valid,
+    output scv_chan_val_t [NUM_BRANCHES-1:0] grid_h
+);
+
+
+  typedef struct packed {
+    logic                             older_valid;
+    logic                             newer_valid;
+    logic [7:0]                       older_time;
+    logic [7:0]                       newer_time;
+    scv_chan_val_t [NUM_BRANCHES-1:0] older;
+    scv_chan_val_t [NUM_BRANCHES-1:0] newer;
+  } entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
+
+  // Pilot value is 4/3 (1 - 2 ref), so h = 3 y / 4 with the sign of the reference
+  function automatic logic signed [CHAN_W-1:0] pilot_to_h(logic signed [CELL_W-1:0] y,
+                                                          logic ref_bit);
+    logic signed [CELL_W+2:0] triple;
+    // 3/4 of a cell value always fits the channel width
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [CELL_W+2:0] quarter;
+    /* verilator lint_on UNUSEDSIGNAL */
+    triple  = (CELL_W + 3)'(y) + ((CELL_W + 3)'(y) <<< 1) + (CELL_W + 3)'(2);
+    quarter = triple >>> 2;
+    return ref_bit ? -CHAN_W'(quarter) : CHAN_W'(quarter);
+  endfunction
+
+  // Update: read, then write two cycles later. Updates come at most once
+  // per beat, so the captured request stays put until its write.
+  logic          [             2:0] update_pipe;
+  logic          [     INDEX_W-1:0] update_index_q;
+  logic                             update_pilot_q;
+  logic                             update_restart_q;
+  logic          [             7:0] update_time_q;
+  scv_chan_val_t [NUM_BRANCHES-1:0] update_h_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_pipe <= '0;
+    end else begin
+      update_pipe <= {update_pipe[1:0], update_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_valid) begin
+      update_index_q   <= update_index;
+      update_pilot_q   <= update_pilot;
+      update_restart_q <= update_restart;
+      update_time_q    <= update_time;
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        update_h_q[b].re <= pilot_to_h(update_y[b].re, update_ref_bit);
+        update_h_q[b].im <= pilot_to_h(update_y[b].im, update_ref_bit);
+      end
+    end
+  end
+
+  entry_t ram_rdata;
+  entry_t new_entry;
+  logic   update_write;
+
+  always_comb begin
+    new_entry             = ram_rdata;
+    new_entry.older_valid = ram_rdata.newer_valid;
+    new_entry.older_time  = ram_rdata.newer_time;
+    new_entry.older       = ram_rdata.newer;
+    new_entry.newer_valid = update_pilot_q;
+    new_entry.newer_time  = update_time_q;
+    new_entry.newer       = update_h_q;
+    if (update_restart_q) begin
+      new_entry.older_valid = 1'b0;
+    end
+    update_write = update_pipe[2] && (update_pilot_q || update_restart_q);
+  end
+
+  logic               ram_en;
+  logic               ram_we;
+  logic [INDEX_W-1:0] ram_addr;
+
+  always_comb begin
+    ram_en   = read_valid || update_pipe[0] || update_write;
+    ram_we   = update_write;
+    ram_addr = read_index;
+    if (update_pipe[0]) begin
+      ram_addr = update_index_q;
+    end else if (update_write) begin
+      ram_addr = update_index_q;
+    end
+  end
+
+  scv_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_store (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(new_entry),
+      .rdata(ram_rdata)
+  );
+
+  assign update_done = update_pipe[2];
+
+  // Interpolation: weights (4 - d, d) in quarters between the two pilots
+  logic [1:0] read_pipe;
+  logic [7:0] read_time_q[2];
+  logic       use_linear;
+  logic       use_newer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pipe <= '0;
+    end else begin
+      read_pipe <= {read_pipe[0], read_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_time_q[0] <= read_time;
+    read_time_q[1] <= read_time_q[0];
+  end
+
+  logic [7:0] since_older;
+  logic [7:0] span;
+
+  always_comb begin
+    since_older = read_time_q[1] - ram_rdata.older_time;
+    span = ram_rdata.newer_time - ram_rdata.older_time;
+    use_linear  = ram_rdata.older_valid && ram_rdata.newer_valid && (span == 8'd4)
+                && (since_older <= 8'd4);
+    use_newer = ram_rdata.newer_valid;
+  end
+
+  logic                             mix_valid;
+  logic                             mix_linear;
+  logic                             mix_newer;
+  logic          [             2:0] mix_weight;
+  scv_chan_val_t [NUM_BRANCHES-1:0] mix_older;
+  scv_chan_val_t [NUM_BRANCHES-1:0] mix_newer_value;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mix_valid <= 1'b0;
+    end else begin
+      mix_valid <= read_pipe[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mix_linear      <= use_linear;
+    mix_newer       <= use_newer;
+    mix_weight      <= since_older[2:0];
+    mix_older       <= ram_rdata.older;
+    mix_newer_value <= ram_rdata.newer;
+  end
+
+
+  function automatic logic signed [CHAN_W-1:0] blend(
+      logic signed [CHAN_W-1:0] older, logic signed [CHAN_W-1:0] newer, logic [2:0] newer_weight);
+    logic signed [CHAN_W+3:0] sum;
+    logic signed [CHAN_W+3:0] older_part;
+    logic signed [CHAN_W+3:0] newer_part;
+    unique case (newer_weight)
+      3'd0: begin
+        older_part = (CHAN_W + 4)'(older) <<< 2;
+        newer_part = '0;
+      end
+      3'd1: begin
+        older_part = ((CHAN_W + 4)'(older) <<< 1) + (CHAN_W + 4)'(older);
+        newer_part = (CHAN_W + 4)'(newer);
+      end
+      3'd2: begin
+        older_part = (CHAN_W + 4)'(older) <<< 1;
+        newer_part = (CHAN_W + 4)'(newer) <<< 1;
+      end
+      3'd3: begin
+        older_part = (CHAN_W + 4)'(older);
+        newer_part = ((CHAN_W + 4)'(newer) <<< 1) + (CHAN_W + 4)'(newer);
+      end
+      default: begin
+        older_part = '0;
+        newer_part = (CHAN_W + 4)'(newer) <<< 2;
+      end
+    endcase
+    sum = older_part + newer_part + (CHAN_W + 4)'(2);
+    return CHAN_W'(sum >>> 2);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_valid <= 1'b0;
+    end else begin
+      grid_valid <= mix_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (mix_linear) begin
+        grid_h[b].re <= blend(mix_older[b].re, mix_newer_value[b].re, mix_weight);
+        grid_h[b].im <= blend(mix_older[b].im, mix_newer_value[b].im, mix_weight);
+      end else if (mix_newer) begin
+        grid_h[b] <= mix_newer_value[b];
+      end else begin
+        grid_h[b] <= '0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_no_port_clash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(read_valid && (update_pipe[0] || update_write)));
+
+  a_update_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid |=> !update_valid [* 3]);
+`endif
+
+endmodule

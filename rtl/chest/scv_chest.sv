@@ -1,0 +1,760 @@
+// Channel estimation. Cells of symbol m enter while the cells of symbol m-3
+// leave with their channel estimate, one cell of each every four-cycle beat.
+// Scattered pilots of m update the pilot store, the grid of m-3 is
+// interpolated in time from that store, centred on the measured channel delay
+// and interpolated across carriers by a polyphase FIR. The data cells of m
+// wait in a short FIFO until the read side has passed their address in the
+// slot that m and m-3 share.
+module scv_chest
+  import scv_pkg::*;
+  import scv_fi_coeff_pkg::*;
+#(
+    parameter type cell_t = scv_cell_t,
+    parameter type chcell_t = scv_chcell_t,
+    parameter type aux_req_t = scv_aux_req_t,
+    parameter type aux_rsp_t = scv_aux_rsp_t
+) (
+    input logic     clk,
+    input logic     rst_n,
+    // Only the delay-spread thresholds are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input scv_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic    in_valid,
+    output logic    in_ready,
+    input  cell_t   in_cell,
+    output logic    out_valid,
+    input  logic    out_ready,
+    output chcell_t out_cell,
+    input  logic    flush,
+
+    // The CIR interval is anchored in the reference frame of the timing ramp.
+    // Converting the plateau edge into that frame needs the window start index,
+    // which this unit does not receive, so the edge has no load here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              [RSI_W-1:0] plateau_edge,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          cir_start_valid,
+    input  logic                          cir_start_ready,
+    output scv_cir_start_t                cir_start,
+    output logic                          aux_req_valid,
+    input  logic                          aux_req_ready,
+    output aux_req_t                      aux_req,
+    input  logic                          aux_rsp_valid,
+    input  aux_rsp_t                      aux_rsp,
+    input  logic                          cir_done,
+    input  logic              [EXP_W-1:0] cir_exponent,
+    output scv_chest_result_t             result,
+
+    output logic [1:0] busy_modes
+);
+
+  localparam int unsigned SLOTS = 3;
+  localparam int unsigned K_MAX = CARRIERS_8K;
+  localparam int unsigned DELAY_DEPTH = SLOTS * K_MAX;
+  localparam int unsigned DELAY_AW = $clog2(DELAY_DEPTH);
+  localparam int unsigned IDX_W = $clog2(K_MAX + 1);
+  localparam int unsigned G_MAX = (CARRIERS_8K + 2) / 3;
+  localparam int unsigned G_W = $clog2(G_MAX + 1);
+  localparam int unsigned GI_W = $clog2(G_MAX);
+  localparam int unsigned SSF_DEPTH = 32;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned GRID_DEPTH = 8;
+  localparam int unsigned FIR_LAT = 5;
+  localparam int unsigned ROT_LAT = 4;
+  localparam int unsigned CELL_LAT = FIR_LAT + 1 + ROT_LAT;
+  localparam int unsigned TURN_BITS = 24;
+  localparam int unsigned STEP_HALF = TURN_BITS / 2;
+  localparam int unsigned CIR_BIN_W = $clog2(MAX_FFT_SIZE / 2) + 1;
+  localparam int unsigned FILL_STEPS = FI_TAPS / 2 + 1;
+  localparam int unsigned FLUSH_HOLD = 8;
+
+  typedef struct packed {
+    logic [CARRIER_W-1:0]             carrier;
+    scv_cell_type_e                   kind;
+    logic                             ref_bit;
+    logic                             grid;
+    scv_cell_val_t [NUM_BRANCHES-1:0] y;
+  } delay_word_t;
+
+  typedef struct packed {
+    logic [1:0]       slot;
+    logic [IDX_W-1:0] index;
+    delay_word_t      word;
+  } ssf_t;
+
+  typedef struct packed {
+    delay_word_t word;
+    logic        first;
+    logic        last;
+  } pipe_t;
+
+  typedef scv_chan_val_t [NUM_BRANCHES-1:0] grid_t;
+
+  function automatic logic [DELAY_AW-1:0] slot_base(logic [1:0] slot);
+    return (slot == 2'd0) ? '0 : ((slot == 2'd1) ? DELAY_AW'(K_MAX) : DELAY_AW'(2 * K_MAX));
+  endfunction
+
+  function automatic logic [1:0] next_slot(logic [1:0] slot);
+    return (slot == 2'd2) ? 2'd0 : slot + 2'd1;
+  endfunction
+
+  // Beat phase: 0 input and reads, 1 store update read, 2 delay write, 3 store update write
+  logic [1:0] phase;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= '0;
+    end else begin
+      phase <= phase + 2'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slots of the data delay
+  // ---------------------------------------------------------------------------
+  scv_tag_t                           slot_tag        [SLOTS];
+  logic     [              SLOTS-1:0] slot_valid;
+  logic     [              IDX_W-1:0] slot_cells      [SLOTS];
+  logic     [                G_W-1:0] slot_grid       [SLOTS];
+
+  // Input side
+  logic                               in_active;
+  logic                               in_done;
+  logic                               skip;
+  logic                               pending_restart;
+  logic     [                    1:0] in_slot;
+  logic     [              IDX_W-1:0] in_index;
+  logic     [                G_W-1:0] in_grid;
+  logic                               in_restart;
+  logic                               in_transient;
+  logic     [                G_W-1:0] grid_written;
+  logic     [                    2:0] updates_pending;
+  logic                               input_settled;
+  logic     [                    3:0] flush_hold;
+  logic                               holding;
+
+  // Output side
+  logic                               out_active;
+  logic     [                    1:0] out_slot;
+  scv_tag_t                           out_tag;
+  logic     [              IDX_W-1:0] out_cells;
+  logic     [                G_W-1:0] out_grid;
+  logic     [                    1:0] out_set;
+  logic     [              IDX_W-1:0] out_index;
+  logic     [                G_W-1:0] grid_requested;
+  logic     [                G_W-1:0] grid_consumed;
+  logic     [                    2:0] fill_step;
+  logic                               first_grid_seen;
+  logic     [                    1:0] cell_phase;
+  logic     [                    3:0] cells_inflight;
+  logic     [                    2:0] grid_inflight;
+  logic     [          TURN_BITS-1:0] step_cell;
+  logic     [          TURN_BITS-1:0] step_grid;
+  logic     [          TURN_BITS-1:0] grid_phase;
+  logic     [$clog2(OUT_DEPTH+1)-1:0] out_count;
+
+  logic                               accept;
+  logic                               start_ok;
+  logic                               take_first;
+  logic     [                    1:0] start_slot;
+  logic                               start_restart;
+  logic                               out_starts;
+
+  logic                               ssf_push;
+  ssf_t                               ssf_in;
+  logic                               ssf_pop;
+  ssf_t                               ssf_head;
+  logic                               ssf_empty;
+  logic                               ssf_full;
+  logic     [$clog2(SSF_DEPTH+1)-1:0] ssf_count;
+
+  assign holding = (flush_hold != '0);
+  assign start_ok = !out_active && !holding;
+  assign in_ready = skip || (!holding && (phase == 2'd0) && (32'(ssf_count) < SSF_DEPTH)
+                             && (!in_cell.hdr.first || start_ok));
+  assign accept = in_valid && in_ready && !flush;
+
+  assign take_first = accept && !skip && in_cell.hdr.first;
+  assign start_slot = next_slot(in_slot);
+  assign start_restart = in_cell.hdr.tag.flags.restart || pending_restart;
+  assign out_starts = take_first && !start_restart && slot_valid[start_slot];
+
+  logic             cell_kept;
+  logic [      1:0] cell_slot;
+  logic [IDX_W-1:0] cell_index;
+  logic [  G_W-1:0] cell_grid;
+
+  assign cell_kept  = accept && !skip && (in_cell.hdr.first || in_active);
+  assign cell_slot  = in_cell.hdr.first ? start_slot : in_slot;
+  assign cell_index = in_cell.hdr.first ? '0 : in_index;
+  assign cell_grid  = in_cell.hdr.first ? '0 : in_grid;
+
+  always_comb begin
+    ssf_push            = cell_kept;
+    ssf_in.slot         = cell_slot;
+    ssf_in.index        = cell_index;
+    ssf_in.word.carrier = in_cell.hdr.carrier;
+    ssf_in.word.kind    = in_cell.hdr.kind;
+    ssf_in.word.ref_bit = in_cell.hdr.ref_bit;
+    ssf_in.word.grid    = in_cell.hdr.grid;
+    ssf_in.word.y       = in_cell.y;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_tag[s]   <= '0;
+        slot_cells[s] <= '0;
+        slot_grid[s]  <= '0;
+      end
+      in_active       <= 1'b0;
+      in_done         <= 1'b0;
+      skip            <= 1'b0;
+      pending_restart <= 1'b1;
+      in_slot         <= 2'd2;
+      in_index        <= '0;
+      in_grid         <= '0;
+      in_restart      <= 1'b0;
+      in_transient    <= 1'b0;
+      flush_hold      <= '0;
+    end else if (flush) begin
+      slot_valid <= '0;
+      in_active <= 1'b0;
+      in_done <= 1'b0;
+      pending_restart <= 1'b1;
+      skip            <= (in_active || (in_valid && in_ready && in_cell.hdr.first))
+                       && !(in_valid && in_ready && in_cell.hdr.last);
+      flush_hold <= 4'(FLUSH_HOLD);
+    end else begin
+      if (flush_hold != '0) begin
+        flush_hold <= flush_hold - 1'b1;
+      end
+      if (accept && skip && in_cell.hdr.last) begin
+        skip <= 1'b0;
+      end
+
+      if (take_first) begin
+        if (start_restart) begin
+          slot_valid <= '0;
+        end
+        slot_valid[start_slot] <= 1'b1;
+        slot_tag[start_slot]   <= in_cell.hdr.tag;
+        in_slot                <= start_slot;
+        in_active              <= 1'b1;
+        in_done                <= 1'b0;
+        in_restart             <= start_restart;
+        in_transient           <= in_cell.hdr.tag.flags.transient;
+        pending_restart        <= 1'b0;
+      end
+
+      if (cell_kept) begin
+        in_index <= cell_index + 1'b1;
+        in_grid  <= cell_grid + G_W'(in_cell.hdr.grid);
+        if (in_cell.hdr.last) begin
+          slot_cells[cell_slot] <= cell_index + 1'b1;
+          slot_grid[cell_slot]  <= cell_grid + G_W'(in_cell.hdr.grid);
+          in_active             <= 1'b0;
+          in_done               <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pilot store
+  // ---------------------------------------------------------------------------
+  logic  update_valid;
+  logic  update_done;
+  logic  store_read;
+  logic  grid_valid;
+  grid_t grid_h;
+
+  assign update_valid = cell_kept && in_cell.hdr.grid;
+
+  scv_ch_pilot_store #(
+      .DEPTH(G_MAX)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .update_valid(update_valid),
+      .update_index(GI_W'(cell_grid)),
+      .update_pilot   ((in_cell.hdr.kind == CELL_SP)
+                     && !(in_cell.hdr.first ? in_cell.hdr.tag.flags.transient : in_transient)),
+      .update_restart(in_cell.hdr.first ? start_restart : in_restart),
+      .update_ref_bit(in_cell.hdr.ref_bit),
+      .update_time(in_cell.hdr.tag.count[7:0]),
+      .update_y(in_cell.y),
+      .update_done(update_done),
+      .read_valid(store_read),
+      .read_index(GI_W'(grid_requested)),
+      .read_time(out_tag.count[7:0]),
+      .grid_valid(grid_valid),
+      .grid_h(grid_h)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_written    <= '0;
+      updates_pending <= '0;
+    end else begin
+      updates_pending <= updates_pending + 3'(update_valid) - 3'(update_done);
+      if (take_first) begin
+        grid_written <= '0;
+      end else if (update_done) begin
+        grid_written <= grid_written + 1'b1;
+      end
+    end
+  end
+
+  assign input_settled = in_done && (updates_pending == '0) && !update_valid;
+
+  // ---------------------------------------------------------------------------
+  // Data delay and the same-slot FIFO
+  // ---------------------------------------------------------------------------
+  scv_fifo #(
+      .data_t(ssf_t),
+      .DEPTH (SSF_DEPTH)
+  ) u_same_slot (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush),
+      .push     (ssf_push),
+      .push_data(ssf_in),
+      .pop      (ssf_pop),
+      .head     (ssf_head),
+      .empty    (ssf_empty),
+      .full     (ssf_full),
+      .count    (ssf_count)
+  );
+
+  logic                       delay_read;
+  logic        [DELAY_AW-1:0] delay_addr;
+  delay_word_t                delay_rdata;
+
+  // A cell of m may overwrite its slot only once m-3 has been read past it
+  assign ssf_pop = (phase == 2'd2) && !ssf_empty && !flush
+                 && (!out_active || (ssf_head.slot != out_slot) || (ssf_head.index < out_index));
+
+  always_comb begin
+    delay_addr = slot_base(out_slot) + DELAY_AW'(out_index);
+    if (ssf_pop) begin
+      delay_addr = slot_base(ssf_head.slot) + DELAY_AW'(ssf_head.index);
+    end
+  end
+
+  scv_ram_sp #(
+      .DEPTH(DELAY_DEPTH),
+      .WIDTH($bits(delay_word_t))
+  ) u_delay (
+      .clk  (clk),
+      .en   (delay_read || ssf_pop),
+      .we   (ssf_pop),
+      .addr (delay_addr),
+      .wdata(ssf_head.word),
+      .rdata(delay_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Grid stream of m-3 and the tap line
+  // ---------------------------------------------------------------------------
+  logic                             grid_push;
+  logic                             grid_pop;
+  grid_t                            grid_head;
+  logic                             grid_empty;
+  logic                             grid_full;
+  logic  [$clog2(GRID_DEPTH+1)-1:0] grid_count;
+  grid_t                            grid_centred;
+  logic  [             ROT_LAT-1:0] centre_pipe;
+
+  // Centre the channel: grid carrier 3g turns by 3 g centre / N
+  scv_ch_rotate u_centre (
+      .clk  (clk),
+      .phase(grid_phase[TURN_BITS-1-:12]),
+      .in_h (grid_h),
+      .out_h(grid_centred)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      centre_pipe <= '0;
+    end else if (flush) begin
+      centre_pipe <= '0;
+    end else begin
+      centre_pipe <= {centre_pipe[ROT_LAT-2:0], grid_valid};
+    end
+  end
+
+  assign grid_push = centre_pipe[ROT_LAT-1] && !holding;
+
+  assign store_read = out_active && !holding && (phase == 2'd0) && (grid_requested != out_grid)
+                    && ((grid_requested < grid_written) || input_settled)
+                    && (32'(grid_count) + 32'(grid_inflight) < GRID_DEPTH);
+
+  scv_fifo #(
+      .data_t(grid_t),
+      .DEPTH (GRID_DEPTH)
+  ) u_grid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush || out_starts),
+      .push     (grid_push),
+      .push_data(grid_centred),
+      .pop      (grid_pop),
+      .head     (grid_head),
+      .empty    (grid_empty),
+      .full     (grid_full),
+      .count    (grid_count)
+  );
+
+  // Tap line per branch, tap i at grid offset i - (FI_TAPS/2 - 1)
+  scv_chan_val_t [NUM_BRANCHES-1:0][FI_TAPS-1:0] taps;
+  logic                                          fill_pop;
+  logic                                          fill_repeat;
+  logic                                          cell_shift;
+  logic                                          cell_shift_pop;
+  logic          [             1:0]              read_pipe;
+  delay_word_t                                   cell_word;
+  logic                                          cell_valid;
+  logic                                          cell_first;
+  logic                                          cell_last;
+  logic          [       IDX_W-1:0]              read_index_q   [2];
+
+  assign fill_pop = out_active && !holding && (fill_step == '0) && !grid_empty && (out_grid != '0);
+  assign fill_repeat = out_active && !holding && (fill_step != '0) && (32'(fill_step) < FILL_STEPS)
+                     && ((grid_consumed == out_grid) || !grid_empty);
+
+  assign cell_valid = read_pipe[1];
+  assign cell_word = delay_rdata;
+  assign cell_shift = cell_valid && cell_word.grid && first_grid_seen;
+  assign cell_shift_pop = cell_shift && (grid_consumed != out_grid);
+  assign grid_pop = fill_pop || (fill_repeat && (grid_consumed != out_grid)) || cell_shift_pop;
+
+  assign delay_read = out_active && !holding && (phase == 2'd0) && (32'(fill_step) == FILL_STEPS)
+                    && (out_index != out_cells)
+                    && (32'(out_count) + 32'(cells_inflight) < OUT_DEPTH)
+                    && ((grid_consumed == out_grid) || !grid_empty);
+
+  always_ff @(posedge clk) begin
+    if (fill_pop) begin
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        for (int i = 0; i < FI_TAPS; i++) begin
+          taps[b][i] <= grid_head[b];
+        end
+      end
+    end else if (fill_repeat || cell_shift) begin
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        for (int i = 0; i < FI_TAPS - 1; i++) begin
+          taps[b][i] <= taps[b][i+1];
+        end
+        if (grid_consumed != out_grid) begin
+          taps[b][FI_TAPS-1] <= grid_head[b];
+        end
+      end
+    end else if (out_starts && slot_grid[start_slot] == '0) begin
+      taps <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output sequencing
+  // ---------------------------------------------------------------------------
+  logic                        cell_push;
+  logic        [          1:0] auto_set;
+  logic signed [WIN_OFS_W-1:0] cir_centre;
+  logic                        out_done;
+
+  assign out_done = out_active && (out_index == out_cells) && (grid_requested == out_grid)
+                  && (cells_inflight == '0) && (grid_inflight == '0) && (read_pipe == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_active      <= 1'b0;
+      out_slot        <= '0;
+      out_tag         <= '0;
+      out_cells       <= '0;
+      out_grid        <= '0;
+      out_set         <= '0;
+      out_index       <= '0;
+      grid_requested  <= '0;
+      grid_consumed   <= '0;
+      fill_step       <= '0;
+      first_grid_seen <= 1'b0;
+      cell_phase      <= '0;
+      grid_inflight   <= '0;
+      read_pipe       <= '0;
+      step_cell       <= '0;
+      step_grid       <= '0;
+      grid_phase      <= '0;
+      read_index_q[0] <= '0;
+      read_index_q[1] <= '0;
+    end else if (flush) begin
+      out_active    <= 1'b0;
+      grid_inflight <= '0;
+      read_pipe     <= '0;
+    end else begin
+      read_pipe       <= {read_pipe[0], delay_read};
+      read_index_q[0] <= out_index;
+      read_index_q[1] <= read_index_q[0];
+      grid_inflight   <= grid_inflight + 3'(store_read) - 3'(grid_push);
+      step_grid       <= step_cell + (step_cell << 1);
+      if (grid_valid) begin
+        grid_phase <= grid_phase + step_grid;
+      end
+
+      if (out_starts) begin
+        out_active <= 1'b1;
+        out_slot <= start_slot;
+        out_tag <= slot_tag[start_slot];
+        out_cells <= slot_cells[start_slot];
+        out_grid <= slot_grid[start_slot];
+        out_set <= slot_tag[start_slot].cfg.fi_auto ? auto_set : slot_tag[start_slot].cfg.fi_set;
+        step_cell       <= (slot_tag[start_slot].cfg.mode == MODE_8K)
+                         ? TURN_BITS'(cir_centre) << (TURN_BITS - FFT_LOG2_8K)
+                         : TURN_BITS'(cir_centre) << (TURN_BITS - FFT_LOG2_2K);
+        grid_phase <= '0;
+        out_index <= '0;
+        grid_requested <= '0;
+        grid_consumed <= '0;
+        fill_step <= (slot_grid[start_slot] == '0) ? 3'(FILL_STEPS) : '0;
+        first_grid_seen <= 1'b0;
+        cell_phase <= '0;
+      end else begin
+        if (out_done) begin
+          out_active <= 1'b0;
+        end
+        if (store_read) begin
+          grid_requested <= grid_requested + 1'b1;
+        end
+        if (delay_read) begin
+          out_index <= out_index + 1'b1;
+        end
+        if (fill_pop || fill_repeat) begin
+          fill_step <= fill_step + 1'b1;
+        end
+        if (grid_pop) begin
+          grid_consumed <= grid_consumed + 1'b1;
+        end
+        if (cell_valid) begin
+          if (cell_word.grid) begin
+            first_grid_seen <= 1'b1;
+            cell_phase      <= '0;
+          end else if (first_grid_seen && cell_phase != 2'd2) begin
+            cell_phase <= cell_phase + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Coefficients for the cell's phase between grid carriers
+  logic [                1:0]              coeff_phase;
+  logic [$clog2(FI_ROWS)-1:0]              coeff_row;
+  logic [        FI_TAPS-1:0][COEFF_W-1:0] coeff;
+
+  always_comb begin
+    coeff_phase = '0;
+    if (!cell_word.grid && first_grid_seen) begin
+      coeff_phase = (cell_phase == 2'd2) ? 2'd2 : cell_phase + 2'd1;
+    end
+    coeff_row = $clog2(FI_ROWS)'(out_set * 2'(FI_PHASES)) + $clog2(FI_ROWS)'(coeff_phase);
+  end
+
+  scv_rom #(
+      .DEPTH   (FI_ROWS),
+      .WIDTH   (FI_TAPS * COEFF_W),
+      .CONTENTS(FI_COEFF)
+  ) u_coeff (
+      .clk  (clk),
+      .en   (cell_valid),
+      .addr (coeff_row),
+      .rdata(coeff)
+  );
+
+  grid_t fir_h;
+  grid_t cell_h;
+
+  for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_fir
+    scv_ch_fir u_fir (
+        .clk  (clk),
+        .taps (taps[b]),
+        .coeff(coeff),
+        .h    (fir_h[b])
+    );
+  end
+
+  // Undo the centring at the cell's own carrier, angle -k centre / N
+  logic [          TURN_BITS-1:0] neg_step;
+  logic [          TURN_BITS-1:0] angle_lo;
+  logic [TURN_BITS-STEP_HALF-1:0] angle_hi;
+  logic [          TURN_BITS-1:0] angle_pipe[FIR_LAT];
+
+  always_ff @(posedge clk) begin
+    neg_step      <= TURN_BITS'(0) - step_cell;
+    angle_lo      <= TURN_BITS'(cell_word.carrier * neg_step[STEP_HALF-1:0]);
+    angle_hi      <= (TURN_BITS - STEP_HALF)'(cell_word.carrier * neg_step[TURN_BITS-1:STEP_HALF]);
+    angle_pipe[0] <= angle_lo + {angle_hi, STEP_HALF'(0)};
+    for (int i = 1; i < FIR_LAT; i++) begin
+      angle_pipe[i] <= angle_pipe[i-1];
+    end
+  end
+
+  scv_ch_rotate u_restore (
+      .clk  (clk),
+      .phase(angle_pipe[FIR_LAT-1][TURN_BITS-1-:12]),
+      .in_h (fir_h),
+      .out_h(cell_h)
+  );
+
+  // Cell header and data alongside the interpolator
+  pipe_t                cell_pipe       [CELL_LAT];
+  logic  [CELL_LAT-1:0] cell_pipe_valid;
+
+  assign cell_first = (read_index_q[1] == '0);
+  assign cell_last  = (read_index_q[1] + 1'b1 == out_cells);
+
+  always_ff @(posedge clk) begin
+    cell_pipe[0] <= '{word: cell_word, first: cell_first, last: cell_last};
+    for (int i = 1; i < CELL_LAT; i++) begin
+      cell_pipe[i] <= cell_pipe[i-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_pipe_valid <= '0;
+      cells_inflight  <= '0;
+    end else if (flush) begin
+      cell_pipe_valid <= '0;
+      cells_inflight  <= '0;
+    end else begin
+      cell_pipe_valid <= {cell_pipe_valid[CELL_LAT-2:0], cell_valid};
+      cells_inflight  <= cells_inflight + 4'(delay_read) - 4'(cell_push);
+    end
+  end
+
+  assign cell_push = cell_pipe_valid[CELL_LAT-1];
+
+  chcell_t cell_out;
+
+  always_comb begin
+    cell_out             = '0;
+    cell_out.hdr.tag     = out_tag;
+    cell_out.hdr.carrier = cell_pipe[CELL_LAT-1].word.carrier;
+    cell_out.hdr.kind    = cell_pipe[CELL_LAT-1].word.kind;
+    cell_out.hdr.ref_bit = cell_pipe[CELL_LAT-1].word.ref_bit;
+    cell_out.hdr.grid    = cell_pipe[CELL_LAT-1].word.grid;
+    cell_out.hdr.first   = cell_pipe[CELL_LAT-1].first;
+    cell_out.hdr.last    = cell_pipe[CELL_LAT-1].last;
+    cell_out.y           = cell_pipe[CELL_LAT-1].word.y;
+    cell_out.h           = cell_h;
+  end
+
+  logic out_empty;
+  logic out_full;
+  logic out_pop;
+
+  scv_fifo #(
+      .data_t(chcell_t),
+      .DEPTH (OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .push     (cell_push),
+      .push_data(cell_out),
+      .pop      (out_pop),
+      .head     (out_cell),
+      .empty    (out_empty),
+      .full     (out_full),
+      .count    (out_count)
+  );
+
+  assign out_valid = !out_empty;
+  assign out_pop   = out_valid && out_ready;
+
+  // ---------------------------------------------------------------------------
+  // Impulse response and window target
+  // ---------------------------------------------------------------------------
+  scv_ch_cir #(
+      .aux_req_t(aux_req_t),
+      .aux_rsp_t(aux_rsp_t)
+  ) u_cir (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .spread_thr     ({cfg.spread_thr2, cfg.spread_thr1, cfg.spread_thr0}),
+      .abort          (flush),
+      .capture_start  (out_starts),
+      .capture_mode   (slot_tag[start_slot].cfg.mode),
+      .capture_guard  (slot_tag[start_slot].cfg.guard),
+      .capture_count  (CIR_BIN_W'(slot_grid[start_slot])),
+      .capture_offset (slot_tag[start_slot].win_offset),
+      .grid_valid     (grid_valid && !holding),
+      .grid_h         (grid_h[out_tag.count[0]]),
+      .cir_start_valid(cir_start_valid),
+      .cir_start_ready(cir_start_ready),
+      .cir_start      (cir_start),
+      .aux_req_valid  (aux_req_valid),
+      .aux_req_ready  (aux_req_ready),
+      .aux_req        (aux_req),
+      .aux_rsp_valid  (aux_rsp_valid),
+      .aux_rsp        (aux_rsp),
+      .cir_done       (cir_done),
+      .cir_exponent   (cir_exponent),
+      .result         (result),
+      .auto_set       (auto_set),
+      .centre         (cir_centre)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Modes of every symbol held here
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    busy_modes = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_valid[s]) begin
+        busy_modes[slot_tag[s].cfg.mode] = 1'b1;
+      end
+    end
+    if (out_active) begin
+      busy_modes[out_tag.cfg.mode] = 1'b1;
+    end
+    if (out_valid) begin
+      busy_modes[out_cell.hdr.tag.cfg.mode] = 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (in_valid && !in_ready && !flush) |=> in_valid);
+
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (out_valid && !out_ready) |=> (out_valid && $stable(
+      out_cell
+  )));
+
+  a_out_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_push |-> !out_full);
+
+  a_grid_room :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_push |-> !grid_full);
+
+  a_set_range :
+  assert property (@(posedge clk) disable iff (!rst_n) out_active |-> (32'(out_set) < FI_SETS));
+
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ssf_pop && out_active && ssf_head.slot == out_slot) |-> (ssf_head.index < out_index));
+
+  a_delay_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(delay_read && ssf_pop));
+
+  a_ssf_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ssf_push |-> !ssf_full);
+`endif
+
+endmodule

@@ -1,0 +1,776 @@
+// Post-FFT synchronization. For each symbol that the FFT hands over we run up
+// to three passes over its buffers: the integer-offset search (while ctrl asks
+// for it), the pilot pass over the continual-pilot list that measures CPE and
+// the phase slope, and the drain that rescales, rotates and labels every
+// active carrier on its way to chest. All passes share one read pipeline.
+module scv_postsync
+  import scv_pkg::*;
+  import scv_ps_pkg::*;
+  import scv_cordic_pkg::*;
+#(
+    parameter type buf_req_t = scv_buf_req_t,
+    parameter type buf_rsp_t = scv_buf_rsp_t,
+    parameter type cell_t = scv_cell_t,
+    parameter type tbl_req_t = scv_tbl_req_t,
+    parameter type tbl_rsp_t = scv_tbl_rsp_t,
+    // Cells are FFT words scaled by 2^(exponent - REF). For resampled samples
+    // at 2^11 RMS, REF leaves data cells near 400 RMS, about a fifth of the
+    // 12-bit full scale
+`ifdef SCV_SMALL
+    parameter int unsigned REF_2K = 5,
+    parameter int unsigned REF_8K = 6
+`else
+    parameter int unsigned REF_2K = 8,
+    parameter int unsigned REF_8K = 9
+`endif
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic           sym_valid,
+    output logic           sym_ready,
+    input  scv_sym_ready_t sym_info,
+    output logic           buf_req_valid,
+    input  logic           buf_req_ready,
+    output buf_req_t       buf_req,
+    input  logic           buf_rsp_valid,
+    input  buf_rsp_t       buf_rsp,
+    output logic           sym_release,
+
+    input logic signed [PHASE_W-1:0] timing_drift,
+    input logic                      int_search,
+    input logic                      int_wide,
+
+    output logic                 out_valid,
+    input  logic                 out_ready,
+    output cell_t                out_cell,
+    output scv_postsync_result_t result,
+    output scv_tps_cell_t        tps_cell,
+
+    input  logic     tbl_req_valid,
+    output logic     tbl_req_ready,
+    input  tbl_req_t tbl_req,
+    output logic     tbl_rsp_valid,
+    output tbl_rsp_t tbl_rsp,
+
+    output logic [1:0] busy_modes
+);
+
+  // Sizes
+  localparam int unsigned KREL_W = CARRIER_W + 2;
+  localparam int unsigned RAMP_W = 24;
+  localparam int unsigned STEP_HALF = RAMP_W / 2;
+  localparam int unsigned TAU_W = WIN_OFS_W + 10 + 4;
+  localparam int unsigned IW = 20;
+  localparam int unsigned FRAC = 4;
+  localparam int unsigned SUM_W = 30;
+  localparam int unsigned ROT_LAT = CORDIC_STAGES + 4;
+  localparam int unsigned OUT_DEPTH = 16;
+  localparam int unsigned NUM_VECTORS = NUM_BRANCHES + 3;
+  localparam int signed SEARCH_RANGE = 128;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_SETUP,
+    ST_SEARCH,
+    ST_PILOT,
+    ST_ANGLES,
+    ST_DRAIN,
+    ST_FINISH
+  } state_e;
+
+  typedef struct packed {
+    pass_e                pass;
+    logic [CARRIER_W-1:0] carrier;
+    logic [STORE_AW-1:0]  store_index;
+    scv_map_entry_t       map;
+    logic                 last;
+    logic                 first;
+  } post_t;
+
+  typedef logic signed [NUM_BRANCHES-1:0][IW-1:0] wide_t;
+
+  state_e                                    state;
+
+  // ---------------------------------------------------------------------------
+  // Symbol parameters
+  // ---------------------------------------------------------------------------
+  scv_tag_t                                  tag;
+  logic        [NUM_BRANCHES-1:0][EXP_W-1:0] exponent;
+  logic                                      search_on;
+  logic                                      search_wide;
+  logic signed [   INT_OFS_W-1:0]            applied_offset;
+  logic        [             2:0]            setup_step;
+  logic signed [       TAU_W-1:0]            drift_acc;
+  logic signed [       TAU_W-1:0]            tau;
+  logic        [      RAMP_W-1:0]            step;
+  logic        [   CARRIER_W-1:0]            centre;
+  logic        [   CARRIER_W-1:0]            last_carrier;
+  logic        [   CARRIER_W-1:0]            bin_mask;
+  logic        [      LIST_W-1:0]            list_size;
+  logic        [      CPL_AW-1:0]            list_base;
+  logic        [      MAP_AW-1:0]            map_base;
+  logic        [NUM_BRANCHES-1:0]            shift_right;
+  logic        [NUM_BRANCHES-1:0][      4:0] shift_amount;
+
+  logic                                      mode_8k;
+  assign mode_8k = (tag.cfg.mode == MODE_8K);
+
+  function automatic logic [4:0] clamp_shift(int value);
+    return (value > 20) ? 5'd20 : 5'(value);
+  endfunction
+
+  // Rescale shift per branch, the step of the timing ramp in turns per carrier
+  always_ff @(posedge clk) begin
+    if (state == ST_SETUP && setup_step == 3'd0) begin
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        int rel;
+        rel = int'(exponent[b]) - int'(mode_8k ? REF_8K : REF_2K) + int'(FRAC);
+        shift_right[b]  <= (rel < 0);
+        shift_amount[b] <= (rel < 0) ? clamp_shift(-rel) : clamp_shift(rel);
+      end
+      tau <= (TAU_W'(tag.win_offset) <<< 10) + drift_acc;
+    end
+    if (state == ST_SETUP && setup_step == 3'd1) begin
+      step <= mode_8k ? RAMP_W'(tau <<< (14 - FFT_LOG2_8K)) : RAMP_W'(tau <<< (14 - FFT_LOG2_2K));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tables and the read side
+  // ---------------------------------------------------------------------------
+  logic                                  map_dp_en;
+  logic        [             MAP_AW-1:0] map_dp_addr;
+  logic        [              MAP_W-1:0] map_rdata;
+  logic                                  cpl_dp_en;
+  logic        [             CPL_AW-1:0] cpl_dp_addr;
+  logic        [              CPL_W-1:0] cpl_rdata;
+  logic                                  walk_start;
+  pass_e                                 walk_start_pass;
+  logic signed [          INT_OFS_W-1:0] shift_last;
+  logic                                  reader_idle;
+  hdr_t                                  inflight_head;
+  logic        [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic                                  cell_push;
+
+  scv_ps_tables #(
+      .tbl_req_t(tbl_req_t),
+      .tbl_rsp_t(tbl_rsp_t)
+  ) u_tables (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .map_dp_en    (map_dp_en),
+      .map_dp_addr  (map_dp_addr),
+      .map_rdata    (map_rdata),
+      .cpl_dp_en    (cpl_dp_en),
+      .cpl_dp_addr  (cpl_dp_addr),
+      .cpl_rdata    (cpl_rdata),
+      .tbl_req_valid(tbl_req_valid),
+      .tbl_req_ready(tbl_req_ready),
+      .tbl_req      (tbl_req),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp      (tbl_rsp)
+  );
+
+  scv_ps_reader #(
+      .buf_req_t(buf_req_t),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_reader (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .walk_start     (walk_start),
+      .walk_start_pass(walk_start_pass),
+      .setup          (state == ST_SETUP),
+      .shift_last     (shift_last),
+      .centre         (centre),
+      .last_carrier   (last_carrier),
+      .bin_mask       (bin_mask),
+      .list_size      (list_size),
+      .list_base      (list_base),
+      .map_base       (map_base),
+      .applied_offset (applied_offset),
+      .map_dp_en      (map_dp_en),
+      .map_dp_addr    (map_dp_addr),
+      .map_rdata      (map_rdata),
+      .cpl_dp_en      (cpl_dp_en),
+      .cpl_dp_addr    (cpl_dp_addr),
+      .cpl_rdata      (cpl_rdata),
+      .buf_req_valid  (buf_req_valid),
+      .buf_req_ready  (buf_req_ready),
+      .buf_req        (buf_req),
+      .buf_rsp_valid  (buf_rsp_valid),
+      .rsp_hdr        (inflight_head),
+      .out_count      (out_count),
+      .cell_push      (cell_push),
+      .idle           (reader_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Response pipeline: rescale, ramp angle, rotation
+  // ---------------------------------------------------------------------------
+  logic                             r0_valid;
+  hdr_t                             r0_hdr;
+  scv_fft_word_t [NUM_BRANCHES-1:0] r0_data;
+  logic                             r1_valid;
+  hdr_t                             r1_hdr;
+  wide_t                            r1_re;
+  wide_t                            r1_im;
+  logic signed   [      KREL_W-1:0] r1_krel;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r0_valid <= 1'b0;
+      r1_valid <= 1'b0;
+    end else begin
+      r0_valid <= buf_rsp_valid;
+      r1_valid <= r0_valid;
+    end
+  end
+
+  function automatic logic signed [IW-1:0] rescale(logic signed [FFT_W-1:0] value, logic right,
+                                                   logic [4:0] amount);
+    logic signed [FFT_W+20:0] wide;
+    logic signed [FFT_W+20:0] rounded;
+    localparam logic signed [FFT_W+20:0] MAX = (FFT_W + 21)'((1 << (IW - 1)) - 1);
+    localparam logic signed [FFT_W+20:0] MIN = -(FFT_W + 21)'(1 << (IW - 1));
+    if (right) begin
+      rounded = (FFT_W + 21)'(value) + (((FFT_W + 21)'(1) <<< amount) >>> 1);
+      wide    = rounded >>> amount;
+    end else begin
+      wide = (FFT_W + 21)'(value) <<< amount;
+    end
+    if (wide > MAX) begin
+      return IW'(MAX);
+    end else if (wide < MIN) begin
+      return IW'(MIN);
+    end
+    return IW'(wide);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    r0_hdr  <= inflight_head;
+    r0_data <= buf_rsp.branch;
+    r1_hdr  <= r0_hdr;
+    r1_krel <= KREL_W'(r0_hdr.carrier) - KREL_W'(centre);
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      r1_re[b] <= rescale(r0_data[b].re, shift_right[b], shift_amount[b]);
+      r1_im[b] <= rescale(r0_data[b].im, shift_right[b], shift_amount[b]);
+    end
+  end
+
+  // Cell-scale values for the search, before any rotation
+  function automatic logic signed [CELL_W-1:0] to_cell(logic signed [IW-1:0] value);
+    // The dropped fraction only feeds the rounding add
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [     IW:0] rounded;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic signed [IW-FRAC:0] scaled;
+    rounded = (IW + 1)'(value) + (IW + 1)'(1 << (FRAC - 1));
+    scaled  = rounded[IW:FRAC];
+    if (scaled > (IW - FRAC + 1)'((1 << (CELL_W - 1)) - 1)) begin
+      return CELL_W'((1 << (CELL_W - 1)) - 1);
+    end else if (scaled < -(IW - FRAC + 1)'(1 << (CELL_W - 1))) begin
+      return -CELL_W'(1 << (CELL_W - 1));
+    end
+    return CELL_W'(scaled);
+  endfunction
+
+  logic signed [NUM_BRANCHES-1:0][CELL_W-1:0] search_re;
+  logic signed [NUM_BRANCHES-1:0][CELL_W-1:0] search_im;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      search_re[b] = to_cell(r1_re[b]);
+      search_im[b] = to_cell(r1_im[b]);
+    end
+  end
+
+  // Ramp angle (k - centre) * step, split so each product stays small
+  logic  [          RAMP_W-1:0]              ramp_lo;
+  logic  [RAMP_W-STEP_HALF-1:0]              ramp_hi;
+  logic  [          RAMP_W-1:0]              ramp;
+  logic  [    NUM_BRANCHES-1:0][ RAMP_W-1:0] cpe_negated;
+  logic  [    NUM_BRANCHES-1:0][ANGLE_W-1:0] rot_angle;
+  post_t                                     r2_hdr;
+  post_t                                     r3_hdr;
+  post_t                                     r4_hdr;
+  logic  [                 2:0]              r_valid;
+  wide_t                                     r2_re;
+  wide_t                                     r2_im;
+  wide_t                                     r3_re;
+  wide_t                                     r3_im;
+  wide_t                                     r4_re;
+  wide_t                                     r4_im;
+
+  always_ff @(posedge clk) begin
+    ramp_lo <= RAMP_W'(r1_krel * $signed({1'b0, step[STEP_HALF-1:0]}));
+    ramp_hi <= (RAMP_W - STEP_HALF)'(r1_krel * $signed({1'b0, step[RAMP_W-1:STEP_HALF]}));
+    ramp    <= ramp_lo + {ramp_hi, STEP_HALF'(0)};
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      logic [RAMP_W-1:0] total;
+      total = ((r3_hdr.pass == PASS_DRAIN) ? cpe_negated[b] : '0) - ramp;
+      rot_angle[b] <= ANGLE_W'(total >> (RAMP_W - ANGLE_W));
+    end
+    r2_hdr <= '{
+        pass: r1_hdr.pass,
+        carrier: r1_hdr.carrier,
+        store_index: r1_hdr.store_index,
+        map: r1_hdr.map,
+        last: r1_hdr.last,
+        first: r1_hdr.first
+    };
+    r3_hdr <= r2_hdr;
+    r4_hdr <= r3_hdr;
+    r2_re <= r1_re;
+    r2_im <= r1_im;
+    r3_re <= r2_re;
+    r3_im <= r2_im;
+    r4_re <= r3_re;
+    r4_im <= r3_im;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid <= '0;
+    end else begin
+      r_valid <= {r_valid[1:0], r1_valid && (r1_hdr.pass != PASS_SEARCH)};
+    end
+  end
+
+  scv_cell_val_t [NUM_BRANCHES-1:0] rot_y;
+
+  for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_rotator
+    scv_ps_rotator #(
+        .IN_W (IW),
+        .FRAC (FRAC),
+        .OUT_W(CELL_W)
+    ) u_rotator (
+        .clk   (clk),
+        .in_re (r4_re[b]),
+        .in_im (r4_im[b]),
+        .angle (rot_angle[b]),
+        .out_re(rot_y[b].re),
+        .out_im(rot_y[b].im)
+    );
+  end
+
+  post_t               rot_hdr   [ROT_LAT];
+  logic  [ROT_LAT-1:0] rot_valid;
+
+  always_ff @(posedge clk) begin
+    rot_hdr[0] <= r4_hdr;
+    for (int i = 1; i < ROT_LAT; i++) begin
+      rot_hdr[i] <= rot_hdr[i-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_valid <= '0;
+    end else begin
+      rot_valid <= {rot_valid[ROT_LAT-2:0], r_valid[2]};
+    end
+  end
+
+  logic  post_valid;
+  post_t post_hdr;
+  assign post_valid = rot_valid[ROT_LAT-1];
+  assign post_hdr   = rot_hdr[ROT_LAT-1];
+
+  // ---------------------------------------------------------------------------
+  // Estimators
+  // ---------------------------------------------------------------------------
+  logic                                      est_clear;
+  logic                                      search_done;
+  logic signed [   INT_OFS_W-1:0]            best_shift;
+  logic        [    METRIC_W-1:0]            best_metric;
+  logic                                      search_half;
+  logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] cpe_re;
+  logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] cpe_im;
+  logic signed [             1:0][SUM_W-1:0] half_re;
+  logic signed [             1:0][SUM_W-1:0] half_im;
+  logic                                      pilot_done;
+  logic                                      drain_done;
+  logic        [             1:0]            sp_phase;
+  logic                                      tps_prev_ok;
+
+  assign est_clear = (state == ST_SETUP) && (setup_step == 3'd0);
+
+  scv_ps_search #(
+      .Y_W    (CELL_W),
+      .SHIFT_W(INT_OFS_W)
+  ) u_search (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (est_clear),
+      .in_valid     (r1_valid && r1_hdr.pass == PASS_SEARCH),
+      .in_dummy     (r1_hdr.dummy),
+      .in_band_start(r1_hdr.band_start),
+      .in_shift_end (r1_hdr.dummy),
+      .in_search_end(r1_hdr.dummy && r1_hdr.last),
+      .in_shift     (r1_hdr.shift),
+      .in_bin       (r1_hdr.bin),
+      .write_half   (search_half),
+      .in_re        (search_re),
+      .in_im        (search_im),
+      .done         (search_done),
+      .best_shift   (best_shift),
+      .best_metric  (best_metric)
+  );
+
+  scv_ps_pilots #(
+      .CP_DEPTH (CP_LIST_8K),
+      .TPS_DEPTH(TPS_DEPTH),
+      .SUM_W    (SUM_W)
+  ) u_pilots (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (est_clear),
+      .in_valid      (post_valid),
+      .in_pilot      (post_hdr.pass == PASS_PILOT),
+      .in_tps        (post_hdr.pass == PASS_DRAIN && post_hdr.map.tps),
+      .in_last       (post_hdr.last),
+      .in_upper      (post_hdr.carrier > centre),
+      .in_sp         (post_hdr.map.sp),
+      .in_index      (post_hdr.store_index),
+      .in_y          (rot_y),
+      .tps_prev_valid(tps_prev_ok),
+      .count         (tag.count),
+      .cpe_re        (cpe_re),
+      .cpe_im        (cpe_im),
+      .half_re       (half_re),
+      .half_im       (half_im),
+      .pilot_done    (pilot_done),
+      .drain_done    (drain_done),
+      .sp_phase      (sp_phase),
+      .tps_cell      (tps_cell)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Angles of the pilot sums
+  // ---------------------------------------------------------------------------
+  localparam int unsigned VEC_W = SUM_W + 1;
+  localparam int unsigned VEC_IDX_W = $clog2(NUM_VECTORS + 1);
+
+  logic        [  VEC_IDX_W-1:0]              vector_index;
+  logic                                       vector_start;
+  logic                                       vector_done;
+  logic signed [      VEC_W-1:0]              vector_re;
+  logic signed [      VEC_W-1:0]              vector_im;
+  logic        [    ANGLE_W-1:0]              vector_angle;
+  logic        [        VEC_W:0]              vector_magnitude;
+  logic        [NUM_VECTORS-1:0][ANGLE_W-1:0] angles;
+  logic        [        VEC_W:0]              total_magnitude;
+
+  always_comb begin
+    vector_re = '0;
+    vector_im = '0;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (32'(vector_index) == b) begin
+        vector_re = VEC_W'($signed(cpe_re[b]));
+        vector_im = VEC_W'($signed(cpe_im[b]));
+      end
+    end
+    if (32'(vector_index) == NUM_BRANCHES) begin
+      vector_re = VEC_W'($signed(half_re[1]));
+      vector_im = VEC_W'($signed(half_im[1]));
+    end else if (32'(vector_index) == NUM_BRANCHES + 1) begin
+      vector_re = VEC_W'($signed(half_re[0]));
+      vector_im = VEC_W'($signed(half_im[0]));
+    end else if (32'(vector_index) == NUM_BRANCHES + 2) begin
+      vector_re = VEC_W'($signed(half_re[0])) + VEC_W'($signed(half_re[1]));
+      vector_im = VEC_W'($signed(half_im[0])) + VEC_W'($signed(half_im[1]));
+    end
+  end
+
+  scv_ps_vector #(
+      .IN_W(VEC_W)
+  ) u_vector (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (vector_start),
+      .in_re    (vector_re),
+      .in_im    (vector_im),
+      .done     (vector_done),
+      .angle    (vector_angle),
+      .magnitude(vector_magnitude)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sequencing
+  // ---------------------------------------------------------------------------
+  logic                                       cp_valid;
+  scv_mode_e                                  cp_mode;
+  logic signed [   INT_OFS_W-1:0]             cp_offset;
+  logic                                       cp_prev_ok;
+  logic                                       tps_valid;
+  logic                                       search_valid;
+  scv_mode_e                                  search_mode;
+  logic signed [   INT_OFS_W-1:0]             search_offset;
+  logic                                       search_prev_ok;
+  logic                                       int_found;
+  logic        [NUM_BRANCHES-1:0][RAMP_W-1:0] cpe_abs;
+  logic                                       drain_any;
+  logic                                       frame_ok;
+  logic        [             2:0]             finish_wait;
+
+  assign cp_prev_ok = cp_valid && (cp_mode == tag.cfg.mode) && (cp_offset == applied_offset)
+                    && !tag.flags.restart;
+  assign tps_prev_ok = tps_valid && frame_ok;
+  assign search_prev_ok = search_valid && (search_mode == tag.cfg.mode)
+                        && (search_offset == tag.int_offset);
+
+  assign walk_start = ((state == ST_SETUP) && (setup_step == 3'd3))
+                    || ((state == ST_SEARCH) && search_done)
+                    || ((state == ST_ANGLES) && vector_done
+                        && (32'(vector_index) == NUM_VECTORS - 1));
+  always_comb begin
+    walk_start_pass = PASS_DRAIN;
+    if (state == ST_SETUP) begin
+      walk_start_pass = search_on ? PASS_SEARCH : PASS_PILOT;
+    end else if (state == ST_SEARCH) begin
+      walk_start_pass = PASS_PILOT;
+    end
+  end
+
+  assign cell_push = post_valid && (post_hdr.pass == PASS_DRAIN);
+  assign sym_ready = (state == ST_IDLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state           <= ST_IDLE;
+      tag             <= '0;
+      exponent        <= '0;
+      search_on       <= 1'b0;
+      search_wide     <= 1'b0;
+      applied_offset  <= '0;
+      setup_step      <= '0;
+      drift_acc       <= '0;
+      centre          <= '0;
+      last_carrier    <= '0;
+      bin_mask        <= '0;
+      list_size       <= '0;
+      list_base       <= '0;
+      map_base        <= '0;
+      shift_last      <= '0;
+      cp_valid        <= 1'b0;
+      cp_mode         <= MODE_2K;
+      cp_offset       <= '0;
+      tps_valid       <= 1'b0;
+      search_valid    <= 1'b0;
+      search_mode     <= MODE_2K;
+      search_offset   <= '0;
+      search_half     <= 1'b0;
+      int_found       <= 1'b0;
+      cpe_abs         <= '0;
+      vector_index    <= '0;
+      vector_start    <= 1'b0;
+      angles          <= '0;
+      total_magnitude <= '0;
+      drain_any       <= 1'b0;
+      frame_ok        <= 1'b0;
+      finish_wait     <= '0;
+      sym_release     <= 1'b0;
+      result          <= '0;
+    end else begin
+      sym_release  <= 1'b0;
+      result.valid <= 1'b0;
+      vector_start <= 1'b0;
+
+      unique case (state)
+        ST_IDLE: begin
+          if (sym_valid) begin
+            tag            <= sym_info.tag;
+            exponent       <= sym_info.exponent;
+            search_on      <= int_search;
+            search_wide    <= int_wide;
+            setup_step     <= '0;
+            drift_acc      <= sym_info.tag.flags.restart ? '0 : drift_acc + TAU_W'(timing_drift);
+            centre         <= CARRIER_W'((carriers(sym_info.tag.cfg.mode) - 1) / 2);
+            last_carrier   <= CARRIER_W'(carriers(sym_info.tag.cfg.mode) - 1);
+            bin_mask       <= CARRIER_W'((1 << fft_log2(sym_info.tag.cfg.mode)) - 1);
+            list_size      <= LIST_W'((sym_info.tag.cfg.mode == MODE_8K) ? CP_LIST_8K : CP_LIST_2K);
+            list_base      <= (sym_info.tag.cfg.mode == MODE_8K) ? CPL_AW'(CP_LIST_2K) : '0;
+            map_base       <= (sym_info.tag.cfg.mode == MODE_8K) ? MAP_AW'(N_2K) : '0;
+            applied_offset <= sym_info.tag.int_offset;
+            int_found      <= 1'b0;
+            drain_any      <= 1'b0;
+            state          <= ST_SETUP;
+          end
+        end
+
+        ST_SETUP: begin
+          shift_last <= search_wide ? INT_OFS_W'(SEARCH_RANGE + 1) : INT_OFS_W'(SEARCH_RANGE);
+          setup_step <= setup_step + 1'b1;
+          if (setup_step == 3'd3) begin
+            state <= search_on ? ST_SEARCH : ST_PILOT;
+            if (!search_on) begin
+              search_valid <= 1'b0;
+            end
+          end
+        end
+
+        ST_SEARCH: begin
+          if (search_done) begin
+            if (search_prev_ok) begin
+              int_found      <= 1'b1;
+              applied_offset <= tag.int_offset + best_shift;
+            end
+            search_valid  <= 1'b1;
+            search_mode   <= tag.cfg.mode;
+            search_offset <= tag.int_offset;
+            search_half   <= !search_half;
+            state         <= ST_PILOT;
+          end
+        end
+
+        ST_PILOT: begin
+          if (pilot_done) begin
+            vector_index <= '0;
+            vector_start <= 1'b1;
+            state        <= ST_ANGLES;
+          end
+        end
+
+        ST_ANGLES: begin
+          if (vector_done) begin
+            for (int v = 0; v < NUM_VECTORS; v++) begin
+              if (32'(vector_index) == v) begin
+                angles[v] <= vector_angle;
+              end
+            end
+            if (32'(vector_index) == NUM_VECTORS - 1) begin
+              total_magnitude <= vector_magnitude;
+              for (int b = 0; b < NUM_BRANCHES; b++) begin
+                cpe_abs[b] <= cp_prev_ok ? cpe_abs[b] + (RAMP_W'(angles[b]) << (RAMP_W - ANGLE_W))
+                                         : '0;
+              end
+              frame_ok  <= cp_prev_ok;
+              cp_valid  <= 1'b1;
+              cp_mode   <= tag.cfg.mode;
+              cp_offset <= applied_offset;
+              state     <= ST_DRAIN;
+            end else begin
+              vector_index <= vector_index + 1'b1;
+              vector_start <= 1'b1;
+            end
+          end
+        end
+
+        ST_DRAIN: begin
+          if (cell_push) begin
+            drain_any <= 1'b1;
+          end
+          if (drain_done || (reader_idle && !drain_any && !walk_start)) begin
+            tps_valid   <= 1'b1;
+            finish_wait <= '0;
+            state       <= ST_FINISH;
+          end
+        end
+
+        ST_FINISH: begin
+          if (finish_wait != 3'd7) begin
+            finish_wait <= finish_wait + 1'b1;
+          end else if (out_count == '0) begin
+            sym_release  <= 1'b1;
+            result.valid <= 1'b1;
+            result.count <= tag.count;
+            for (int b = 0; b < NUM_BRANCHES; b++) begin
+              result.cpe[b] <= frame_ok ? PHASE_W'(angles[b] >> (ANGLE_W - PHASE_W)) : '0;
+            end
+            result.slope      <= PHASE_W'((angles[NUM_BRANCHES] - angles[NUM_BRANCHES+1])
+                                          >> (ANGLE_W - PHASE_W));
+            result.int_valid <= int_found;
+            result.int_offset <= applied_offset;
+            result.int_metric <= best_metric;
+            result.sp_valid <= 1'b1;
+            result.sp_phase <= sp_phase;
+            result.cp_metric  <= (total_magnitude >> 6) > (VEC_W + 1)'({METRIC_W{1'b1}})
+                               ? {METRIC_W{1'b1}} : METRIC_W'(total_magnitude >> 6);
+            state <= ST_IDLE;
+          end
+        end
+
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // The drain turns back by the accumulated CPE
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      cpe_negated[b] <= RAMP_W'(0) - cpe_abs[b];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output cells
+  // ---------------------------------------------------------------------------
+  cell_t cell_in;
+  logic  out_pop;
+  logic  out_empty;
+  logic  out_full;
+
+  always_comb begin
+    cell_in                    = '0;
+    cell_in.hdr.tag            = tag;
+    cell_in.hdr.tag.int_offset = applied_offset;
+    cell_in.hdr.carrier        = post_hdr.carrier;
+    cell_in.hdr.ref_bit        = post_hdr.map.ref_bit;
+    cell_in.hdr.grid           = |post_hdr.map.sp;
+    cell_in.hdr.first          = post_hdr.first;
+    cell_in.hdr.last           = post_hdr.last;
+    if (post_hdr.map.sp[tag.sp_phase]) begin
+      cell_in.hdr.kind = CELL_SP;
+    end else if (post_hdr.map.cp) begin
+      cell_in.hdr.kind = CELL_CP;
+    end else if (post_hdr.map.tps) begin
+      cell_in.hdr.kind = CELL_TPS;
+    end else begin
+      cell_in.hdr.kind = CELL_DATA;
+    end
+    cell_in.y = rot_y;
+  end
+
+  scv_fifo #(
+      .data_t(cell_t),
+      .DEPTH (OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .push     (cell_push),
+      .push_data(cell_in),
+      .pop      (out_pop),
+      .head     (out_cell),
+      .empty    (out_empty),
+      .full     (out_full),
+      .count    (out_count)
+  );
+
+  assign out_valid = !out_empty;
+  assign out_pop = out_valid && out_ready;
+
+  assign busy_modes = (state == ST_IDLE) ? 2'b00 : ((tag.cfg.mode == MODE_8K) ? 2'b10 : 2'b01);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (out_valid && !out_ready) |=> (out_valid && $stable(
+      out_cell
+  )));
+
+  a_out_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_push |-> !out_full);
+
+  a_release_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) sym_release |-> (out_count == '0));
+
+  a_busy_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (state != ST_IDLE) |-> (busy_modes != '0));
+`endif
+
+endmodule
