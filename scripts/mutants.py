@@ -116,8 +116,15 @@ def run(args):
             if len(fields) == 3:
                 tests[fields[0]] = (int(fields[1]), fields[2])
     survivors = []
+    waived = [row['id'] for row in rows if row['status'].startswith('waived')]
+    if len(waived) > 2:
+        print(f'at most two rows may be waived, the table waives {len(waived)}')
+        return 1
     for row in rows:
         if args.units and row['unit'] not in args.units:
+            continue
+        if row['status'].startswith('waived'):
+            print(f"{row['id']} {row['unit']:9s} {row['status']}")
             continue
         copy = os.path.join(ROOT, 'build', 'mutants', row['id'])
         shutil.rmtree(copy, ignore_errors=True)
