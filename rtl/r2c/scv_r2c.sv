@@ -1,0 +1,171 @@
+// Real-to-complex conversion, channel filtering and CW rejection for one branch.
+//
+// The sample is mixed to zero frequency (a quarter turn per sample at low IF, plus
+// nco_freq), decimated by 2 in a halfband and passed through the channel filter,
+// which interpolates by 2 again so the output stream is complex at the ADC rate.
+// Three cascaded adaptive notches follow, then a slow level normalization.
+module scv_r2c
+  import scv_pkg::*;
+  import scv_r2c_tables_pkg::*;
+#(
+    parameter type sample_t = scv_sample_t
+) (
+    input  logic                    clk,
+    // The reset also disables the concurrent assertions, which Verilator sees
+    // as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                    rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only input_zif and notch_enable are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  scv_cfg_t                cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    enable,
+    input  logic signed [NCO_W-1:0] nco_freq,
+    input  logic                    in_valid,
+    input  sample_t                 in_sample,
+    output logic                    out_valid,
+    output sample_t                 out_sample,
+    output logic        [      2:0] notch_locked
+);
+
+  localparam int unsigned NOTCHES = 3;
+  localparam int unsigned PHASE_GAP = 16;
+
+  // Mixer
+  logic      mix_valid;
+  scv_cplx_t mix_value;
+  logic      mix_blank;
+
+  scv_r2c_mixer u_mixer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (enable),
+      .input_zif(cfg.input_zif),
+      .nco_freq (nco_freq),
+      .in_valid (in_valid && enable),
+      .in_value (in_sample.value),
+      .in_blank (in_sample.blank),
+      .out_valid(mix_valid),
+      .out_value(mix_value),
+      .out_blank(mix_blank)
+  );
+
+  // Halfband decimation
+  logic      half_valid;
+  scv_cplx_t half_value;
+  logic      half_blank;
+
+  scv_r2c_fir #(
+      .STEPS   (HB_STEPS),
+      .SPAN    (HB_SPAN),
+      .STRIDE  (2),
+      .DECIMATE(2),
+      .DEPTH   (96),
+      .COEF0   (HB_COEF)
+  ) u_halfband (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (enable),
+      .in_valid (mix_valid),
+      .in_value (mix_value),
+      .in_blank (mix_blank),
+      .out_valid(half_valid),
+      .out_value(half_value),
+      .out_blank(half_blank)
+  );
+
+  // Channel filter, both polyphase outputs
+  logic      chan_valid;
+  scv_cplx_t chan_value;
+  logic      chan_blank;
+
+  scv_r2c_fir #(
+      .STEPS    (CF_STEPS),
+      .SPAN     (CF_SPAN),
+      .STRIDE   (1),
+      .DECIMATE (1),
+      .DEPTH    (96),
+      .TWO_PHASE(1'b1),
+      .PHASE_GAP(PHASE_GAP),
+      .COEF0    (CF_COEF0),
+      .COEF1    (CF_COEF1)
+  ) u_channel (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (enable),
+      .in_valid (half_valid),
+      .in_value (half_value),
+      .in_blank (half_blank),
+      .out_valid(chan_valid),
+      .out_value(chan_value),
+      .out_blank(chan_blank)
+  );
+
+  // Notch cascade, skipped entirely while notches are disabled
+  logic                  notch_enable;
+  logic      [NOTCHES:0] notch_valid;
+  scv_cplx_t [NOTCHES:0] notch_value;
+  logic      [NOTCHES:0] notch_blank;
+
+  assign notch_enable   = enable && cfg.notch_enable;
+  assign notch_valid[0] = chan_valid && notch_enable;
+  assign notch_value[0] = chan_value;
+  assign notch_blank[0] = chan_blank;
+
+  for (genvar n = 0; n < NOTCHES; n++) begin : g_notch
+    scv_r2c_notch u_notch (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .enable   (notch_enable),
+        .in_valid (notch_valid[n]),
+        .in_value (notch_value[n]),
+        .in_blank (notch_blank[n]),
+        .out_valid(notch_valid[n+1]),
+        .out_value(notch_value[n+1]),
+        .out_blank(notch_blank[n+1]),
+        .locked   (notch_locked[n])
+    );
+  end
+
+  // Level normalization
+  logic      level_in_valid;
+  scv_cplx_t level_in_value;
+  logic      level_in_blank;
+  scv_cplx_t level_value;
+  logic      level_blank;
+
+  assign level_in_valid = cfg.notch_enable ? notch_valid[NOTCHES] : chan_valid;
+  assign level_in_value = cfg.notch_enable ? notch_value[NOTCHES] : chan_value;
+  assign level_in_blank = cfg.notch_enable ? notch_blank[NOTCHES] : chan_blank;
+
+  scv_r2c_level u_level (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (enable),
+      .in_valid (level_in_valid && enable),
+      .in_value (level_in_value),
+      .in_blank (level_in_blank),
+      .out_valid(out_valid),
+      .out_value(level_value),
+      .out_blank(level_blank)
+  );
+
+  always_comb begin
+    out_sample       = '0;
+    out_sample.value = level_value;
+    out_sample.blank = level_blank;
+  end
+
+`ifndef SYNTHESIS
+  // Output spacing seen by the resampler
+  a_out_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |=> !out_valid [* PHASE_GAP - 1])
+  else $error("scv_r2c: output samples closer than %0d cycles", PHASE_GAP);
+
+  a_locked_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !notch_enable |=> (notch_locked == '0))
+  else $error("scv_r2c: notch reports lock while disabled");
+`endif
+
+endmodule

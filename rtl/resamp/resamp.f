@@ -1,0 +1,3 @@
+rtl/resamp/scv_resamp_tables_pkg.sv
+rtl/resamp/scv_resamp_branch.sv
+rtl/resamp/scv_resamp.sv
