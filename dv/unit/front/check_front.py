@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+"""Checks the front outputs logged by tb_front against NumPy measurements."""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+TUNER_DB_PER_STEP = 0.025
+
+
+def load(out_dir, name):
+    out = np.loadtxt(os.path.join(out_dir, f"out_{name}.txt"), dtype=np.int64, ndmin=2)
+    adc = np.loadtxt(os.path.join(out_dir, f"adc_{name}.txt"), dtype=np.int64, ndmin=2)
+    return out, adc
+
+
+def image_rejection_db(x):
+    """Image rejection ratio of a complex stream from its second-order moments."""
+    x = x - np.mean(x)
+    p_re = np.mean(x.real ** 2)
+    p_im = np.mean(x.imag ** 2)
+    gain = np.sqrt(p_im / p_re)
+    phase = np.arcsin(np.mean(x.real * x.imag) / np.sqrt(p_re * p_im))
+    num = 1 + 2 * gain * np.cos(phase) + gain ** 2
+    den = 1 - 2 * gain * np.cos(phase) + gain ** 2
+    return 10 * np.log10(num / den)
+
+
+def align(out_re, adc_i, dc):
+    """Lag of the ADC log against the output stream, from the captured values."""
+    best, best_lag = None, 0
+    probe = out_re[5000:7000].astype(float)
+    for lag in range(-200, 200):
+        ref = 16.0 * (adc_i[5000 + lag:7000 + lag] - dc)
+        err = np.median(np.abs(probe - ref))
+        if best is None or err < best:
+            best, best_lag = err, lag
+    return best_lag, best
+
+
+class Results:
+    def __init__(self):
+        self.rows = []
+        self.failed = False
+
+    def add(self, case, what, value, limit, ok):
+        self.rows.append((case, what, value, limit, "pass" if ok else "FAIL"))
+        self.failed |= not ok
+
+    def report(self):
+        width = max(len(r[1]) for r in self.rows)
+        for case, what, value, limit, verdict in self.rows:
+            print(f"{case:6s} {what:{width}s} {value:>10s} {limit:>12s} {verdict}")
+
+
+def check_zif(out_dir, res):
+    out, adc = load(out_dir, "zif")
+    lag, _ = align(out[:, 0], adc[:, 0], 60)
+    # Whole generated symbols, whose signal mean is exactly zero
+    first, last = 16 * 4096 - lag, 21 * 4096 - lag
+    tail = slice(len(out) - 30000, len(out))
+    for b in range(2):
+        y = out[tail, 3 * b] + 1j * out[tail, 3 * b + 1]
+        x_in = adc[len(adc) - 30000:, 2 * b] + 1j * adc[len(adc) - 30000:, 2 * b + 1]
+        irr_in = image_rejection_db(x_in.astype(complex))
+        irr_out = image_rejection_db(y.astype(complex))
+        res.add("zif", f"branch {b} image rejection in", f"{irr_in:.1f} dB", "< 30 dB", irr_in < 30)
+        res.add("zif", f"branch {b} image rejection out", f"{irr_out:.1f} dB", ">= 40 dB",
+                irr_out >= 40)
+        whole = out[first:last, 3 * b] + 1j * out[first:last, 3 * b + 1]
+        dc = np.abs(np.mean(whole)) / 16
+        res.add("zif", f"branch {b} residual DC (60, -45 LSB in)", f"{dc:.2f} LSB", "< 2 LSB",
+                dc < 2)
+
+
+def settle_samples(adc, start, length, branch, target, window=1024):
+    """Samples from a level step until the RMS stays within 1 dB of the target."""
+    x = adc[start:start + length, 2 * branch:2 * branch + 2].astype(float)
+    count = len(x) // window
+    blocks = x[:count * window].reshape(count, window, 2)
+    error = 20 * np.log10(np.sqrt(np.mean(blocks ** 2, axis=(1, 2))) / target + 1e-12)
+    inside = np.abs(error) < 1.0
+    for i in range(count):
+        if inside[i:].all():
+            return i * window
+    return length
+
+
+def check_agc(out_dir, res):
+    _, adc = load(out_dir, "agc")
+    target = 0x40 * 8
+    # One 2K symbol with guard 1/4 lasts 5120 ADC samples
+    for seg, label in ((0, "-20 dB"), (1, "+25 dB")):
+        for b in range(2):
+            samples = settle_samples(adc, seg * 20000, 20000, b, target)
+            res.add("agc", f"branch {b} settling after {label} step", f"{samples}", "< 5120",
+                    samples < 5120)
+    for seg, label in ((0, "-20 dB"), (1, "+25 dB"), (3, "0 dB")):
+        end = (seg + 1) * 20000
+        for b in range(2):
+            window = adc[end - 5000:end]
+            rms = np.sqrt(np.mean(window[:, 2 * b] ** 2 + window[:, 2 * b + 1] ** 2) / 2)
+            error = 20 * np.log10(rms / target)
+            res.add("agc", f"branch {b} level after {label} step", f"{error:+.2f} dB", "+-1 dB",
+                    abs(error) <= 1.0)
+    sat = adc[55000:60000]
+    for b in range(2):
+        word_at_floor = np.all(sat[:, 4 + b] == 0)
+        res.add("agc", f"branch {b} word at minimum at +60 dB", str(int(sat[-1, 4 + b])), "0",
+                word_at_floor)
+        res.add("agc", f"branch {b} saturated flag at +60 dB", str(int(sat[-1, 6 + b])), "1",
+                sat[-1, 6 + b] == 1)
+        res.add("agc", f"branch {b} saturated flag at the end", str(int(adc[-1, 6 + b])), "0",
+                adc[-1, 6 + b] == 0)
+
+
+def check_blank(out_dir, case_dir, res):
+    out, adc = load(out_dir, "blank")
+    impulses = np.load(os.path.join(case_dir, "case_blank_impulses.npy"))
+    lag, err = align(out[:, 0], adc[:, 0], 0)
+    # The DC estimate follows the signal's own content near DC by a few LSB
+    res.add("blank", "output against ADC log", f"{err / 16:.2f} LSB", "< 4 LSB", err < 64)
+    first = max(0, -lag)
+    n = min(len(out), len(adc) - lag, len(impulses) - lag)
+    flagged = out[first:n, 2].astype(bool)
+    expected = impulses[first + lag:n + lag]
+    hit = np.mean(flagged[expected]) if expected.any() else 0.0
+    false = np.mean(flagged[~expected])
+    zeroed = np.all(out[first:n][flagged, 0] == 0) and np.all(out[first:n][flagged, 1] == 0)
+    res.add("blank", "impulse samples blanked", f"{100 * hit:.1f} %", ">= 99 %", hit >= 0.99)
+    res.add("blank", "other samples blanked", f"{100 * false:.3f} %", "< 0.1 %", false < 0.001)
+    res.add("blank", "blanked samples zeroed", str(zeroed), "True", zeroed)
+
+
+def check_lowif(out_dir, res):
+    out, _ = load(out_dir, "lowif")
+    tail = out[len(out) - 30000:]
+    for b in range(2):
+        im_zero = np.all(out[:, 3 * b + 1] == 0)
+        res.add("lowif", f"branch {b} imaginary part zero", str(im_zero), "True", im_zero)
+        dc = np.abs(np.mean(tail[-10000:, 3 * b])) / 16
+        res.add("lowif", f"branch {b} residual DC (80 LSB in)", f"{dc:.2f} LSB", "< 2 LSB", dc < 2)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("out_dir")
+    parser.add_argument("case_dir")
+    args = parser.parse_args()
+    res = Results()
+    check_zif(args.out_dir, res)
+    check_agc(args.out_dir, res)
+    check_blank(args.out_dir, args.case_dir, res)
+    check_lowif(args.out_dir, res)
+    res.report()
+    if res.failed:
+        print("check_front: FAIL")
+        sys.exit(1)
+    print("check_front: PASS")
+
+
+if __name__ == "__main__":
+    main()

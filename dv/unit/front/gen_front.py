@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Stimulus for the front unit test: baseband signals seen by the tuner model."""
+import argparse
+import os
+
+import numpy as np
+
+SUBSCALE = 16  # stimulus is written in 1/16 ADC LSB at tuner word 2048
+
+
+def ofdm_like(rng, length, n=4096, used=1705, centre=True):
+    """Random QPSK on `used` carriers around DC at twice the OFDM rate, unit power."""
+    out = []
+    while sum(len(x) for x in out) < length:
+        spectrum = np.zeros(n, complex)
+        bins = (np.arange(used) - (used - 1) // 2) % n
+        spectrum[bins] = rng.choice([-1, 1], used) + 1j * rng.choice([-1, 1], used)
+        if not centre:
+            spectrum[0] = 0
+        out.append(np.fft.ifft(spectrum))
+    x = np.concatenate(out)[:length]
+    return x / np.sqrt(np.mean(np.abs(x) ** 2))
+
+
+def iq_imbalance(x, gain, phase_deg):
+    """Q arm with a gain error and a phase error, so I leaks into Q."""
+    phi = np.deg2rad(phase_deg)
+    return x.real + 1j * gain * (np.sin(phi) * x.real + np.cos(phi) * x.imag)
+
+
+def write_case(path, header, branches, impulses=None):
+    with open(path, "w") as f:
+        f.write(" ".join(str(v) for v in header) + "\n")
+        length = len(branches[0])
+        for i in range(length):
+            words = []
+            for b in range(2):
+                v = branches[b][i] * SUBSCALE
+                words += [int(np.round(v.real)), int(np.round(v.imag))]
+            f.write(" ".join(str(w) for w in words) + "\n")
+    if impulses is not None:
+        np.save(path.replace(".txt", "_impulses.npy"), impulses)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+    cases = []
+
+    # Header: name zif iq_enable blank_enable blank_factor agc_target agc_shift
+    #         dc_i dc_q adc_reset_at adc_reset_len core_reset_at length
+
+    # Zero IF with DC offsets and I/Q imbalance, at the AGC target. The
+    # centre carrier is left empty so that the residual offset can be seen.
+    length = 90000
+    target = 0x40
+    rms = target * 8 / np.sqrt(0.5)
+    branches = [iq_imbalance(ofdm_like(rng, length, centre=False), 1.08, 4.0) * rms,
+                iq_imbalance(ofdm_like(rng, length, centre=False), 0.93, -3.0) * rms]
+    path = os.path.join(args.out, "case_zif.txt")
+    write_case(path, ["zif", 1, 1, 0, 8, target, 6, 60, -45, -1, 0, -1, length], branches)
+    cases.append(path)
+
+    # AGC steps: -20 dB, +25 dB with clipping, +60 dB beyond the gain range, 0 dB
+    length = 80000
+    level_db = np.concatenate([np.full(20000, -20.0), np.full(20000, 25.0),
+                               np.full(20000, 60.0), np.full(20000, 0.0)])
+    scale = rms * 10 ** (level_db / 20)
+    branches = [ofdm_like(rng, length) * scale, ofdm_like(rng, length) * scale * 0.9]
+    path = os.path.join(args.out, "case_agc.txt")
+    write_case(path, ["agc", 1, 0, 0, 8, target, 6, 0, 0, -1, 0, -1, length], branches)
+    cases.append(path)
+
+    # Impulses of 20 samples at +20 dB, blanker on, lower target for headroom
+    length = 40000
+    target = 0x20
+    rms = target * 8 / np.sqrt(0.5)
+    impulses = np.zeros(length, bool)
+    branches = [ofdm_like(rng, length, centre=False) * rms,
+                ofdm_like(rng, length, centre=False) * rms]
+    for start in range(3000, length - 100, 2100):
+        impulses[start:start + 20] = True
+        for b in range(2):
+            phase = np.exp(2j * np.pi * rng.random(20))
+            branches[b][start:start + 20] = 10.0 * rms * phase
+    path = os.path.join(args.out, "case_blank.txt")
+    write_case(path, ["blank", 1, 0, 1, 8, target, 6, 0, 0, -1, 0, -1, length], branches,
+               impulses)
+    cases.append(path)
+
+    # Real low IF at fs/4 with a DC offset on I
+    length = 90000
+    target = 0x40
+    t = np.arange(length)
+    carrier = np.exp(2j * np.pi * 0.25 * t)
+    branches = [np.real(ofdm_like(rng, length) * carrier) * target * 8 * np.sqrt(2) + 0j,
+                np.real(ofdm_like(rng, length) * carrier) * target * 8 * np.sqrt(2) + 0j]
+    # Loud garbage on Q, often at full scale, which must be ignored at low IF
+    for b in range(2):
+        branches[b] = branches[b] + 1j * rng.normal(0, 1200, length)
+    path = os.path.join(args.out, "case_lowif.txt")
+    write_case(path, ["lowif", 0, 1, 0, 8, target, 6, 80, 0, -1, 0, -1, length], branches)
+    cases.append(path)
+
+    # ADC reset alone, ADC held in reset, then a processing reset
+    length = 30000
+    branches = [ofdm_like(rng, length) * rms, ofdm_like(rng, length) * rms]
+    path = os.path.join(args.out, "case_reset.txt")
+    write_case(path, ["reset", 1, 0, 0, 8, target, 6, 0, 0, 8000, 2, 22000, length], branches)
+    cases.append(path)
+
+    with open(os.path.join(args.out, "cases.txt"), "w") as f:
+        f.write("\n".join(cases) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,23 @@
+# Guard correlator unit test against generated OFDM signals
+TB_TOP := tb_presync
+include ../../common.mk
+
+BUILD := $(BUILD_ROOT)/presync
+SEED  ?= 5
+SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/presync/presync.f)) \
+         $(CURDIR)/tb_presync.sv
+
+.PHONY: test clean
+
+$(BUILD)/obj/V$(TB_TOP): $(SRCS)
+	mkdir -p $(BUILD)
+	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj $(SRCS)
+
+$(BUILD)/cases_$(SEED)/cases.txt: gen_presync.py
+	$(PYTHON) gen_presync.py --seed $(SEED) --out $(BUILD)/cases_$(SEED)
+
+test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/cases_$(SEED)/cases.txt
+	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +seed=$(SEED) +cases=$(BUILD)/cases_$(SEED)/cases.txt
+
+clean:
+	rm -rf $(BUILD)

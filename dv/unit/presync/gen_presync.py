@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+"""OFDM-like test signals for the guard correlator, with the expected results."""
+import argparse
+import os
+
+import numpy as np
+from scipy import signal as sps
+
+FFT_SIZE = {0: 2048, 1: 8192}
+CARRIERS = {0: 1705, 1: 6817}
+RMS = 3000.0
+
+# name, mode, guard, blind, snr_db, frac, echo_delay, impulses, track, symbols, noise_symbols,
+# clock offset in ppm, reset in mid-traffic
+CASES = [
+    ("2k_g4_config", 0, 3, 0, 15.0, 0.23, 0, False, False, 6, 0, 0, True),
+    ("2k_g1_blind", 0, 0, 1, 15.0, -0.31, 0, False, False, 6, 0, 0, False),
+    ("2k_g3_blind_5db", 0, 2, 1, 5.0, 0.47, 0, False, False, 6, 0, 0, False),
+    ("2k_g2_blind_100ppm", 0, 1, 1, 15.0, 0.45, 0, False, False, 6, 0, 100, False),
+    ("2k_g1_impulse", 0, 0, 0, 15.0, 0.12, 0, True, False, 7, 0, 0, False),
+    ("2k_g4_echo_track", 0, 3, 0, 15.0, -0.08, 200, False, True, 8, 3, 0, False),
+    ("8k_g3_config", 1, 2, 0, 15.0, 0.41, 0, False, False, 4, 0, 0, False),
+    ("8k_g2_blind", 1, 1, 1, 15.0, -0.17, 0, False, False, 5, 0, -100, False),
+    ("8k_g4_echo80_blind", 1, 3, 1, 15.0, 0.29, 1638, False, False, 5, 0, 0, False),
+    ("noise_blind", 0, 0, 1, 15.0, 0.0, 0, False, False, 0, 14, 0, False),
+]
+
+
+def ofdm_symbols(rng, mode, guard_len, count):
+    """Random 16-QAM on the active carriers, IFFT and cyclic prefix."""
+    n = FFT_SIZE[mode]
+    k = CARRIERS[mode]
+    levels = np.array([-3, -1, 1, 3])
+    out = []
+    for _ in range(count):
+        cells = rng.choice(levels, k) + 1j * rng.choice(levels, k)
+        spectrum = np.zeros(n, complex)
+        bins = (np.arange(k) - (k - 1) // 2) % n
+        spectrum[bins] = cells
+        body = np.fft.ifft(spectrum)
+        out.append(np.concatenate([body[-guard_len:], body]))
+    return np.concatenate(out)
+
+
+def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track, symbols,
+              noise_symbols, ppm, reset, out_dir):
+    n = FFT_SIZE[mode]
+    guard_len = n >> (5 - guard)
+    period = n + guard_len
+    lead = int(rng.integers(300, 1500))
+    signal = ofdm_symbols(rng, mode, guard_len, symbols) if symbols else np.zeros(0, complex)
+    quiet = noise_symbols * period
+    signal = np.concatenate([np.zeros(lead, complex), signal, np.zeros(quiet, complex)])
+    if echo:
+        signal = signal + np.concatenate([np.zeros(echo, complex), signal[:-echo]])
+    if ppm:
+        # Receiver clock fast by ppm: more samples per symbol
+        stretch = 1 + ppm * 1e-6
+        signal = sps.resample(signal, int(round(len(signal) * stretch)))
+        lead = int(round(lead * stretch))
+    t = np.arange(len(signal))
+    signal = signal * np.exp(2j * np.pi * frac * t / n)
+    if symbols:
+        signal /= np.sqrt(np.mean(np.abs(signal[lead:len(signal) - quiet]) ** 2))
+
+    base = int(rng.integers(2 ** 32 - 20000, 2 ** 32 - 1000))
+    rows = []
+    blank = np.zeros((2, len(signal)), bool)
+    branches = []
+    for b in range(2):
+        gain = np.exp(2j * np.pi * rng.random()) * (0.6 + 0.4 * rng.random())
+        noise_rms = 10 ** (-snr_db / 20)
+        noise = noise_rms * (rng.standard_normal(len(signal))
+                             + 1j * rng.standard_normal(len(signal))) / np.sqrt(2)
+        x = gain * signal + noise
+        if impulses:
+            # 20 samples at +20 dB across the end of each guard, blanked
+            for s in range(symbols):
+                first = lead + s * period + guard_len - 10
+                x[first:first + 20] = 10.0 * np.exp(2j * np.pi * rng.random(20))
+                blank[b, first:first + 20] = True
+        branches.append(x)
+
+    for i in range(len(signal)):
+        words = []
+        for b in range(2):
+            value = branches[b][i] * RMS
+            if blank[b, i]:
+                value = 0
+            re = int(np.clip(np.round(value.real), -32768, 32767)) & 0xFFFF
+            im = int(np.clip(np.round(value.imag), -32768, 32767)) & 0xFFFF
+            words += [re, im, int(blank[b, i])]
+        rows.append(words)
+
+    stretch = 1 + ppm * 1e-6
+    first_start = (base + lead + int(round(guard_len * stretch))) % 2 ** 32
+    frac_word = int(round(frac * 65536))
+    # Expected accuracy. The plateau edge sits early by about a quarter of
+    # the guard, an impulse cuts up to 10 terms off the peak, and at 8K a
+    # clock offset of 100 ppm slides the guard copy by 0.9 samples against
+    # its original, which leaves about a third of the correlation.
+    slow_8k = mode == 1 and ppm != 0
+    deadline = lead + (5 if echo or impulses else 4) * period
+    edge_low = guard_len // 4 + guard_len // 8 + (18 if impulses else 8)
+    edge_low += guard_len // 8 if snr_db < 10 else 0
+    edge_low += guard_len // 4 if slow_8k else 0
+    start_low = 20 if impulses else (8 if mode else 5) + (guard_len // 16 if snr_db < 10 else 0)
+    start_low += guard_len // 16 if slow_8k else 0
+    start_high = echo + 8 if echo else (8 if mode else 5) + (5 if snr_db < 10 else 0)
+    start_high += guard_len // 16 if slow_8k else 0
+    # A reset after the first symbol; the correlator must find the signal again
+    reset_at = lead + period + period // 3 if reset else -1
+    if reset:
+        deadline = reset_at + n + 3 * period
+    path = os.path.join(out_dir, f"case_{name}.txt")
+    with open(path, "w") as f:
+        f.write(f"{name} {blind} {mode} {guard} {base} {first_start} {period} {frac_word} "
+                f"{deadline} {int(track)} {edge_low} {start_low} {start_high} {int(symbols > 0)} "
+                f"{noise_symbols} {int(round(period * stretch * 1000))} {reset_at} {len(rows)}\n")
+        for words in rows:
+            f.write(" ".join(f"{w:x}" for w in words) + "\n")
+    return path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+    paths = [make_case(rng, *case, args.out) for case in CASES]
+    with open(os.path.join(args.out, "cases.txt"), "w") as f:
+        f.write("\n".join(paths) + "\n")
+
+
+if __name__ == "__main__":
+    main()

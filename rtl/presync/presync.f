@@ -1,0 +1,3 @@
+rtl/presync/scv_presync_cordic.sv
+rtl/presync/scv_presync_peak.sv
+rtl/presync/scv_presync.sv

@@ -1,0 +1,426 @@
+// Peak tracker for one mode and guard hypothesis of the guard correlator
+//
+// The running correlation sum is examined in windows of one symbol period.
+// Each window keeps its largest magnitude and two runs of samples around it,
+// measured against the previous window's peak: the run above 3/4 gives the
+// plateau edge, and the centre of the run above 1/2 gives a position that,
+// unlike the maximum, does not wander across the flat top that a wrong guard
+// length produces. A peak is significant when it is more than twice the
+// window mean and 4.5 times the mean of the quiet samples (those below half
+// the running maximum), and confirmed when its run centre also repeats one
+// period after the last significant one, so only the right guard repeats at
+// its own period. Position and correlation are averaged over the last two windows
+// when both were significant. After a significant peak the next window is
+// shifted so that the peak falls in its middle.
+module scv_presync_peak
+  import scv_pkg::*;
+#(
+    parameter int unsigned LAG   = 2048,
+    parameter int unsigned GUARD = 64,
+    parameter int unsigned SUM_W = 16
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    restart,
+    input  logic                    in_valid,
+    input  logic        [RSI_W-1:0] in_index,
+    input  logic signed [SUM_W-1:0] in_sum_re,
+    input  logic signed [SUM_W-1:0] in_sum_im,
+    input  logic                    in_sums_ready,
+    output logic                    out_valid,
+    output logic                    out_confirmed,
+    output logic        [  SUM_W:0] out_metric,
+    output logic        [RSI_W-1:0] out_peak_index,
+    output logic        [RSI_W-1:0] out_edge_index,
+    output logic signed [  SUM_W:0] out_peak_re,
+    output logic signed [  SUM_W:0] out_peak_im
+);
+
+  function automatic int unsigned isqrt(int unsigned value);
+    int unsigned root = 0;
+    while ((root + 1) * (root + 1) <= value) begin
+      root++;
+    end
+    return root;
+  endfunction
+
+  localparam int unsigned PERIOD = LAG + GUARD;
+  localparam int unsigned TOLERANCE = GUARD / 8 + 2;
+  // Six noise standard deviations of the magnitude, sqrt(NUM_BRANCHES x GUARD / 2)
+  localparam int unsigned PEAK_FLOOR = 6 * isqrt(NUM_BRANCHES * GUARD / 2);
+  localparam int unsigned LAG_LOG2 = $clog2(LAG);
+  localparam int unsigned GUARD_LOG2 = $clog2(GUARD);
+  localparam int unsigned MAG_W = SUM_W + 1;
+  localparam int unsigned POS_W = $clog2(2 * PERIOD) + 1;
+  localparam int unsigned MEAN_W = MAG_W + $clog2(2 * PERIOD) + 2;
+  localparam logic signed [POS_W-1:0] POS_LAST = POS_W'(PERIOD - 1);
+  localparam logic signed [POS_W-1:0] POS_MIDDLE = POS_W'(PERIOD / 2);
+  localparam logic signed [POS_W-1:0] POS_LOW = -POS_W'(PERIOD / 2);
+  // Positions inside the tracker keep only the low bits of the sample index,
+  // which is enough because every difference taken spans less than two
+  // periods. Full indices are rebuilt from the window's last sample.
+  localparam int unsigned IDX_W = $clog2(4 * PERIOD) + 1;
+  localparam logic signed [IDX_W-1:0] TOLERANCE_HIGH = IDX_W'(TOLERANCE);
+  localparam logic signed [IDX_W-1:0] TOLERANCE_LOW = -IDX_W'(TOLERANCE);
+
+  // Stage A: absolute values
+  logic        [SUM_W-1:0] abs_re_a;
+  logic        [SUM_W-1:0] abs_im_a;
+  logic signed [SUM_W-1:0] sum_re_a;
+  logic signed [SUM_W-1:0] sum_im_a;
+  logic        [RSI_W-1:0] index_a;
+  logic        [IDX_W-1:0] index_low;
+
+  assign index_low = index_a[IDX_W-1:0];
+  logic ready_a;
+  logic valid_a;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      abs_re_a <= in_sum_re[SUM_W-1] ? SUM_W'(-in_sum_re) : SUM_W'(in_sum_re);
+      abs_im_a <= in_sum_im[SUM_W-1] ? SUM_W'(-in_sum_im) : SUM_W'(in_sum_im);
+      sum_re_a <= in_sum_re;
+      sum_im_a <= in_sum_im;
+      index_a  <= in_index;
+      ready_a  <= in_sums_ready;
+    end
+  end
+
+  // Stage B: larger and smaller part
+  logic [SUM_W-1:0] larger_b;
+  logic [SUM_W-1:0] smaller_b;
+  logic             valid_b;
+
+  always_ff @(posedge clk) begin
+    if (valid_a) begin
+      larger_b  <= (abs_re_a > abs_im_a) ? abs_re_a : abs_im_a;
+      smaller_b <= (abs_re_a > abs_im_a) ? abs_im_a : abs_re_a;
+    end
+  end
+
+  // Stage C: magnitude, max + min / 2
+  logic [MAG_W-1:0] mag_c;
+  logic             valid_c;
+
+  always_ff @(posedge clk) begin
+    if (valid_b) begin
+      mag_c <= MAG_W'(larger_b) + MAG_W'(smaller_b >> 1);
+    end
+  end
+
+  // Window state
+  logic signed [ POS_W-1:0] position;
+  logic        [ MAG_W-1:0] peak_mag;
+  logic signed [ POS_W-1:0] peak_position;
+  logic        [ IDX_W-1:0] peak_index;
+  logic signed [ SUM_W-1:0] peak_re;
+  logic signed [ SUM_W-1:0] peak_im;
+  logic        [MEAN_W-1:0] mag_sum;
+  logic        [MEAN_W-1:0] quiet_sum;
+  logic        [ POS_W-1:0] quiet_count;
+  logic                     quiet;
+
+  // Runs around the maximum: upper (3/4) for the edge, lower (1/2) for the centre
+  logic        [ MAG_W-1:0] upper_threshold;
+  logic        [ MAG_W-1:0] lower_threshold;
+  logic                     upper_last;
+  logic                     lower_last;
+  logic        [ IDX_W-1:0] upper_start;
+  logic        [ IDX_W-1:0] lower_start;
+  logic        [ IDX_W-1:0] edge_index;
+  logic        [ IDX_W-1:0] lower_first;
+  logic        [ IDX_W-1:0] lower_last_index;
+  logic                     in_lower_run;
+
+  // Closed window, held until the next window closes
+  logic        [ MAG_W-1:0] window_mag;
+  logic signed [ POS_W-1:0] window_position;
+  logic        [ RSI_W-1:0] window_reference;
+  logic        [ IDX_W-1:0] window_index;
+  logic        [ IDX_W-1:0] window_edge;
+  logic        [ IDX_W-1:0] window_first;
+  logic        [ IDX_W-1:0] window_last;
+  logic        [MEAN_W-1:0] window_sum;
+  logic        [MEAN_W-1:0] window_quiet_sum;
+  logic        [ POS_W-1:0] window_quiet_count;
+  logic                     window_ready;
+  logic signed [ SUM_W-1:0] window_re;
+  logic signed [ SUM_W-1:0] window_im;
+
+  // History of the last evaluated window
+  logic                     last_significant;
+  logic        [ IDX_W-1:0] expected_center;
+  logic        [ IDX_W-1:0] expected_index;
+  logic signed [ SUM_W-1:0] last_re;
+  logic signed [ SUM_W-1:0] last_im;
+
+  logic                     upper;
+  logic                     lower;
+  logic                     new_peak;
+  logic                     window_end;
+  logic        [ IDX_W-1:0] upper_start_now;
+  logic        [ IDX_W-1:0] lower_start_now;
+  logic        [ IDX_W-1:0] edge_now;
+  logic        [ IDX_W-1:0] first_now;
+  logic        [ IDX_W-1:0] last_now;
+
+  // The thresholds are only trusted after a significant window
+  assign upper           = last_significant && (mag_c >= upper_threshold);
+  assign lower           = last_significant && (mag_c >= lower_threshold);
+  assign new_peak        = (mag_c > peak_mag);
+  assign quiet           = (mag_c < (peak_mag >> 1));
+  assign window_end      = (position == POS_LAST);
+  assign upper_start_now = (upper && !upper_last) ? index_low : upper_start;
+  assign lower_start_now = (lower && !lower_last) ? index_low : lower_start;
+  assign edge_now        = upper ? upper_start_now : index_low;
+  assign first_now       = lower ? lower_start_now : index_low;
+  assign last_now        = (new_peak || (in_lower_run && lower)) ? index_low : lower_last_index;
+
+  // Evaluation pipeline after a window closes
+  logic        [       6:1] evaluate;
+  logic        [ IDX_W-1:0] peak_low;
+  logic signed [ IDX_W-1:0] peak_offset;
+  logic signed [ IDX_W-1:0] edge_offset;
+  logic        [MEAN_W-1:0] peak_weight;
+  logic        [MEAN_W-1:0] mean_weight;
+  logic        [MEAN_W-1:0] quiet_peak_weight;
+  logic        [MEAN_W-1:0] quiet_weight;
+  logic                     quiet_enough;
+  logic        [ IDX_W-1:0] half_width;
+  logic        [ IDX_W-1:0] center;
+  logic signed [ IDX_W-1:0] center_delta;
+  logic signed [ IDX_W-1:0] index_delta;
+  logic                     significant;
+  logic                     center_repeats;
+  logic                     index_near;
+
+  assign center_repeats = (center_delta >= TOLERANCE_LOW) && (center_delta <= TOLERANCE_HIGH);
+  assign index_near = (index_delta >= TOLERANCE_LOW + TOLERANCE_LOW)
+      && (index_delta <= TOLERANCE_HIGH + TOLERANCE_HIGH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_a            <= 1'b0;
+      valid_b            <= 1'b0;
+      valid_c            <= 1'b0;
+      position           <= '0;
+      peak_mag           <= '0;
+      peak_position      <= '0;
+      peak_index         <= '0;
+      peak_re            <= '0;
+      peak_im            <= '0;
+      mag_sum            <= '0;
+      quiet_sum          <= '0;
+      quiet_count        <= '0;
+      upper_threshold    <= '0;
+      lower_threshold    <= '0;
+      upper_last         <= 1'b0;
+      lower_last         <= 1'b0;
+      upper_start        <= '0;
+      lower_start        <= '0;
+      edge_index         <= '0;
+      lower_first        <= '0;
+      lower_last_index   <= '0;
+      in_lower_run       <= 1'b0;
+      window_mag         <= '0;
+      window_position    <= '0;
+      window_index       <= '0;
+      window_edge        <= '0;
+      window_first       <= '0;
+      window_last        <= '0;
+      window_sum         <= '0;
+      window_quiet_sum   <= '0;
+      window_quiet_count <= '0;
+      window_ready       <= 1'b0;
+      window_re          <= '0;
+      window_im          <= '0;
+      last_significant   <= 1'b0;
+      expected_center    <= '0;
+      expected_index     <= '0;
+      last_re            <= '0;
+      last_im            <= '0;
+      evaluate           <= '0;
+      peak_weight        <= '0;
+      mean_weight        <= '0;
+      quiet_peak_weight  <= '0;
+      quiet_weight       <= '0;
+      quiet_enough       <= 1'b0;
+      half_width         <= '0;
+      center             <= '0;
+      center_delta       <= '0;
+      index_delta        <= '0;
+      significant        <= 1'b0;
+      out_valid          <= 1'b0;
+      out_confirmed      <= 1'b0;
+      out_metric         <= '0;
+      out_peak_index     <= '0;
+      window_reference   <= '0;
+      peak_low           <= '0;
+      peak_offset        <= '0;
+      edge_offset        <= '0;
+      out_edge_index     <= '0;
+      out_peak_re        <= '0;
+      out_peak_im        <= '0;
+    end else begin
+      valid_a   <= in_valid;
+      valid_b   <= valid_a;
+      valid_c   <= valid_b;
+      out_valid <= 1'b0;
+      evaluate  <= {evaluate[5:1], 1'b0};
+
+      if (restart) begin
+        position         <= '0;
+        peak_mag         <= '0;
+        mag_sum          <= '0;
+        quiet_sum        <= '0;
+        quiet_count      <= '0;
+        upper_last       <= 1'b0;
+        lower_last       <= 1'b0;
+        in_lower_run     <= 1'b0;
+        last_significant <= 1'b0;
+        evaluate         <= '0;
+      end else if (valid_c) begin
+        // Runs around the current maximum
+        upper_last <= upper;
+        lower_last <= lower;
+        if (upper && !upper_last) begin
+          upper_start <= index_low;
+        end
+        if (lower && !lower_last) begin
+          lower_start <= index_low;
+        end
+        if (new_peak) begin
+          peak_mag      <= mag_c;
+          peak_position <= position;
+          peak_index    <= index_low;
+          peak_re       <= sum_re_a;
+          peak_im       <= sum_im_a;
+          edge_index    <= edge_now;
+          lower_first   <= first_now;
+          in_lower_run  <= 1'b1;
+        end else if (!(in_lower_run && lower)) begin
+          in_lower_run <= 1'b0;
+        end
+        lower_last_index <= last_now;
+
+        if (window_end) begin
+          window_mag         <= new_peak ? mag_c : peak_mag;
+          window_position    <= new_peak ? position : peak_position;
+          window_index       <= new_peak ? index_low : peak_index;
+          window_reference   <= index_a;
+          window_edge        <= new_peak ? edge_now : edge_index;
+          window_first       <= new_peak ? first_now : lower_first;
+          window_last        <= last_now;
+          window_sum         <= mag_sum + MEAN_W'(mag_c);
+          window_quiet_sum   <= quiet ? quiet_sum + MEAN_W'(mag_c) : quiet_sum;
+          window_quiet_count <= quiet ? quiet_count + 1'b1 : quiet_count;
+          window_ready       <= ready_a;
+          window_re          <= new_peak ? sum_re_a : peak_re;
+          window_im          <= new_peak ? sum_im_a : peak_im;
+          peak_mag           <= '0;
+          in_lower_run       <= 1'b0;
+          mag_sum            <= '0;
+          quiet_sum          <= '0;
+          quiet_count        <= '0;
+          position           <= '0;
+          evaluate[1]        <= 1'b1;
+        end else begin
+          mag_sum  <= mag_sum + MEAN_W'(mag_c);
+          position <= position + 1'b1;
+          if (quiet) begin
+            quiet_sum   <= quiet_sum + MEAN_W'(mag_c);
+            quiet_count <= quiet_count + 1'b1;
+          end
+        end
+      end
+
+      // Evaluation 1: peak against twice the window mean, run width
+      if (evaluate[1]) begin
+        peak_weight <= (MEAN_W'(window_mag) << LAG_LOG2) + (MEAN_W'(window_mag) << GUARD_LOG2);
+        mean_weight <= window_sum << 1;
+        quiet_peak_weight <= MEAN_W'(window_mag) * MEAN_W'(window_quiet_count);
+        quiet_weight <= (window_quiet_sum << 2) + (window_quiet_sum >> 1);
+        quiet_enough <= (window_quiet_count >= POS_W'(PERIOD / 4));
+        half_width <= (window_last - window_first) >> 1;
+      end
+
+      // Evaluation 2: run centre
+      if (evaluate[2]) begin
+        significant <= window_ready && (peak_weight > mean_weight) && quiet_enough
+            && (quiet_peak_weight > quiet_weight)
+            && (window_mag >= MAG_W'(PEAK_FLOOR));
+        center <= window_first + half_width;
+      end
+
+      // Evaluation 3: distances from the last centre and the last maximum
+      if (evaluate[3]) begin
+        center_delta <= signed'(center - expected_center);
+        index_delta  <= signed'(window_index - expected_index);
+      end
+
+      // Evaluation 4: confirm, keep history, centre the next window
+      if (evaluate[4] && !restart) begin
+        out_confirmed <= significant && last_significant && center_repeats;
+        out_metric <= window_mag;
+        peak_low <= (significant && last_significant && index_near)
+            ? window_index - IDX_W'(index_delta >>> 1) : window_index;
+        last_significant <= significant;
+        expected_center <= center + IDX_W'(PERIOD);
+        expected_index <= window_index + IDX_W'(PERIOD);
+        last_re <= window_re;
+        last_im <= window_im;
+        if (last_significant) begin
+          out_peak_re <= (SUM_W + 1)'(window_re) + (SUM_W + 1)'(last_re);
+          out_peak_im <= (SUM_W + 1)'(window_im) + (SUM_W + 1)'(last_im);
+        end else begin
+          out_peak_re <= (SUM_W + 1)'(window_re) <<< 1;
+          out_peak_im <= (SUM_W + 1)'(window_im) <<< 1;
+        end
+        upper_threshold <= window_mag - (window_mag >> 2);
+        lower_threshold <= window_mag >> 1;
+        if (significant) begin
+          if (window_position > POS_MIDDLE + POS_MIDDLE) begin
+            position <= POS_LOW;
+          end else if (window_position[POS_W-1]) begin
+            position <= POS_MIDDLE;
+          end else begin
+            position <= POS_MIDDLE - window_position;
+          end
+        end
+      end
+
+      // Evaluations 5 and 6: full sample indices from the window's last sample
+      if (evaluate[5]) begin
+        peak_offset <= signed'(peak_low - window_reference[IDX_W-1:0]);
+        edge_offset <= signed'(window_edge - window_reference[IDX_W-1:0]);
+      end
+      if (evaluate[6] && !restart) begin
+        out_valid      <= 1'b1;
+        out_peak_index <= window_reference + RSI_W'(peak_offset);
+        out_edge_index <= window_reference + RSI_W'(edge_offset);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic checks_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  a_evaluation_between_samples :
+  assert property (@(posedge clk) disable iff (!checks_on) (evaluate != '0) |-> !valid_c)
+  else $error("scv_presync_peak: sample arrived during window evaluation");
+
+  a_position_range :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    (position >= POS_LOW) && (position <= POS_LAST))
+  else $error("scv_presync_peak: window position out of range");
+`endif
+
+endmodule
