@@ -1,0 +1,151 @@
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through it:
+ordinary operation, limits with errors and mode changes, and the budgets. A
+second reading of the plan added the cases S1 to S5. Each row gives the failing
+case as found, its severity, the fix now in the design and what covers it.
+Where the covering test does not exist yet, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - 8K at 30 ppm: a cubic Farrow at the OFDM rate has a gain of 0.58 at
+       carrier 3000 for a fractional delay of 0.5, cycling every 3.3 symbols,
+       which temporal interpolation aliases (outer carriers at 8 to 10 dB MER)
+     - serious
+     - channel filter delivers a 2x stream and the Farrow interpolates that,
+       with the band edge at 0.21 fs and under 0.1 dB ripple
+     - ``unit-resamp`` (band-edge gain swept over the fractional delay). Use case 1 at a clock offset is not run yet
+   * - R2
+     - 8K window moved by 2 samples: CPE formed from raw pilots comes out about
+       pi wrong and six symbols are equalized from inverted pilots
+     - serious
+     - the pilot pass applies the drain's timing ramp first and stores pilots
+       in that frame
+     - ``unit-postsync`` (pilot pass with the ramp). The top-level test with forced window moves is not written yet
+   * - R3
+     - first path 300 samples off: the ramp hides each committed move from the
+       CIR, so the same move is requested every symbol and the window walks
+     - serious
+     - chest outputs an absolute target corrected by the compensated offset,
+       ctrl counts committed moves not yet measured
+     - ``unit-chest`` (window target, then a 100-sample window move with unchanged figures). The top-level test starting 300 samples off is not written yet
+   * - R4
+     - an echo fades, the narrow set is chosen, the CIR from
+       frequency-interpolated estimates no longer sees the echo and the set
+       never widens again
+     - serious
+     - CIR formed from the temporally interpolated grid
+     - ``unit-chest`` (every CIR input is compared with the temporally interpolated grid). The fading-echo top-level test is not written yet
+   * - R5
+     - 8K guard 1/4 with paths 1638 samples apart: the CIR repeats every 2731
+       samples and the window can lock on the later path
+     - serious
+     - presync reports the plateau's leading edge and chest reads the CIR in
+       the N/3 interval anchored there
+     - ``unit-chest`` (echo and pre-echo cases). The interval is anchored on the window offset, not yet on the plateau edge, and the cold-acquisition run is not written yet
+   * - R6
+     - 8K guard 1/4 at +117 ppm: the differential continual-pilot products turn
+       a full circle across the band and the integer-offset peak cancels
+     - serious
+     - products summed in sub-bands of at most 1024 carriers, magnitudes added
+     - ``unit-postsync`` (8K, +64 carriers with a 200 ppm slip)
+   * - R7
+     - ADC reset alone with the FIFO reader at 8 and the writer at 10: several
+       Gray bits change at once and the reader pops stale words
+     - serious
+     - FIFO reset as a whole with a two-way handshake, gap event, starvation
+       timeout
+     - ``unit-front`` (each side reset alone at fill 1, 6, 11 and 16, ADC held in reset, first cycle after each reset) and the top-level ``reset_core_2k`` and ``reset_adc_2k``
+   * - R8
+     - blind mode, signal returns in 8K while registers say 2K: FFT size and
+       table regions wrong; a 2K table write accepted while a 2K symbol is in
+       deint
+     - serious
+     - ctrl alone writes mode and guard into the framer and tag, tables follow
+       the tag, write protection covers every region in flight or selectable
+     - ``unit-regs`` (protection rules) and ``unit-ctrl`` (loss and relock in 8K blind). The top-level loss-and-return test is not run yet
+   * - R9
+     - AFC mode committed while locked: front and r2c would switch in the
+       middle of a window and the symbol would be delivered as valid
+     - serious
+     - active copy changes only on the boundary strobe, and a change to the
+       sample stream makes ctrl re-synchronize
+     - ``make formal`` (``scv_regs_cfg``: every active field changes only on the strobe) and ``unit-ctrl`` (resync after a commit)
+   * - R10
+     - 2K blind acquisition as first planned delivers at symbol 17 against 14
+     - serious
+     - 2K decided first, integer offset, pilot phase and rate from the same two
+       symbols, one-sided interpolation at start-up, deint reads a symbol as
+       soon as it is written
+     - ``unit-ctrl`` (acquisition against stub units). The top-level use case 2 trials are not run yet
+   * - R11
+     - low IF: the real ADC folds the +30 dB adjacent channel into the wanted
+       band
+     - serious for the test
+     - the tuner IF filter rejects adjacent channels at low IF, and the
+       testbench tuner model carries it
+     - the model case ``adjacent_2k_lowif`` exists, but it is not yet in the top-level test list
+   * - R12
+     - a 20-sample impulse in a 64-sample 2K guard: blanked samples add noise
+       to 20 of the 64 peak terms through their lagged partners
+     - minor
+     - blank bit in the presync delay line, product zero when either sample is
+       blanked
+     - ``unit-presync`` (impulse straddling the guard correlation, blanked)
+   * - R13
+     - a monitor beat not taken is dropped while presented, breaking
+       AXI4-Stream
+     - minor
+     - monitor FIFO with drop at its input and a gap flag
+     - ``unit-eq`` (monitor sink stalled in bursts, AXI4-Stream assertions)
+   * - R14
+     - TPS FIFO unread or a symbol dropped: bits vanish without a marker
+     - minor
+     - entries carry the symbol count, overflow drops the newest bit with a
+       sticky flag and an interrupt
+     - ``unit-ctrl`` (TPS FIFO overflow). A symbol dropped during TPS reception is not tested yet
+   * - S1
+     - 8K guard 1/4: the first path fades and a path 1,500 samples later takes
+       over; the ramp removes the window moves, so the grid keeps a 1,500-sample
+       slope and the short-spread set averages pilots in antiphase
+     - serious
+     - rotate the grid by the measured centre delay before frequency
+       interpolation and back afterwards
+     - ``unit-chest`` (window moved by 100 samples after acquisition)
+   * - S2
+     - searching for 2K while the channel carries 8K: no window is framed, so
+       no boundary strobe comes and a commit of 8K or blind never applies
+     - serious
+     - the framer issues a boundary strobe every 4096 cycles while no window is
+       framed, and a commit that affects the search restarts it
+     - ``unit-fft`` (idle strobe every 4096 cycles), ``unit-regs`` (commit timing) and ``unit-ctrl`` (resync after a commit)
+   * - S3
+     - firmware disables the receiver and rewrites the bit permutations while
+       an admitted symbol is still being read through them
+     - serious
+     - writes refused to any region an in-flight symbol uses, whether or not
+       the receiver is enabled, and ``STATUS.TABLES_FREE``
+     - ``unit-regs`` (an 8K symbol in flight while disabled)
+   * - S4
+     - tuner AFC: the tuner takes about four 2K symbols to retune after an
+       ``afc_word`` step and those symbols are delivered from shifted carriers
+     - serious
+     - ``TUNER_SETTLE``: symbols are discarded until it expires, then the
+       offset is measured again and the pilot store restarts
+     - ``unit-ctrl`` (tuner settling)
+   * - S5
+     - 8K guard 1/4 with a -10 dB pre-echo 200 samples early: the pre-echo wraps
+       to +2,530 in the CIR interval and the window stays late (-23 dB ISI)
+     - moderate
+     - start the N/3 interval ahead of the plateau edge by the span beyond the
+       guard and treat earlier delays as negative
+     - ``unit-chest`` (-10 dB path 120 samples early moves the window target early)
