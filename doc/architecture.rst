@@ -171,7 +171,11 @@ because m and m-3 share a slot.
 
 Temporal interpolation is linear between the two pilots around each carrier of
 the every-third-carrier grid, with one-sided use of a single pilot right after
-acquisition. Frequency interpolation is a polyphase FIR across the grid with
+acquisition. A symbol whose tag starts a new pilot-store fill (after
+acquisition or a tuner step) discards the symbols still held in the delay, as a
+flush from ctrl does, because their interpolation would mix pilots from before
+and after the change. Cells already read out of the delay still leave, so a
+discarded symbol can end early but never leaves out of order. Frequency interpolation is a polyphase FIR across the grid with
 four coefficient sets chosen by the measured delay spread. Before frequency
 interpolation the grid is rotated by the channel's measured centre delay in the
 reference frame and the estimates are rotated back afterwards, so paths that
