@@ -39,8 +39,15 @@ def coefficients():
     table = np.zeros((SETS, PHASES, TAPS), dtype=np.int64)
     for s, fraction in enumerate(SPREAD_FRACTION):
         for p in range(PHASES):
+            # The noise term of the Wiener design shrinks the taps by up to
+            # 3.5 %, which the equalizer would turn into a gain error on every
+            # cell. Each phase is scaled back to unit gain at zero delay, and
+            # the rounding residue goes to the largest tap.
             taps = design(fraction, p)
-            table[s, p] = np.round(taps * (1 << COEFF_FRAC)).astype(np.int64)
+            taps = taps / taps.sum()
+            row = np.round(taps * (1 << COEFF_FRAC)).astype(np.int64)
+            row[np.argmax(row)] += (1 << COEFF_FRAC) - row.sum()
+            table[s, p] = row
     limit = 1 << (COEFF_W - 1)
     assert np.all(table < limit) and np.all(table >= -limit)
     return table

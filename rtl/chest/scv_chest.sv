@@ -4,7 +4,9 @@
 // interpolated in time from that store, centred on the measured channel delay
 // and interpolated across carriers by a polyphase FIR. The data cells of m
 // wait in a short FIFO until the read side has passed their address in the
-// slot that m and m-3 share.
+// slot that m and m-3 share. A flush discards the held symbols and the rest of
+// the one coming in, but the symbol already leaving finishes from the pilots
+// in the store, so no unit downstream ever sees a symbol without its last cell.
 module scv_chest
   import scv_pkg::*;
   import scv_fi_coeff_pkg::*;
@@ -154,6 +156,7 @@ module scv_chest
   logic     [          TURN_BITS-1:0] step_grid;
   logic     [          TURN_BITS-1:0] grid_phase;
   logic     [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic                               out_finish;
 
   logic                               accept;
   logic                               start_ok;
@@ -380,17 +383,15 @@ module scv_chest
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       centre_pipe <= '0;
-    end else if (flush) begin
-      centre_pipe <= '0;
     end else begin
       centre_pipe <= {centre_pipe[ROT_LAT-2:0], grid_valid};
     end
   end
 
-  assign grid_push = centre_pipe[ROT_LAT-1] && !holding;
+  assign grid_push = centre_pipe[ROT_LAT-1];
 
-  assign store_read = out_active && !holding && (phase == 2'd0) && (grid_requested != out_grid)
-                    && ((grid_requested < grid_written) || input_settled)
+  assign store_read = out_active && (phase == 2'd0) && (grid_requested != out_grid)
+                    && ((grid_requested < grid_written) || input_settled || out_finish)
                     && (32'(grid_count) + 32'(grid_inflight) < GRID_DEPTH);
 
   scv_fifo #(
@@ -399,7 +400,7 @@ module scv_chest
   ) u_grid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (flush || out_starts),
+      .clear    (out_starts),
       .push     (grid_push),
       .push_data(grid_centred),
       .pop      (grid_pop),
@@ -422,8 +423,8 @@ module scv_chest
   logic                                          cell_last;
   logic          [       IDX_W-1:0]              read_index_q   [2];
 
-  assign fill_pop = out_active && !holding && (fill_step == '0) && !grid_empty && (out_grid != '0);
-  assign fill_repeat = out_active && !holding && (fill_step != '0) && (32'(fill_step) < FILL_STEPS)
+  assign fill_pop = out_active && (fill_step == '0) && !grid_empty && (out_grid != '0);
+  assign fill_repeat = out_active && (fill_step != '0) && (32'(fill_step) < FILL_STEPS)
                      && ((grid_consumed == out_grid) || !grid_empty);
 
   assign cell_valid = read_pipe[1];
@@ -432,7 +433,7 @@ module scv_chest
   assign cell_shift_pop = cell_shift && (grid_consumed != out_grid);
   assign grid_pop = fill_pop || (fill_repeat && (grid_consumed != out_grid)) || cell_shift_pop;
 
-  assign delay_read = out_active && !holding && (phase == 2'd0) && (32'(fill_step) == FILL_STEPS)
+  assign delay_read = out_active && (phase == 2'd0) && (32'(fill_step) == FILL_STEPS)
                     && (out_index != out_cells)
                     && (32'(out_count) + 32'(cells_inflight) < OUT_DEPTH)
                     && ((grid_consumed == out_grid) || !grid_empty);
@@ -490,11 +491,16 @@ module scv_chest
       grid_phase      <= '0;
       read_index_q[0] <= '0;
       read_index_q[1] <= '0;
-    end else if (flush) begin
-      out_active    <= 1'b0;
-      grid_inflight <= '0;
-      read_pipe     <= '0;
+      out_finish      <= 1'b0;
     end else begin
+      // The rest of the incoming symbol is skipped after a flush, so its
+      // pilots never settle and the leaving symbol reads the store as it is
+      if (flush && out_active) begin
+        out_finish <= 1'b1;
+      end else if (out_starts || out_done) begin
+        out_finish <= 1'b0;
+      end
+
       read_pipe       <= {read_pipe[0], delay_read};
       read_index_q[0] <= out_index;
       read_index_q[1] <= read_index_q[0];
@@ -626,9 +632,6 @@ module scv_chest
     if (!rst_n) begin
       cell_pipe_valid <= '0;
       cells_inflight  <= '0;
-    end else if (flush) begin
-      cell_pipe_valid <= '0;
-      cells_inflight  <= '0;
     end else begin
       cell_pipe_valid <= {cell_pipe_valid[CELL_LAT-2:0], cell_valid};
       cells_inflight  <= cells_inflight + 4'(delay_read) - 4'(cell_push);
@@ -691,7 +694,7 @@ module scv_chest
       .capture_guard  (slot_tag[start_slot].cfg.guard),
       .capture_count  (CIR_BIN_W'(slot_grid[start_slot])),
       .capture_offset (slot_tag[start_slot].win_offset),
-      .grid_valid     (grid_valid && !holding),
+      .grid_valid     (grid_valid),
       .grid_h         (grid_h[out_tag.count[0]]),
       .cir_start_valid(cir_start_valid),
       .cir_start_ready(cir_start_ready),
@@ -752,6 +755,9 @@ module scv_chest
 
   a_delay_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(delay_read && ssf_pop));
+
+  a_flush_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) (flush && out_active && !out_done) |=> out_active);
 
   a_ssf_room :
   assert property (@(posedge clk) disable iff (!rst_n) ssf_push |-> !ssf_full);

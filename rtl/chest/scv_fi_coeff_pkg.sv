@@ -10,18 +10,18 @@ package scv_fi_coeff_pkg;
 
   // Row set * FI_PHASES + phase, tap 0 is the leftmost grid pilot
   localparam logic [FI_ROWS-1:0][FI_TAPS-1:0][COEFF_W-1:0] FI_COEFF = {
-    {16'hff28, 16'h0340, 16'hf697, 16'h3130, 16'h1b10, 16'hf5cf, 16'h050e, 16'hfdb1},
-    {16'hfdb1, 16'h050e, 16'hf5cf, 16'h1b10, 16'h3130, 16'hf697, 16'h0340, 16'hff28},
-    {16'hfe4a, 16'h028b, 16'hfcc5, 16'h03a3, 16'h3ad2, 16'h0358, 16'hfd4c, 16'h01e2},
-    {16'h038a, 16'hf9f8, 16'h0224, 16'h2864, 16'h1e22, 16'hf8db, 16'hff79, 16'h01e9},
-    {16'h01e9, 16'hff79, 16'hf8db, 16'h1e22, 16'h2864, 16'h0224, 16'hf9f8, 16'h038a},
-    {16'hffab, 16'h03f2, 16'hf5ce, 16'h1054, 16'h2c17, 16'h0ffd, 16'hf650, 16'h037e},
-    {16'hffde, 16'hf972, 16'h0bd7, 16'h1f33, 16'h1b28, 16'h04de, 16'hf7a5, 16'h0247},
-    {16'h0247, 16'hf7a5, 16'h04de, 16'h1b28, 16'h1f33, 16'h0bd7, 16'hf972, 16'hffde},
-    {16'h03b5, 16'hf83e, 16'hff2d, 16'h14ea, 16'h2066, 16'h132f, 16'hfdda, 16'hfcfe},
-    {16'hfa62, 16'h05d3, 16'h0f40, 16'h13f6, 16'h12c8, 16'h0c64, 16'h031c, 16'hfa16},
-    {16'hfa16, 16'h031c, 16'h0c64, 16'h12c8, 16'h13f6, 16'h0f40, 16'h05d3, 16'hfa62},
-    {16'hfa71, 16'h00ac, 16'h0954, 16'h1105, 16'h147d, 16'h11ba, 16'h08b4, 16'hfb75}
+    {16'hff21, 16'h035d, 16'hf641, 16'h32ef, 16'h1c06, 16'hf573, 16'h053c, 16'hfd9d},
+    {16'hfd9d, 16'h053c, 16'hf573, 16'h1c06, 16'h32ef, 16'hf641, 16'h035d, 16'hff21},
+    {16'hfe41, 16'h029a, 16'hfcb2, 16'h03b8, 16'h3c26, 16'h036b, 16'hfd3d, 16'h01ed},
+    {16'h0384, 16'hfa01, 16'h0221, 16'h2823, 16'h1df1, 16'hf8e7, 16'hff79, 16'h01e6},
+    {16'h01e6, 16'hff79, 16'hf8e7, 16'h1df1, 16'h2823, 16'h0221, 16'hfa01, 16'h0384},
+    {16'hffaa, 16'h03f8, 16'hf5bf, 16'h106c, 16'h2c59, 16'h1015, 16'hf641, 16'h0384},
+    {16'hffdd, 16'hf944, 16'h0c2a, 16'h200d, 16'h1be7, 16'h0500, 16'hf76a, 16'h0257},
+    {16'h0257, 16'hf76a, 16'h0500, 16'h1be7, 16'h200d, 16'h0c2a, 16'hf944, 16'hffdd},
+    {16'h03cc, 16'hf80d, 16'hff28, 16'h156e, 16'h2131, 16'h13a8, 16'hfdcd, 16'hfceb},
+    {16'hfa5d, 16'h05d8, 16'h0f4d, 16'h1408, 16'h12d8, 16'h0c6f, 16'h031e, 16'hfa11},
+    {16'hfa11, 16'h031e, 16'h0c6f, 16'h12d8, 16'h1408, 16'h0f4d, 16'h05d8, 16'hfa5d},
+    {16'hfa6d, 16'h00ad, 16'h095a, 16'h1110, 16'h148b, 16'h11c6, 16'h08b9, 16'hfb72}
   };
 
 endpackage

@@ -13,9 +13,9 @@ module scv_postsync
     parameter type cell_t = scv_cell_t,
     parameter type tbl_req_t = scv_tbl_req_t,
     parameter type tbl_rsp_t = scv_tbl_rsp_t,
-    // Cells are FFT words scaled by 2^(exponent - REF). For resampled samples
-    // at 2^11 RMS, REF leaves data cells near 400 RMS, about a fifth of the
-    // 12-bit full scale
+    // Cells are FFT words scaled by 2^(exponent - REF). The r2c level loop
+    // holds each resampled component near 2^11 RMS, and REF leaves data cells
+    // near 500 RMS, a quarter of the 12-bit full scale
 `ifdef SCV_SMALL
     parameter int unsigned REF_2K = 5,
     parameter int unsigned REF_8K = 6

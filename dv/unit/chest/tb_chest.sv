@@ -489,6 +489,18 @@ module tb_chest;
     (vif.out_valid || (vif.in_valid && !vif.in_cell.hdr.first))
     |-> vif.busy_modes[vif.in_cell.hdr.tag.cfg.mode]);
 
+  // Cells that leave in the flush phase
+  logic late_watch = 1'b0;
+  int   late_cells;
+  int   late_lasts;
+
+  always @(posedge clk) begin
+    if (late_watch && vif.out_valid && vif.out_ready) begin
+      late_cells <= late_cells + 1;
+      if (vif.out_cell.hdr.last) late_lasts <= late_lasts + 1;
+    end
+  end
+
   Scoreboard    sb;
   CellDriver    driver;
   CellDriver    warmup;
@@ -609,13 +621,16 @@ module tb_chest;
     join
     repeat (50) @(posedge clk);
 
-    // Flush in the middle of an input symbol: the rest of it is skipped,
-    // nothing more leaves and nothing stays held
+    // Flush in the middle of an input symbol: the rest of it is skipped, the
+    // symbol already leaving finishes whole, and then nothing stays held
     late = new(vif, sb, dir);
     late_phase = 1'b1;
     late.stop_after = 4;
     late_results = results;
     vif.out_ready = 1'b1;
+    late_cells = 0;
+    late_lasts = 0;
+    late_watch = 1'b1;
     fork
       late.run(late_outputs);
       begin
@@ -626,11 +641,26 @@ module tb_chest;
         vif.flush = 1'b0;
       end
     join
+    begin
+      int idle_wait;
+      idle_wait = 0;
+      while ((vif.out_valid || vif.busy_modes != '0) && idle_wait < 8 * late.carriers) begin
+        @(posedge clk);
+        idle_wait++;
+      end
+    end
     repeat (40) @(posedge clk);
+    late_watch = 1'b0;
     sb.check(!vif.out_valid && vif.busy_modes == '0, $sformatf(
              "chest idle after a flush in mid-symbol: out_valid %0d busy %b",
              vif.out_valid,
              vif.busy_modes
+             ));
+    sb.check(late_lasts == 1 && late_cells == late.carriers, $sformatf(
+             "symbol leaving at the flush: %0d cells and %0d last flags, expected %0d and 1",
+             late_cells,
+             late_lasts,
+             late.carriers
              ));
     results = late_results;
 
