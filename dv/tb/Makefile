@@ -1,0 +1,89 @@
+# Top-level tests of scv_demod
+
+TB_TOP   := scv_tb_top
+TB_DIR   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+THIS     := $(TB_DIR)/Makefile
+include $(TB_DIR)/../common.mk
+
+DUT         := rtl
+TOP_BUILD   := $(BUILD_ROOT)/top
+OBJ_DIR     := $(TOP_BUILD)/obj_$(DUT)
+SIM_BIN     := $(OBJ_DIR)/V$(TB_TOP)
+RESULTS     := $(TOP_BUILD)/results_$(DUT)
+SIM_TIMEOUT ?= 1200
+GEN_TIMEOUT ?= 300
+MODEL_ENV   := PYTHONPATH=$(ROOT)/dv/model
+
+TESTS := $(shell sed -e 's/\#.*//' $(TB_DIR)/tests.txt | awk 'NF {print $$1}')
+
+TB_SOURCES := $(TB_DIR)/scv_tb_if.sv $(TB_DIR)/scv_tb_pkg.sv $(TB_DIR)/scv_tb_top.sv
+
+DUT_SOURCES := -f rtl/scv_demod.f
+DUT_DEPS    := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.svh)
+
+.PHONY: build test clean
+
+# A failed build leaves no binary behind, so no test can run a stale one.
+# The .f lists are relative to the repository root.
+$(SIM_BIN): $(TB_SOURCES) $(TB_DIR)/fw.c $(ROOT)/sw/scv_regs.h $(DUT_DEPS)
+	@mkdir -p $(OBJ_DIR)
+	@rm -f $@
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --timescale 1ps/1ps -Mdir $(OBJ_DIR) \
+	  -CFLAGS -I$(ROOT)/sw $(DUT_SOURCES) $(TB_SOURCES) $(TB_DIR)/fw.c
+
+build: $(SIM_BIN)
+
+test:
+	@rm -rf $(RESULTS)
+	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory -f $(THIS) build > $(TOP_BUILD)/build_$(DUT).log 2>&1 \
+	  || echo "testbench build failed, see $(TOP_BUILD)/build_$(DUT).log"
+	@$(MAKE) --no-print-directory -f $(THIS) -k $(addprefix result-,$(TESTS)) || true
+	@status=0; \
+	for name in $(TESTS); do \
+	  if [ -f $(RESULTS)/$$name ]; then cat $(RESULTS)/$$name; \
+	  else echo "$$name FAIL - no result"; status=1; fi; \
+	  grep -q ' PASS ' $(RESULTS)/$$name 2>/dev/null || status=1; \
+	done; exit $$status
+
+test-%:
+	@mkdir -p $(TOP_BUILD)
+	@$(MAKE) --no-print-directory -f $(THIS) build > $(TOP_BUILD)/build_$(DUT).log 2>&1 \
+	  || echo "testbench build failed, see $(TOP_BUILD)/build_$(DUT).log"
+	@$(MAKE) --no-print-directory -f $(THIS) result-$*
+	@cat $(RESULTS)/$*
+	@grep -q ' PASS ' $(RESULTS)/$*
+
+# One test: generate, simulate, check. Every step that cannot run is a failure.
+result-%:
+	@name=$*; dir=$(TOP_BUILD)/$$name; reason=""; \
+	flow=$$(sed -e 's/#.*//' $(TB_DIR)/tests.txt | awk -v n=$$name '$$1 == n {print $$2}'); \
+	flow=$${flow:-model}; \
+	rm -rf $$dir; mkdir -p $$dir $(RESULTS); start=$$(date +%s.%N); \
+	if [ ! -x $(SIM_BIN) ]; then reason="testbench did not build"; fi; \
+	if [ -z "$$reason" ] && [ "$$flow" = model ]; then \
+	  cd $(ROOT) && $(MODEL_ENV) timeout $(GEN_TIMEOUT) $(PYTHON) -m scv_model.gen --case $$name \
+	    --out $$dir > $$dir/gen.log 2>&1 || reason="generator failed: $$(tail -n 1 $$dir/gen.log)"; \
+	fi; \
+	if [ -z "$$reason" ]; then \
+	  timeout $(SIM_TIMEOUT) $(SIM_BIN) +test=$$name +case_dir=$$dir +seed=$(SIM_SEED) \
+	    $(SIM_ARGS_COMMON) > $$dir/sim.log 2>&1; rc=$$?; \
+	  if [ $$rc = 124 ]; then reason="simulation timed out after $(SIM_TIMEOUT) s"; \
+	  elif [ $$rc != 0 ]; then \
+	    detail=$$(grep -m 1 -E 'ERROR|Error|Assertion|FAILED' $$dir/sim.log); \
+	    reason="simulation: $${detail:-exit code $$rc}"; fi; \
+	fi; \
+	if [ -z "$$reason" ] && [ "$$flow" = model ]; then \
+	  cd $(ROOT) && $(MODEL_ENV) timeout $(GEN_TIMEOUT) $(PYTHON) -m scv_model.check --dir $$dir \
+	    > $$dir/check.log 2>&1 || reason="checker: $$(grep -m 1 -i fail $$dir/check.log)"; \
+	fi; \
+	if [ -z "$$reason" ] && [ "$$flow" != model ] && [ "$$flow" != bench ]; then \
+	  reason="unknown flow '$$flow'"; fi; \
+	wall=$$(awk -v a=$$start -v b=$$(date +%s.%N) 'BEGIN {print b - a}'); \
+	rate=$$(grep -m 1 -o '[0-9]* cycles/s' $$dir/sim.log 2>/dev/null); \
+	if [ -z "$$reason" ]; then verdict=PASS; else verdict=FAIL; fi; \
+	printf '%-22s %s %7.1f s  %s  %s\n' $$name $$verdict $$wall "$${rate:-}" "$$reason" \
+	  > $(RESULTS)/$$name
+
+clean:
+	rm -rf $(TOP_BUILD)
