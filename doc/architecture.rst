@@ -67,7 +67,10 @@ Time domain
 the level for the digital AGC that drives the tuner gain word, counts clips and
 blanks impulses. The blanker tracks the signal envelope and zeroes any sample
 above a multiple of it, and the blank flag travels with the sample down to the
-framer, which counts blanked samples per symbol into the tag.
+framer, which counts blanked samples per symbol into the tag. The AGC holds its
+word once the level is within 1/16 of the target power and releases it only
+after two blocks in a row miss by more than 1/4, so the tuner gain does not
+move inside FFT windows.
 
 ``scv_r2c`` mixes by fs/4 at low IF (or not at all at zero IF) plus the coarse
 frequency from ctrl, decimates by two with a halfband filter, and then runs the
@@ -77,7 +80,8 @@ interpolator at the OFDM rate would put the band edge at 0.42 fs, where its
 gain swings by more than half with the fractional delay. On the 2x stream the
 edge sits at 0.21 fs, where the ripple stays under 0.1 dB. Three adaptive
 notches remove narrowband co-channel carriers, and a slow level normalization
-after the filter keeps a strong adjacent channel from stealing FFT range.
+after the filter keeps a strong adjacent channel from stealing FFT range. It
+puts each component near 2^11 RMS, the level that the postsync rescale assumes.
 
 At low IF a real ADC folds an adjacent channel onto the wanted band, where no
 digital filter can reach it, so the tuner's IF filter must reject adjacent

@@ -57,10 +57,13 @@ module scv_fft_framer
   logic                 sample_valid_q;
   rsample_t             sample_q;
   logic                 due_q;
+  logic                 run_q;
   logic     [RSI_W-1:0] next_start_q;
   logic     [RSI_W-1:0] to_start;
 
-  assign to_start = in_sample.index - next_start_q;
+  // A sample in the cycle that run rises is compared with the new start,
+  // because next_start_q still holds the previous run's
+  assign to_start = in_sample.index - ((framer_cmd.run && !run_q) ? framer_cmd.start : next_start_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,7 +96,6 @@ module scv_fft_framer
   end
 
   // Framing state
-  logic                               run_q;
   logic                               armed_q;
   logic                               collecting_q;
   fft_addr_t                          position_q;

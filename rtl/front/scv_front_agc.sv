@@ -5,7 +5,9 @@
 // right by agc_shift, moves an accumulator whose top GAIN_W bits are the gain
 // word, so more gain is asked for while the level is below the target. The
 // word starts at mid-scale and holds while the receiver is disabled, and
-// saturated marks a block that clipped with the word at either end.
+// saturated marks a block that clipped with the word at either end. Once the
+// level is within 1/16 of the target power the word holds until two blocks
+// in a row miss the target by more than 1/4 on the same side.
 module scv_front_agc
   import scv_pkg::*;
 (
@@ -53,14 +55,20 @@ module scv_front_agc
     end
   end
 
-  // Target power, (agc_target x 8)^2
-  logic [SQUARE_W-1:0] target_power;
+  // Target power, (agc_target x 8)^2, and the hold band around it
+  logic        [SQUARE_W-1:0] target_power;
+  logic signed [ ERROR_W-1:0] hold_enter;
+  logic signed [ ERROR_W-1:0] hold_leave;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       target_power <= '0;
+      hold_enter   <= '0;
+      hold_leave   <= '0;
     end else begin
       target_power <= SQUARE_W'(cfg.agc_target * cfg.agc_target) << 6;
+      hold_enter   <= signed'(ERROR_W'(target_power >> 4));
+      hold_leave   <= signed'(ERROR_W'(target_power >> 2));
     end
   end
 
@@ -75,6 +83,13 @@ module scv_front_agc
   logic                          update_4;
   logic signed [    ERROR_W-1:0] step_5;
   logic                          update_5;
+  logic                          near_5;
+  logic                          high_5;
+  logic                          low_5;
+  logic                          high_last;
+  logic                          low_last;
+  logic                          leave;
+  logic                          hold;
   logic                          clipped_4;
   logic                          clipped_5;
   logic        [      ACC_W-1:0] gain_acc;
@@ -107,6 +122,12 @@ module scv_front_agc
       clipped_4     <= 1'b0;
       step_5        <= '0;
       update_5      <= 1'b0;
+      near_5        <= 1'b0;
+      high_5        <= 1'b0;
+      low_5         <= 1'b0;
+      high_last     <= 1'b0;
+      low_last      <= 1'b0;
+      hold          <= 1'b0;
       clipped_5     <= 1'b0;
       gain_sum      <= '0;
       update_6      <= 1'b0;
@@ -148,13 +169,31 @@ module scv_front_agc
       clipped_5 <= clipped_4;
       if (update_4) begin
         step_5 <= error_4 >>> cfg.agc_shift;
+        near_5 <= (error_4 < hold_enter) && (error_4 > -hold_enter);
+        high_5 <= (error_4 < -hold_leave);
+        low_5  <= (error_4 > hold_leave);
+      end
+
+      // Hold band
+      // The power of a 256-sample block scatters by about 10 %, and a word that
+      // follows it moves the tuner gain inside every FFT window, which costs
+      // more MER than a level error of up to 1 dB. A single outlying block
+      // therefore never releases the hold.
+      if (!enable) begin
+        hold      <= 1'b0;
+        high_last <= 1'b0;
+        low_last  <= 1'b0;
+      end else if (update_5) begin
+        hold      <= hold ? !leave : near_5;
+        high_last <= high_5;
+        low_last  <= low_5;
       end
 
       // Stage 6: loop sum
       update_6  <= update_5;
       clipped_6 <= clipped_5;
       if (update_5) begin
-        gain_sum <= signed'(SUM_W'(gain_acc)) + SUM_W'(step_5);
+        gain_sum <= signed'(SUM_W'(gain_acc)) + ((hold && !leave) ? '0 : SUM_W'(step_5));
       end
 
       // Stage 7: gain word, clamped at both ends
@@ -166,6 +205,7 @@ module scv_front_agc
     end
   end
 
+  assign leave    = (high_5 && high_last) || (low_5 && low_last);
   assign agc_word = gain_acc[ACC_W-1-:GAIN_W];
 
 `ifndef SYNTHESIS

@@ -56,6 +56,7 @@ module scv_presync_peak
   localparam logic signed [POS_W-1:0] POS_LAST = POS_W'(PERIOD - 1);
   localparam logic signed [POS_W-1:0] POS_MIDDLE = POS_W'(PERIOD / 2);
   localparam logic signed [POS_W-1:0] POS_LOW = -POS_W'(PERIOD / 2);
+  localparam logic signed [POS_W-1:0] POS_EARLY = POS_W'(PERIOD / 4);
   // Positions inside the tracker keep only the low bits of the sample index,
   // which is enough because every difference taken spans less than two
   // periods. Full indices are rebuilt from the window's last sample.
@@ -149,6 +150,7 @@ module scv_presync_peak
 
   // History of the last evaluated window
   logic                     last_significant;
+  logic                     recentred;
   logic        [ IDX_W-1:0] expected_center;
   logic        [ IDX_W-1:0] expected_index;
   logic signed [ SUM_W-1:0] last_re;
@@ -235,6 +237,7 @@ module scv_presync_peak
       window_re          <= '0;
       window_im          <= '0;
       last_significant   <= 1'b0;
+      recentred          <= 1'b0;
       expected_center    <= '0;
       expected_index     <= '0;
       last_re            <= '0;
@@ -278,6 +281,7 @@ module scv_presync_peak
         lower_last       <= 1'b0;
         in_lower_run     <= 1'b0;
         last_significant <= 1'b0;
+        recentred        <= 1'b0;
         evaluate         <= '0;
       end else if (valid_c) begin
         // Runs around the current maximum
@@ -359,16 +363,26 @@ module scv_presync_peak
       end
 
       // Evaluation 4: confirm, keep history, centre the next window
+      // After a peak early in its window the shifted next window starts only
+      // that many samples before its own peak, so its run above 1/2 is cut and
+      // its centre is biased. We neither confirm from that window nor keep it
+      // as history, and the next full window is compared with the one before.
       if (evaluate[4] && !restart) begin
-        out_confirmed <= significant && last_significant && center_repeats;
+        out_confirmed <= significant && last_significant && center_repeats && !recentred;
         out_metric <= window_mag;
-        peak_low <= (significant && last_significant && index_near)
+        peak_low <= (significant && last_significant && index_near && !recentred)
             ? window_index - IDX_W'(index_delta >>> 1) : window_index;
-        last_significant <= significant;
-        expected_center <= center + IDX_W'(PERIOD);
-        expected_index <= window_index + IDX_W'(PERIOD);
-        last_re <= window_re;
-        last_im <= window_im;
+        if (recentred && significant && last_significant) begin
+          expected_center <= expected_center + IDX_W'(PERIOD);
+          expected_index  <= expected_index + IDX_W'(PERIOD);
+        end else begin
+          last_significant <= significant;
+          expected_center  <= center + IDX_W'(PERIOD);
+          expected_index   <= window_index + IDX_W'(PERIOD);
+          last_re          <= window_re;
+          last_im          <= window_im;
+        end
+        recentred <= significant && (window_position < POS_EARLY);
         if (last_significant) begin
           out_peak_re <= (SUM_W + 1)'(window_re) + (SUM_W + 1)'(last_re);
           out_peak_im <= (SUM_W + 1)'(window_im) + (SUM_W + 1)'(last_im);

@@ -1,14 +1,15 @@
 // Slow level normalization after the channel filter and notches.
 //
-// The output is y = g x, and g follows g += g (TARGET - (|y.re| + |y.im|)) 2^-25.
-// This first-order loop has a time constant of about 2^25 / TARGET samples (0.29 ms
+// The output is y = g x, and g follows g += g (TARGET - (|y.re| + |y.im|)) 2^-24.
+// This first-order loop has a time constant of about 2^24 / TARGET samples (0.28 ms
 // at the 2x rate), so it follows fading but leaves the gain steady across a symbol
-// to within a fraction of a percent. TARGET = 6400 puts the RMS of each component
-// near 4000, which leaves 18 dB of headroom to full scale.
+// to within a fraction of a percent. TARGET = 3268 puts the RMS of each component
+// near 2^11, the level that the postsync rescale of the FFT output assumes, and
+// leaves 24 dB of headroom to full scale.
 module scv_r2c_level
   import scv_pkg::*;
 #(
-    parameter int unsigned TARGET = 6400
+    parameter int unsigned TARGET = 3268
 ) (
     input  logic      clk,
     input  logic      rst_n,
@@ -25,7 +26,7 @@ module scv_r2c_level
   localparam int unsigned GAIN_FRAC = 12;
   localparam int unsigned GAIN_EXTRA = 8;
   localparam int unsigned STATE_W = GAIN_BITS + GAIN_EXTRA;
-  localparam int unsigned LOOP_SHIFT = 25 - GAIN_EXTRA;
+  localparam int unsigned LOOP_SHIFT = 24 - GAIN_EXTRA;
   localparam int unsigned ERR_W = SAMPLE_W + 2;
   localparam int unsigned PROD_W = GAIN_BITS + ERR_W + 1;
   localparam int unsigned MAG_W = SAMPLE_W + 1;

@@ -14,7 +14,7 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 TABLES = os.path.join(ROOT, "rtl", "r2c", "scv_r2c_tables_pkg.sv")
 FS = model.FS_MHZ
 NCO_LSB_MHZ = FS / (1 << model.NCO_W)
-LEVEL_TARGET = 6400
+LEVEL_TARGET = 3268
 
 
 def spacing(count, rng):
