@@ -45,13 +45,18 @@ RUN_DEFAULTS = {
     "acq_limit": 0,
 }
 
+# The block's channel estimator holds a symbol until the pilots of the three
+# after it are in, so every case sends this many symbols past the last counted one.
+TAIL_SYMBOLS = 4
+
 
 def segment(mode, guard, constel, symbols, alpha=0, gap=0, sp_start=0):
     return {"mode": P.MODE_BY_NAME[mode], "guard": P.GUARD_BY_NAME[guard], "constel": constel,
             "alpha": alpha, "symbols": symbols, "gap": gap, "sp_start": sp_start}
 
 
-def case(segments, channel=None, config=None, run=None, min_symbols=None, table_seed=1, lead=2000, draw=None):
+def case(segments, channel=None, config=None, run=None, min_symbols=None, table_seed=1, lead=2000, draw=None,
+         tail=TAIL_SYMBOLS):
     chan = {"snr_db": 20.0, "freq_offset": 0.23, "sco_ppm": 0.0, "delay": 0.0,
             "paths": [[0.0, 0.0]], "level_db": 0.0}
     chan.update(channel or {})
@@ -64,7 +69,7 @@ def case(segments, channel=None, config=None, run=None, min_symbols=None, table_
         min_symbols = max(1, total - 14 if segments[0]["mode"] == 0 else total - 10)
     runs["min_symbols"] = min_symbols
     return {"segments": segments, "channel": chan, "config": cfg, "run": runs,
-            "table_seed": table_seed, "lead": lead, "draw": draw or {}}
+            "table_seed": table_seed, "lead": lead, "draw": draw or {}, "tail": tail}
 
 
 QPSK, QAM16, QAM64 = 0, 1, 2
@@ -86,9 +91,10 @@ CASES = {
     "awgn_2k_g32_64qam": case([segment("2k", "g32", QAM64, 20)], {"freq_offset": -0.31}),
     "awgn_2k_g4_16qam_soft3": case([segment("2k", "g4", QAM16, 20)], config={"soft4": 0}),
     "awgn_2k_g4_16qam_lowif": case([segment("2k", "g4", QAM16, 20)], config={"input_zif": 0}),
-    "awgn_8k_g32_64qam": case([segment("8k", "g32", QAM64, 12)], {"freq_offset": 0.17}),
-    "awgn_8k_g4_16qam": case([segment("8k", "g4", QAM16, 12)], {"freq_offset": -0.27}),
-    "awgn_8k_g4_qpsk": case([segment("8k", "g4", QPSK, 12)], {"freq_offset": 0.41}),
+    # 8K acquisition takes about 12 symbol periods, which leaves 4 counted symbols to deliver
+    "awgn_8k_g32_64qam": case([segment("8k", "g32", QAM64, 16)], {"freq_offset": 0.17}, min_symbols=4),
+    "awgn_8k_g4_16qam": case([segment("8k", "g4", QAM16, 16)], {"freq_offset": -0.27}, min_symbols=4),
+    "awgn_8k_g4_qpsk": case([segment("8k", "g4", QPSK, 16)], {"freq_offset": 0.41}, min_symbols=4),
 
     # hierarchy
     "hier_2k_a2": case([segment("2k", "g4", QAM64, 20, alpha=ALPHA2)]),
@@ -102,8 +108,8 @@ CASES = {
                           run={"reset_core_at": 14 * 5120 + 1777, "reset_len": 200}, min_symbols=4),
     "reset_adc_2k": case([segment("2k", "g4", QAM16, 36)],
                          run={"reset_adc_at": 14 * 5120 + 2333, "reset_len": 64}, min_symbols=4),
-    "cycles_8k_g32": case([segment("8k", "g32", QAM64, 12)], {"freq_offset": 0.11},
-                          run={"cycles_limit_pct": 85}),
+    "cycles_8k_g32": case([segment("8k", "g32", QAM64, 16)], {"freq_offset": 0.11},
+                          run={"cycles_limit_pct": 85}, min_symbols=4),
 
     # synchronization
     "offset_2k_int": case([segment("2k", "g8", QAM16, 20)], {"freq_offset": 37.4, "sco_ppm": 60.0}),

@@ -70,6 +70,7 @@ class Checker:
         self.report = Report()
         self.cache = {}
         self.symbol_rows = []
+        self.tail_whole = {}
 
     def print_symbols(self):
         print("  count  sent  MER RTL  MER model  RTL against model  window")
@@ -166,6 +167,7 @@ class Checker:
     def check_stream(self, name, rows, stream):
         occs = occurrences(rows, 0, 2)
         whole, broken = [], []
+        tail = 0
         limit = 7 if self.soft4 else 3
         if len(rows) and np.abs(rows[:, 3:5]).max() > limit:
             self.report.add(f"{name} range", False, f"soft value beyond +-{limit}")
@@ -176,9 +178,14 @@ class Checker:
                 expected = self.model.beats(tx)[stream]
                 ok = (len(occ) == expected and occ[-1, 2] == 1 and occ[:-1, 2].sum() == 0
                       and np.all(occ[:, 1] == occ[0, 1]))
+            if tx is not None and tx >= self.model.counted:
+                # a tail symbol only counts towards DELIVERED
+                tail += ok
+                continue
             (whole if ok else broken).append((occ, tx))
+        self.tail_whole[name] = tail
         cut = 1 if (self.model.run["reset_core_at"] >= 0 or self.model.run["reset_adc_at"] >= 0) else 0
-        detail = f"{len(whole)} whole, {len(broken)} not"
+        detail = f"{len(whole)} whole, {len(broken)} not, {tail} tail"
         if broken:
             first = broken[0]
             detail += f" (count {first[0][0, 0]}: {len(first[0])} beats, aligned to {first[1]})"
@@ -263,7 +270,7 @@ class Checker:
         guess = None
         for occ in self.mon_occs:
             tx, _ = self.align_mon(occ)
-            if tx is None:
+            if tx is None or tx >= self.model.counted:
                 continue
             self.mon_aligned.append((occ, tx))
             if tx in found:
@@ -408,8 +415,9 @@ class Checker:
         if delivered is None:
             self.report.add("DELIVERED", False, "not read")
         else:
-            ok = (1 <= delivered <= whole_count) if resets else delivered == whole_count
-            self.report.add("DELIVERED", ok, f"register {delivered}, whole symbols seen {whole_count}")
+            seen = whole_count + self.tail_whole.get("HP", 0)
+            ok = (1 <= delivered <= seen) if resets else delivered == seen
+            self.report.add("DELIVERED", ok, f"register {delivered}, whole symbols seen {seen}")
         limit = self.model.run.get("acq_limit", 0)
         if limit:
             symbols = regs.get("ACQ", 0) & 0xFF
@@ -434,9 +442,9 @@ class Checker:
             # earliest transmitted symbol, not before the previous entry, that any epoch maps to
             tx = None
             for o in offsets:
-                for base in range(0, len(self.model.symbols) + 256, 256):
+                for base in range(0, self.model.counted + 256, 256):
                     t = base + ((int(count) - o) % 256)
-                    if t < len(self.model.symbols) and t >= previous_tx and (tx is None or t < tx):
+                    if t < self.model.counted and t >= previous_tx and (tx is None or t < tx):
                         tx = t
             consecutive = previous_count is not None and (int(count) - previous_count) % 256 == 1
             previous_count = int(count)

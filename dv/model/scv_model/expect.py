@@ -7,7 +7,7 @@ import numpy as np
 from . import fileio, rx, tuner
 from . import params as P
 from .mapping import mer_against
-from .gen import build_segments
+from .gen import build_segments, counted_symbols
 from .tables import Tables
 
 
@@ -25,6 +25,8 @@ class Expected:
         self.symbols = []
         for index, seg in enumerate(self.segments):
             self.symbols += [(index, s) for s in range(seg.symbols)]
+        # transmitted symbols from this index on are tail and are never judged
+        self.counted = counted_symbols(self.case)
         self.results = None
         if driven is not None:
             self.receive(driven)

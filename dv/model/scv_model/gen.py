@@ -19,14 +19,21 @@ BER_SKIP = 4
 
 
 def build_segments(case):
+    """Segments as sent, the last one with the uncounted tail symbols added."""
     out = []
-    for s in case["segments"]:
+    last = len(case["segments"]) - 1
+    for index, s in enumerate(case["segments"]):
         previous = out[-1] if out else None
         continues = (previous is not None and s["gap"] == 0 and s["mode"] == previous.mode
                      and s["guard"] == previous.guard)
         sp_start = (previous.sp_start + previous.symbols) % 4 if continues else s["sp_start"]
-        out.append(Segment(s["mode"], s["guard"], s["constel"], s["alpha"], s["symbols"], sp_start, continues))
+        symbols = s["symbols"] + (case.get("tail", 0) if index == last else 0)
+        out.append(Segment(s["mode"], s["guard"], s["constel"], s["alpha"], symbols, sp_start, continues))
     return out
+
+
+def counted_symbols(case):
+    return sum(s["symbols"] for s in case["segments"])
 
 
 def commits(case, segments, starts):
@@ -110,8 +117,8 @@ def clean_ber(case, seed):
     results, tx = model_run(clean, seed)
     errors = bits = 0.0
     soft4 = clean["config"]["soft4"]
-    for result, record in zip(results, tx):
-        for s in range(BER_SKIP, result.segment.symbols - BER_SKIP):
+    for result, record, part in zip(results, tx, clean["segments"]):
+        for s in range(BER_SKIP, part["symbols"] - BER_SKIP):
             odd = s % 2
             for got, sent in zip(result.soft_streams(s, odd, soft4),
                                  result.bit_streams(s, odd, record["addr_bits"][s])):
@@ -141,7 +148,8 @@ def generate(name, out_dir, seed=1):
     config.update({"constel": first.constel, "alpha": first.alpha})
     fileio.write_pairs(os.path.join(out_dir, "config.txt"), config)
 
-    run = {"samples": spec["samples"], "symbols": sum(s.symbols for s in segments), "seed": seed}
+    run = {"samples": spec["samples"], "symbols": counted_symbols(case), "tail": case.get("tail", 0),
+           "seed": seed}
     run.update(case["run"])
     if case["run"].get("commit", 0):
         run.update(commits(case, segments, starts))

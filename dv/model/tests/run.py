@@ -149,6 +149,8 @@ def generator_files():
     config = fileio.read_pairs(os.path.join(folder, "config.txt"))
     rf = fileio.read_table(os.path.join(folder, "rf.txt"), 4)
     expect(len(rf) == run["samples"], "rf.txt length")
+    expect(run["symbols"] == 20 and run["tail"] == cases.TAIL_SYMBOLS, "counted and tail symbols")
+    expect(len(rf) > (2000 + 24 * 5120) - 128, "rf.txt carries the tail symbols")
     level = np.sqrt(np.mean(rf[:, 0].astype(float) ** 2 + rf[:, 1].astype(float) ** 2))
     expect(7000 < level < 10000, f"rf level {level:.0f}")
     for key in ("blind", "mode", "guard", "input_zif", "afc_tuner", "parity", "constel", "alpha", "soft4",
@@ -320,9 +322,17 @@ def checker_drops_and_hierarchy():
     expect(rows.get("drop flags") is False, "missing drop flag not found")
 
     bad = fresh("corrupt_lp_split", folder)
-    edit_rows(bad, "lp.txt", 5, lambda r: r[:-7])
+    edit_rows(bad, "lp.txt", 5, lambda r: np.delete(r, np.arange(len(r) // 2, len(r) // 2 + 7), axis=0))
     rows, _ = run_checker(bad)
     expect(rows.get("LP whole symbols") is False, "split LP symbol not found")
+
+    # the emulator delivers the first tail symbol last, and a cut one is not judged
+    cut = fresh("tail_cut", folder)
+    edit_rows(cut, "lp.txt", 5, lambda r: r[:-7])
+    rows, report = run_checker(cut)
+    details = {name: detail for name, _, detail in report.rows}
+    expect(rows.get("LP whole symbols") is True and "1 tail" in details.get("HP whole symbols", ""),
+           "cut tail symbol was judged")
 
 
 @test
