@@ -279,7 +279,9 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
      - ``MER``
      - RO
      - 0
-     - MER of the last complete symbol's data cells, unsigned, 1/16 dB
+     - MER of the last complete symbol's data cells, unsigned, 1/16 dB,
+       saturated at 0xFFFF (which is also the reading for an error-free
+       symbol)
    * - 0x034
      - ``MER_SYMBOL``
      - RO
@@ -440,7 +442,8 @@ and read as 0.
    * - continual-pilot list (64 / 256 entries)
      - 0x08000
      - 0x08400
-     - [12:0] carrier index; list ends at the first entry whose bit [15] is set
+     - [12:0] carrier index, [15] last entry (that entry is still used). The
+       list also ends at the end of its region
    * - symbol permutation H(q) (1512 / 6048 entries)
      - 0x20000
      - 0x28000
