@@ -455,12 +455,14 @@ module scv_ctrl
       // The framer drops its carrier shift from the next window on, and the
       // NCO or tuner step waits for that window's strobe, so only that window
       // sees the filter transient and it is flagged to stay out of the pilot
-      // store. A tuner step also holds delivery back until the re-measure.
+      // store. With no integer shift and no tuner step nothing moves, so the
+      // window keeps its pilots. A tuner step also holds delivery back until
+      // the re-measure.
       if (handover_wait_q && snapshot) begin
         handover_wait_q  <= 1'b0;
         handover_armed_q <= 1'b1;
         frame_int_q      <= '0;
-        transient_once_q <= 1'b1;
+        transient_once_q <= handover_tuner_q || (acq_int_q != '0);
         grace_q          <= 2'(GRACE_SYMBOLS);
         if (handover_tuner_q) begin
           deliver_q  <= 1'b0;
