@@ -133,10 +133,14 @@ def run(args):
         with open(target) as handle:
             lines = handle.read().split('\n')
         number = int(row['line'])
-        if lines[number - 1].strip() != row['old']:
-            print(f"{row['id']}: line {row['file']}:{number} no longer holds the drawn text")
-            survivors.append(row['id'])
-            continue
+        if number > len(lines) or lines[number - 1].strip() != row['old']:
+            # A line moved by edits elsewhere in the file is followed if its text is unique
+            matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row['old']]
+            if len(matches) != 1:
+                print(f"{row['id']}: {row['file']} no longer holds the drawn text once")
+                survivors.append(row['id'])
+                continue
+            number = matches[0]
         lines[number - 1] = lines[number - 1].replace(row['old'], row['new'])
         with open(target, 'w') as handle:
             handle.write('\n'.join(lines))

@@ -506,6 +506,8 @@ module scv_ch_cir
               pdp_fresh  <= 1'b0;
               scan_index <= '0;
               scan_done  <= 1'b0;
+              // Restart the read pairing so the scan begins with bin 0
+              read_turn  <= 1'b0;
               state      <= CIR_SCAN;
             end
           end

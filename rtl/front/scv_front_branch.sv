@@ -31,7 +31,12 @@ module scv_front_branch
 
   localparam int unsigned STAGES = 14;
   localparam int unsigned MIN_SPACING = 16;
-  localparam int unsigned DC_SHIFT = 13;
+  // The DC loop settles fast for the first 2^15 samples after enable and then
+  // tracks slowly, because its corner at the fast gain would notch the
+  // carriers next to the centre once the frequency offset is removed.
+  localparam int unsigned DC_SHIFT = 16;
+  localparam int unsigned DC_FAST_SHIFT = 12;
+  localparam int unsigned DC_FAST_LOG2 = 15;
   localparam int unsigned ENV_SHIFT = 10;
   localparam int unsigned IQ_FRAC = 15;
   localparam int unsigned PHASE_MU_SHIFT = 8;
@@ -84,6 +89,8 @@ module scv_front_branch
   // Adaptive state
   logic signed   [   DC_ACC_W-1:0] dc_acc_re;
   logic signed   [   DC_ACC_W-1:0] dc_acc_im;
+  logic          [ DC_FAST_LOG2:0] dc_settle_count;
+  logic                            dc_fast;
   logic          [  ENV_ACC_W-1:0] env_acc;
   logic signed   [ COEF_ACC_W-1:0] phase_acc;
   logic signed   [ COEF_ACC_W-1:0] gain_acc;
@@ -97,6 +104,7 @@ module scv_front_branch
   sample_value_t                   gain_coef;
   logic                            iq_active;
 
+  assign dc_fast       = !dc_settle_count[DC_FAST_LOG2];
   assign dc_re         = sample_value_t'(dc_acc_re >>> DC_SHIFT);
   assign dc_im         = sample_value_t'(dc_acc_im >>> DC_SHIFT);
   assign envelope      = env_acc[ENV_ACC_W-1-:MAG_W];
@@ -256,6 +264,7 @@ module scv_front_branch
     if (!rst_n) begin
       dc_acc_re <= '0;
       dc_acc_im <= '0;
+      dc_settle_count <= '0;
       env_acc <= '0;
       threshold <= THRESHOLD_W'(THRESHOLD_FLOOR);
       envelope_primed <= 1'b0;
@@ -264,8 +273,16 @@ module scv_front_branch
     end else begin
       // DC, frozen on blanked samples
       if (stage_valid[4] && !(cfg.blank_enable && over_5)) begin
-        dc_acc_re <= dc_acc_re + DC_ACC_W'(diff_re_1);
-        dc_acc_im <= dc_acc_im + DC_ACC_W'(diff_im_1);
+        dc_acc_re <= dc_acc_re + (dc_fast ? DC_ACC_W'(diff_re_1) <<< (DC_SHIFT - DC_FAST_SHIFT)
+                                          : DC_ACC_W'(diff_re_1));
+        dc_acc_im <= dc_acc_im + (dc_fast ? DC_ACC_W'(diff_im_1) <<< (DC_SHIFT - DC_FAST_SHIFT)
+                                          : DC_ACC_W'(diff_im_1));
+      end
+
+      if (!enable) begin
+        dc_settle_count <= '0;
+      end else if (stage_valid[4] && dc_fast) begin
+        dc_settle_count <= dc_settle_count + 1'b1;
       end
 
       // Envelope, preset to the AGC target after reset and while the

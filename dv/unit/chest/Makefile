@@ -12,8 +12,10 @@ LINT_CFG  = $(ROOT)/dv/unit/postsync/lint.vlt
 
 SCENARIOS = echo preecho long
 
-test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/obj_small/V$(TB_TOP) \
+test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/obj_small/V$(TB_TOP) $(BUILD)/obj_cir/Vtb_ch_cir \
       $(foreach s,$(SCENARIOS) small,$(DATA)_$(s)/cells_in.txt)
+	$(BUILD)/obj_cir/Vtb_ch_cir $(SIM_ARGS_COMMON) +done_delay=20
+	$(BUILD)/obj_cir/Vtb_ch_cir $(SIM_ARGS_COMMON) +done_delay=21
 	set -e; for s in $(SCENARIOS); do \
 	  echo "chest scenario $$s"; \
 	  $(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +data=$(DATA)_$$s; \
@@ -27,6 +29,11 @@ $(DATA)_%/cells_in.txt: gen_chest.py ../postsync/ofdm_model.py $(ROOT)/scripts/g
 $(BUILD)/obj/V$(TB_TOP): $(RTL_FILES) $(TB_FILES)
 	mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj $(RTL_FILES) $(TB_FILES)
+
+$(BUILD)/obj_cir/Vtb_ch_cir: $(RTL_FILES) $(CURDIR)/tb_ch_cir.sv
+	mkdir -p $(BUILD)
+	$(VERILATOR) $(filter-out --top-module $(TB_TOP),$(VFLAGS_COMMON)) --top-module tb_ch_cir \
+	  -Mdir $(BUILD)/obj_cir $(RTL_FILES) $(CURDIR)/tb_ch_cir.sv
 
 $(BUILD)/obj_small/V$(TB_TOP): $(RTL_FILES) $(TB_FILES)
 	mkdir -p $(BUILD)

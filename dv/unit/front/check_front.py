@@ -6,6 +6,8 @@ import sys
 
 import numpy as np
 
+from gen_front import EDGE_PROBES
+
 TUNER_DB_PER_STEP = 0.025
 
 
@@ -143,6 +145,16 @@ def check_lowif(out_dir, res):
         res.add("lowif", f"branch {b} residual DC (80 LSB in)", f"{dc:.2f} LSB", "< 2 LSB", dc < 2)
 
 
+def check_edge(out_dir, res):
+    out, _ = load(out_dir, "edge")
+    blanked = int(np.count_nonzero(out[:, [2, 5]]))
+    res.add("edge", "samples blanked", str(blanked), "0", blanked == 0)
+    for b, sign in ((0, 1), (1, -1)):
+        kept = int(np.count_nonzero((out[:, 3 * b] == sign * 381 * 16) & (out[:, 3 * b + 2] == 0)))
+        res.add("edge", f"branch {b} pulses at the threshold kept", str(kept), str(EDGE_PROBES),
+                kept == EDGE_PROBES)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out_dir")
@@ -153,6 +165,7 @@ def main():
     check_agc(args.out_dir, res)
     check_blank(args.out_dir, args.case_dir, res)
     check_lowif(args.out_dir, res)
+    check_edge(args.out_dir, res)
     res.report()
     if res.failed:
         print("check_front: FAIL")

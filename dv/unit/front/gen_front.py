@@ -6,6 +6,8 @@ import os
 import numpy as np
 
 SUBSCALE = 16  # stimulus is written in 1/16 ADC LSB at tuner word 2048
+EDGE_PROBES = 8
+EDGE_SPACING = 4096
 
 
 def ofdm_like(rng, length, n=4096, used=1705, centre=True):
@@ -111,6 +113,21 @@ def main():
     branches = [ofdm_like(rng, length) * rms, ofdm_like(rng, length) * rms]
     path = os.path.join(args.out, "case_reset.txt")
     write_case(path, ["reset", 1, 0, 0, 8, target, 6, 0, 0, 8000, 2, 22000, length], branches)
+    cases.append(path)
+
+    # Real input whose magnitude sits on the blanker threshold. A steady level of
+    # 254 LSB sets the envelope, and every 4096 samples a pair at 1.5 times
+    # that level (381 LSB) meets the threshold with BLANK_FACTOR 3 exactly.
+    # The pairs cancel, so the DC estimate stays at zero, and the slow AGC
+    # keeps the tuner word, and so the ADC words, where they are.
+    length = 20000 + EDGE_PROBES * EDGE_SPACING
+    level = np.where(np.arange(length) % 2 == 0, 254.0, -254.0)
+    for probe in range(EDGE_PROBES):
+        start = 20000 + probe * EDGE_SPACING
+        level[start:start + 2] = [381.0, -381.0]
+    branches = [level + 0j, -level + 0j]
+    path = os.path.join(args.out, "case_edge.txt")
+    write_case(path, ["edge", 0, 0, 1, 3, 0x20, 15, 0, 0, -1, 0, -1, length], branches)
     cases.append(path)
 
     with open(os.path.join(args.out, "cases.txt"), "w") as f:

@@ -11,19 +11,22 @@ CARRIERS = {0: 1705, 1: 6817}
 RMS = 3000.0
 
 # name, mode, guard, blind, snr_db, frac, echo_delay, impulses, track, symbols, noise_symbols,
-# clock offset in ppm, reset in mid-traffic
+# clock offset in ppm, reset in mid-traffic, timing step in samples
 CASES = [
-    ("2k_g4_config", 0, 3, 0, 15.0, 0.23, 0, False, False, 6, 0, 0, True),
-    ("2k_g1_blind", 0, 0, 1, 15.0, -0.31, 0, False, False, 6, 0, 0, False),
-    ("2k_g3_blind_5db", 0, 2, 1, 5.0, 0.47, 0, False, False, 6, 0, 0, False),
-    ("2k_g2_blind_100ppm", 0, 1, 1, 15.0, 0.45, 0, False, False, 6, 0, 100, False),
-    ("2k_g1_impulse", 0, 0, 0, 15.0, 0.12, 0, True, False, 7, 0, 0, False),
-    ("2k_g4_echo_track", 0, 3, 0, 15.0, -0.08, 200, False, True, 8, 3, 0, False),
-    ("8k_g3_config", 1, 2, 0, 15.0, 0.41, 0, False, False, 4, 0, 0, False),
-    ("8k_g2_blind", 1, 1, 1, 15.0, -0.17, 0, False, False, 5, 0, -100, False),
-    ("8k_g4_echo80_blind", 1, 3, 1, 15.0, 0.29, 1638, False, False, 5, 0, 0, False),
-    ("noise_blind", 0, 0, 1, 15.0, 0.0, 0, False, False, 0, 14, 0, False),
+    ("2k_g4_config", 0, 3, 0, 15.0, 0.23, 0, False, False, 6, 0, 0, True, 0),
+    ("2k_g1_blind", 0, 0, 1, 15.0, -0.31, 0, False, False, 6, 0, 0, False, 0),
+    ("2k_g3_blind_5db", 0, 2, 1, 5.0, 0.47, 0, False, False, 6, 0, 0, False, 0),
+    ("2k_g2_blind_100ppm", 0, 1, 1, 15.0, 0.45, 0, False, False, 6, 0, 100, False, 0),
+    ("2k_g1_impulse", 0, 0, 0, 15.0, 0.12, 0, True, False, 7, 0, 0, False, 0),
+    ("2k_g4_echo_track", 0, 3, 0, 15.0, -0.08, 200, False, True, 8, 3, 0, False, 0),
+    ("8k_g3_config", 1, 2, 0, 15.0, 0.41, 0, False, False, 4, 0, 0, False, 0),
+    ("8k_g2_blind", 1, 1, 1, 15.0, -0.17, 0, False, False, 5, 0, -100, False, 0),
+    ("8k_g4_echo80_blind", 1, 3, 1, 15.0, 0.29, 1638, False, False, 5, 0, 0, False, 0),
+    ("noise_blind", 0, 0, 1, 15.0, 0.0, 0, False, False, 0, 14, 0, False, 0),
+    ("2k_g4_step_track", 0, 3, 0, 15.0, 0.19, 0, False, True, 10, 0, 0, False, 300),
 ]
+# The timing step is inserted after this many symbols, once tracking has begun
+STEP_SYMBOL = 6
 
 
 def ofdm_symbols(rng, mode, guard_len, count):
@@ -43,12 +46,18 @@ def ofdm_symbols(rng, mode, guard_len, count):
 
 
 def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track, symbols,
-              noise_symbols, ppm, reset, out_dir):
+              noise_symbols, ppm, reset, step, out_dir):
     n = FFT_SIZE[mode]
     guard_len = n >> (5 - guard)
     period = n + guard_len
     lead = int(rng.integers(300, 1500))
     signal = ofdm_symbols(rng, mode, guard_len, symbols) if symbols else np.zeros(0, complex)
+    # A timing step: noise only for `step` samples between two symbols, so
+    # every later symbol starts that much later
+    step_at = -1
+    if step:
+        split = STEP_SYMBOL * period
+        signal = np.concatenate([signal[:split], np.zeros(step, complex), signal[split:]])
     quiet = noise_symbols * period
     signal = np.concatenate([np.zeros(lead, complex), signal, np.zeros(quiet, complex)])
     if echo:
@@ -94,6 +103,8 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
 
     stretch = 1 + ppm * 1e-6
     first_start = (base + lead + int(round(guard_len * stretch))) % 2 ** 32
+    if step:
+        step_at = (base + lead + STEP_SYMBOL * period) % 2 ** 32
     frac_word = int(round(frac * 65536))
     # Expected accuracy. The plateau edge sits early by about a quarter of
     # the guard, an impulse cuts up to 10 terms off the peak, and at 8K a
@@ -116,7 +127,8 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
     with open(path, "w") as f:
         f.write(f"{name} {blind} {mode} {guard} {base} {first_start} {period} {frac_word} "
                 f"{deadline} {int(track)} {edge_low} {start_low} {start_high} {int(symbols > 0)} "
-                f"{noise_symbols} {int(round(period * stretch * 1000))} {reset_at} {len(rows)}\n")
+                f"{noise_symbols} {int(round(period * stretch * 1000))} {reset_at} {step_at} {step} "
+                f"{len(rows)}\n")
         for words in rows:
             f.write(" ".join(f"{w:x}" for w in words) + "\n")
     return path

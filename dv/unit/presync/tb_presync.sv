@@ -53,6 +53,8 @@ module tb_presync;
     int     expect_found;
     int     noise_symbols;
     int     reset_at;
+    longint step_at;
+    int     step;
     int     length;
     int     fd;
 
@@ -63,7 +65,7 @@ module tb_presync;
       end
       return $fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           name,
           blind,
           mode,
@@ -81,8 +83,10 @@ module tb_presync;
           noise_symbols,
           period_milli,
           reset_at,
+          step_at,
+          step,
           length
-      ) == 18;
+      ) == 20;
     endfunction
 
     function bit next(output scv_rsample_t sample, input longint index);
@@ -127,15 +131,25 @@ module tb_presync;
     endfunction
 
     // Distance from the nearest expected symbol start, with the received
-    // period stretched by the clock offset
+    // period stretched by the clock offset. Symbols after a timing step
+    // start later by the step.
     function int offset_in_period(longint value);
-      longint delta = (value - expected.first_start) & 64'hFFFF_FFFF;
+      longint origin = expected.first_start;
+      longint delta;
       longint symbol;
+      if (expected.step_at >= 0 && ((value - expected.step_at) & 64'hFFFF_FFFF) < 64'h8000_0000) begin
+        origin += longint'(expected.step);
+      end
+      delta = (value - origin) & 64'hFFFF_FFFF;
       if (delta >= 64'h8000_0000) begin
         delta -= 64'h1_0000_0000;
       end
       symbol = (delta * 1000 + expected.period_milli / 2) / expected.period_milli;
       return int'(delta - (symbol * expected.period_milli + 500) / 1000);
+    endfunction
+
+    function int step_tolerance();
+      return (expected.period - ((expected.mode != 0) ? 8192 : 2048)) / 8;
     endfunction
 
     function void check(scv_presync_result_t r, int samples, bit searching);
@@ -151,6 +165,16 @@ module tb_presync;
           $display("  %s: track window without a confirmed peak, metric %0d at sample %0d",
                    expected.name, r.metric, samples);
           lost_count++;
+          // Across a timing step every window still holds a guard peak, and
+          // the start must follow it at once rather than split the step
+          if (expected.step_at >= 0) begin
+            start_offset = offset_in_period(longint'(r.start));
+            if (start_offset < -step_tolerance() || start_offset > step_tolerance()) begin
+              $display("ERROR: %s: unconfirmed window start off by %0d samples", expected.name,
+                       start_offset);
+              errors++;
+            end
+          end
         end
         return;
       end
