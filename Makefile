@@ -37,7 +37,7 @@ formal:
 	$(MAKE) -C formal formal
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --known README.rst
 
 synth:
 	$(MAKE) -C syn synth

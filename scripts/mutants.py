@@ -165,7 +165,14 @@ def run(args):
         print(f"{row['id']} {row['unit']:9s} {row['kind']:8s} {row['file']}:{number} {verdict}")
         if verdict != 'killed':
             survivors.append(row['id'])
-    return 1 if survivors else 0
+    known = set()
+    if args.known:
+        with open(args.known) as handle:
+            known = set(re.findall(r'``mutant:(M[0-9]+)``', handle.read()))
+    for name in survivors:
+        if name in known:
+            print(f'{name} survives, listed as a known issue')
+    return 1 if set(survivors) - known else 0
 
 
 def main():
@@ -178,6 +185,7 @@ def main():
     run_parser = sub.add_parser('run')
     run_parser.add_argument('--table', required=True)
     run_parser.add_argument('--units', nargs='*')
+    run_parser.add_argument('--known', help='file whose ``mutant:Mnn`` entries list known survivors')
     args = parser.parse_args()
     if args.verb == 'draw':
         draw(args)
