@@ -1,14 +1,36 @@
 # Synthesis of the whole block and layout unit by unit through the OpenROAD flow
 FLOW_HOME ?= /opt/orfs/flow
-UNITS     ?= scv_front scv_r2c scv_resamp scv_presync scv_fft scv_postsync scv_chest scv_eq scv_demap scv_deint scv_ctrl scv_regs
-ORFS       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(abspath ../build/syn)
+WORK_HOME ?= $(abspath ../build/syn)
 
-.PHONY: synth pnr
+# Units in order of size. The reduced build moves the FFT, chest and deint
+# memories from macros into flops, so every unit is laid out at full size and
+# pnr-small-<unit> is there only for trials.
+FULL_UNITS  ?= scv_regs scv_ctrl scv_front scv_demap scv_resamp scv_eq scv_deint \
+               scv_presync scv_fft scv_postsync scv_chest scv_r2c
+SMALL_UNITS ?= $(FULL_UNITS)
 
+ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+       DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK_HOME)
+CHECK = run RUN_SCRIPT=$(CURDIR)/layout_check.tcl RUN_LOG_NAME_STEM=layout_check
+
+.PHONY: synth pnr $(addprefix pnr-,$(FULL_UNITS)) $(addprefix pnr-small-,$(SMALL_UNITS))
+
+# One flow job at a time, because a layout takes several GB
+.NOTPARALLEL:
+
+# Whole design, timed before placement
 synth:
-	TMPDIR=/tmp $(ORFS) DESIGN_NAME=scv_demod synth
+	$(ORFS) DESIGN_NAME=scv_demod synth
+	$(ORFS) DESIGN_NAME=scv_demod run RUN_SCRIPT=$(CURDIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing
+	python3 ram_limit.py $(WORK_HOME)/results/asap7/scv_demod/base/mem.json
 
-pnr:
-	set -e; for unit in $(UNITS); do \
-	  TMPDIR=/tmp $(ORFS) DESIGN_NAME=$$unit DESIGN_NICKNAME=$$unit; \
-	done
+# Every unit through the full flow and its checks
+pnr: $(addprefix pnr-,$(FULL_UNITS))
+
+$(addprefix pnr-,$(FULL_UNITS)): pnr-%:
+	$(ORFS) DESIGN_NAME=$* finish
+	$(ORFS) DESIGN_NAME=$* $(CHECK)
+
+$(addprefix pnr-small-,$(SMALL_UNITS)): pnr-small-%:
+	$(ORFS) DESIGN_NAME=$* SCV_SIZE=small finish
+	$(ORFS) DESIGN_NAME=$* SCV_SIZE=small $(CHECK)

@@ -1,29 +1,56 @@
-# OpenROAD flow configuration, one config for the whole block and for each unit
-SYN_DIR        := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
-PROJECT_DIR    := $(abspath $(SYN_DIR)/..)
+# OpenROAD flow configuration, shared by the whole block and by every unit
+SYN_DIR     := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+PROJECT_DIR := $(abspath $(SYN_DIR)/..)
 
-export DESIGN_NAME     ?= scv_demod
+export DESIGN_NAME ?= scv_demod
+export PLATFORM     = asap7
+
+# SCV_SIZE=small builds the reduced sizes of the proof build (64-point FFT,
+# 16-carrier maps) for layout trials
+SCV_SIZE ?= full
+ifeq ($(SCV_SIZE),small)
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)_small
+SIZE_DEFINES = -DSCV_SMALL
+else
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
-export PLATFORM         = asap7
+SIZE_DEFINES =
+endif
 
+# Sources
+# Every unit reads the full list and slang elaborates only the chosen top.
 export VERILOG_FILES   := $(shell cd $(PROJECT_DIR) && $(SYN_DIR)/expand_filelist.sh rtl/scv_demod.f)
-export VERILOG_DEFINES  = -DSCV_ASAP7 -DSYNTHESIS
+export VERILOG_DEFINES  = -DSCV_ASAP7 $(SIZE_DEFINES)
 export SDC_FILE         = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+
+# The presync score scale calls a square-root function with a loop inside a
+# loop over hypotheses, which passes the default unroll limit of yosys-slang
+# in the reduced build
+export SYNTH_SLANG_ARGS   = --unroll-limit=100000
 export ADDER_MAP_FILE    :=
 
+# The flow's memory check also counts constant tables, and the sine ROMs
+# (1024 x 16) fold into logic. Its limit is raised so they pass, and
+# ram_limit.py then holds every writable array to 4,096 bits.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+# Macros
 PLATFORM_ASAP7 = $(FLOW_HOME)/platforms/asap7
-export ADDITIONAL_LEFS = $(PLATFORM_ASAP7)/lef/fakeram7_2048x39.lef $(PLATFORM_ASAP7)/lef/fakeram7_256x32.lef
-export ADDITIONAL_LIBS = $(PLATFORM_ASAP7)/lib/NLDM/fakeram7_2048x39.lib $(PLATFORM_ASAP7)/lib/NLDM/fakeram7_256x32.lib
-
-export CORNER        = WC
-export CORNERS       = WC BC
-export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-export MACRO_PLACE_HALO = 2 2
+export ADDITIONAL_LEFS = $(PLATFORM_ASAP7)/lef/fakeram7_2048x39.lef \
+                         $(PLATFORM_ASAP7)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(PLATFORM_ASAP7)/lib/NLDM/fakeram7_2048x39.lib \
+                         $(PLATFORM_ASAP7)/lib/NLDM/fakeram7_256x32.lib
 export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60

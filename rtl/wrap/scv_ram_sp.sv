@@ -55,7 +55,7 @@ module scv_ram_sp #(
         end else begin : g_256
           fakeram7_256x32 u_macro (
             .clk     (clk),
-            .ce_in   (en),
+            .ce_in   (en && (row_sel == ROW_W'(r))),
             .we_in   (we),
             .addr_in (MACRO_ADDR_W'(addr)),
             .wd_in   (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
