@@ -134,13 +134,14 @@ def run(args):
             lines = handle.read().split('\n')
         number = int(row['line'])
         if number > len(lines) or lines[number - 1].strip() != row['old']:
-            # A line moved by edits elsewhere in the file is followed if its text is unique
+            # A line moved by edits elsewhere in the file is followed to the
+            # nearest line that holds the same text
             matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row['old']]
-            if len(matches) != 1:
-                print(f"{row['id']}: {row['file']} no longer holds the drawn text once")
+            if not matches:
+                print(f"{row['id']}: {row['file']} no longer holds the drawn text")
                 survivors.append(row['id'])
                 continue
-            number = matches[0]
+            number = min(matches, key=lambda candidate: abs(candidate - number))
         lines[number - 1] = lines[number - 1].replace(row['old'], row['new'])
         with open(target, 'w') as handle:
             handle.write('\n'.join(lines))
