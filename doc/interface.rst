@@ -382,8 +382,10 @@ Shadow configuration, with the active copy at offset + 0x80 (read-only):
      - [12:0] data cells per 2K symbol, [28:16] data cells per 8K symbol
    * - 0x110
      - ``CFG_CHEST``
-     - 0x00000006
-     - [0] ``FI_AUTO``, [2:1] ``FI_SET``
+     - 0x00000036
+     - [0] ``FI_AUTO``, [2:1] ``FI_SET``, [7:4] ``NOISE_SHIFT`` (the
+       per-carrier noise average of eq moves by 2\ :sup:`-NOISE_SHIFT` of the
+       error per symbol)
    * - 0x114
      - ``CFG_SPREAD01``
      - 0

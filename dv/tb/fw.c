@@ -19,7 +19,7 @@
 #define RESET_CFG_DEMAP    0x00000012u
 #define RESET_CFG_FRONT    0x00064020u
 #define RESET_CFG_CELLS    0x17A005E8u
-#define RESET_CFG_CHEST    0x00000006u
+#define RESET_CFG_CHEST    0x00000036u
 #define RESET_CFG_LOOPS    0x00008484u
 #define RESET_CFG_TIMING   0x04000000u
 #define RESET_CFG_LOCK     0x00000042u
@@ -320,7 +320,9 @@ static int build_config(const char *path)
     cells = FIELD(setting("data_cells_2k", 1512, 1) & SCV_CFG_CELLS_MASK, SCV_CFG_CELLS_2K_SHIFT) |
             FIELD(setting("data_cells_8k", 6048, 1) & SCV_CFG_CELLS_MASK, SCV_CFG_CELLS_8K_SHIFT);
     chest = (setting("fi_auto", 0, 0) ? SCV_CFG_CHEST_FI_AUTO : 0u) |
-            FIELD(setting("fi_set", 3, 1) & SCV_CFG_CHEST_FI_SET_MASK, SCV_CFG_CHEST_FI_SET_SHIFT);
+            FIELD(setting("fi_set", 3, 1) & SCV_CFG_CHEST_FI_SET_MASK, SCV_CFG_CHEST_FI_SET_SHIFT) |
+            FIELD(setting("noise_shift", 3, 1) & SCV_CFG_CHEST_NOISE_SHIFT_MASK,
+                  SCV_CFG_CHEST_NOISE_SHIFT_SHIFT);
     spread01 = FIELD(setting("spread_thr0", 0, 0) & SCV_CFG_SPREAD_MASK, SCV_CFG_SPREAD_THR0_SHIFT) |
                FIELD(setting("spread_thr1", 0, 0) & SCV_CFG_SPREAD_MASK, SCV_CFG_SPREAD_THR1_SHIFT);
     spread2 = FIELD(setting("spread_thr2", 0, 0) & SCV_CFG_SPREAD_MASK, SCV_CFG_SPREAD_THR2_SHIFT);
@@ -352,7 +354,8 @@ static int build_config(const char *path)
         FIELD(SCV_CFG_CELLS_MASK, SCV_CFG_CELLS_2K_SHIFT) |
         FIELD(SCV_CFG_CELLS_MASK, SCV_CFG_CELLS_8K_SHIFT)};
     config_registers[4] = (struct config_register){"CFG_CHEST", SCV_CFG_CHEST_OFFSET, chest,
-        SCV_CFG_CHEST_FI_AUTO | FIELD(SCV_CFG_CHEST_FI_SET_MASK, SCV_CFG_CHEST_FI_SET_SHIFT)};
+        SCV_CFG_CHEST_FI_AUTO | FIELD(SCV_CFG_CHEST_FI_SET_MASK, SCV_CFG_CHEST_FI_SET_SHIFT) |
+        FIELD(SCV_CFG_CHEST_NOISE_SHIFT_MASK, SCV_CFG_CHEST_NOISE_SHIFT_SHIFT)};
     config_registers[5] = (struct config_register){"CFG_SPREAD01", SCV_CFG_SPREAD01_OFFSET, spread01,
         FIELD(SCV_CFG_SPREAD_MASK, SCV_CFG_SPREAD_THR0_SHIFT) |
         FIELD(SCV_CFG_SPREAD_MASK, SCV_CFG_SPREAD_THR1_SHIFT)};
@@ -469,7 +472,7 @@ static void check_configuration_reset(uint32_t delta)
         {SCV_CFG_DEMAP_OFFSET, RESET_CFG_DEMAP, 0x1Fu},
         {SCV_CFG_FRONT_OFFSET, RESET_CFG_FRONT, 0x000FFF7Fu},
         {SCV_CFG_CELLS_OFFSET, RESET_CFG_CELLS, 0x1FFF1FFFu},
-        {SCV_CFG_CHEST_OFFSET, RESET_CFG_CHEST, 0x7u},
+        {SCV_CFG_CHEST_OFFSET, RESET_CFG_CHEST, 0xF7u},
         {SCV_CFG_SPREAD01_OFFSET, 0, 0x0FFF0FFFu},
         {SCV_CFG_SPREAD2_OFFSET, 0, 0x0FFFu},
         {SCV_CFG_LOOPS_OFFSET, RESET_CFG_LOOPS, 0xFFFFu},

@@ -121,6 +121,7 @@ package scv_pkg;
     logic [CARRIER_W-1:0]     data_cells_8k;
     logic                     fi_auto;
     logic [1:0]               fi_set;
+    logic [3:0]               noise_shift;
     logic [SPREAD_W-1:0]      spread_thr0;
     logic [SPREAD_W-1:0]      spread_thr1;
     logic [SPREAD_W-1:0]      spread_thr2;
@@ -159,6 +160,7 @@ package scv_pkg;
     logic [SYM_CNT_W-1:0]        count;
     logic [1:0]                  sp_phase;
     logic signed [WIN_OFS_W-1:0] win_offset;
+    logic [RSI_W-1:0]            win_start;
     logic signed [INT_OFS_W-1:0] int_offset;
     logic [BLANK_CNT_W-1:0]      blank_count;
     scv_sym_cfg_t                cfg;
@@ -256,6 +258,7 @@ package scv_pkg;
     logic                 grid;   // carrier lies on the every-third-carrier pilot grid
     logic                 first;
     logic                 last;
+    logic                 last_data;  // last data cell of the symbol
   } scv_cell_hdr_t;
 
   // postsync to chest

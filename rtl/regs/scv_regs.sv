@@ -124,7 +124,7 @@ module scv_regs
     32'h0000_8484,
     32'h0000_0000,
     32'h0000_0000,
-    32'h0000_0006,
+    32'h0000_0036,
     32'h17A0_05E8,
     32'h0006_4020,
     32'h0000_0012,
@@ -208,6 +208,7 @@ module scv_regs
       CFG_CHEST: begin
         w[0]   = c.fi_auto;
         w[2:1] = c.fi_set;
+        w[7:4] = c.noise_shift;
       end
       CFG_SPREAD01: begin
         w[11:0]  = c.spread_thr0;
@@ -264,8 +265,9 @@ module scv_regs
         n.data_cells_8k = CARRIER_W'(w[28:16]);
       end
       CFG_CHEST: begin
-        n.fi_auto = w[0];
-        n.fi_set  = w[2:1];
+        n.fi_auto     = w[0];
+        n.fi_set      = w[2:1];
+        n.noise_shift = w[7:4];
       end
       CFG_SPREAD01: begin
         n.spread_thr0 = w[11:0];

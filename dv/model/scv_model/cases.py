@@ -20,6 +20,7 @@ CONFIG_DEFAULTS = {
     "data_cells_8k": 6048,
     "fi_auto": 0,
     "fi_set": 3,
+    "noise_shift": 3,
     "spread_thr0": 0,
     "spread_thr1": 0,
     "spread_thr2": 0,
