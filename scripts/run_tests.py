@@ -1,11 +1,22 @@
 #!/usr/bin/env python3
-"""Run the test list and compare failures with the known-issues list."""
+"""Run the test list in parallel and compare failures with the known-issues list."""
 import argparse
+import concurrent.futures
+import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), '..'))
+LOG_DIR = os.path.join(ROOT, 'build', 'tests')
+TOP_MAKEFILE = 'dv/tb/Makefile'
+TOP_BUILD = ['make', '--no-print-directory', '-f', TOP_MAKEFILE, 'build']
+TOP_BUILD_TIMEOUT = 1800
+FAILURE_LINES = 200
 
 
 def read_tests(path):
@@ -27,30 +38,95 @@ def read_known(path):
         return set(re.findall(r'``test:([A-Za-z0-9_.-]+)``', handle.read()))
 
 
+def uses_top_binary(command):
+    return TOP_MAKEFILE in command
+
+
+def run_logged(command, timeout, log_path):
+    """Run one command with its output in its own log, and kill its whole group on a time-out."""
+    with open(log_path, 'w') as log:
+        log.write(f'$ {shlex.join(command)}\n')
+        log.flush()
+        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return f'fail (time-out after {timeout} s)'
+    return 'pass' if status == 0 else f'fail (exit {status})'
+
+
+def print_log(title, log_path):
+    with open(log_path, errors='replace') as handle:
+        lines = handle.read().splitlines()
+    print(f'--- {title}: {os.path.relpath(log_path, ROOT)}'
+          + (f', last {FAILURE_LINES} of {len(lines)} lines' if len(lines) > FAILURE_LINES else ''))
+    print('\n'.join(lines[-FAILURE_LINES:]))
+    print(f'--- end of {title}', flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--list', required=True)
     parser.add_argument('--known', required=True)
     parser.add_argument('--only', nargs='*')
+    parser.add_argument('-j', '--jobs', type=int, default=len(os.sched_getaffinity(0)),
+                        help='tests run at once (default: the cores this process may use)')
     args = parser.parse_args()
 
+    started = time.monotonic()
     tests = read_tests(args.list)
     known = read_known(args.known)
     names = {name for name, _, _ in tests}
     stale = sorted(known - names)
     if args.only:
+        unknown = sorted(set(args.only) - names)
+        if unknown:
+            sys.exit(f'not in {args.list}: {" ".join(unknown)}')
         tests = [test for test in tests if test[0] in args.only]
+    os.makedirs(LOG_DIR, exist_ok=True)
+    print_lock = threading.Lock()
 
-    results = []
-    for name, timeout, command in tests:
-        print(f'=== {name}: {command}', flush=True)
+    # The top-level tests share one simulation binary, so it is built once
+    # before any of them starts, and a failed build fails all of them.
+    top_ready = threading.Event()
+    top_failure = []
+    top_log = os.path.join(LOG_DIR, 'top-build.log')
+
+    def build_top():
+        outcome = run_logged(TOP_BUILD, TOP_BUILD_TIMEOUT, top_log)
+        if outcome != 'pass':
+            top_failure.append(f'testbench build {outcome}')
+            with print_lock:
+                print_log('top-level testbench build', top_log)
+        top_ready.set()
+
+    def run_test(name, timeout, command):
+        if uses_top_binary(command):
+            top_ready.wait()
+            if top_failure:
+                return name, f'fail ({top_failure[0]})', 0.0
+        log_path = os.path.join(LOG_DIR, f'{name}.log')
         start = time.monotonic()
-        try:
-            status = subprocess.run(shlex.split(command), timeout=timeout).returncode
-            outcome = 'pass' if status == 0 else f'fail (exit {status})'
-        except subprocess.TimeoutExpired:
-            outcome = f'fail (time-out after {timeout} s)'
-        results.append((name, outcome, time.monotonic() - start))
+        outcome = run_logged(shlex.split(command), timeout, log_path)
+        seconds = time.monotonic() - start
+        with print_lock:
+            print(f'=== {name}: {outcome}, {seconds:.1f} s', flush=True)
+            if outcome != 'pass':
+                print_log(name, log_path)
+        return name, outcome, seconds
+
+    jobs = max(1, args.jobs)
+    print(f'running {len(tests)} tests, {jobs} at a time, logs in {os.path.relpath(LOG_DIR, ROOT)}',
+          flush=True)
+    need_top = any(uses_top_binary(command) for _, _, command in tests)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        if need_top:
+            pool.submit(build_top)
+        futures = [pool.submit(run_test, *test) for test in tests]
+        results = [future.result() for future in futures]
 
     failed = False
     print('\n%-28s %-34s %8s' % ('test', 'result', 'seconds'))
@@ -69,6 +145,7 @@ def main():
         print(f'known-issues list names {name}, which is not in {args.list}')
         failed = True
 
+    print(f'\ntotal wall time {time.monotonic() - started:.1f} s with {jobs} jobs')
     return 1 if failed else 0
 
 
