@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults into the mutant table, or run them against their tests."""
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -82,29 +84,146 @@ def read_table(path):
 
 def draw(args):
     rows = read_table(args.table) if os.path.exists(args.table) else []
-    taken = {(row['file'], row['line']) for row in rows}
+    # A drawn line is known by its text, because line numbers move with edits
+    taken = {(row['file'], row['old']) for row in rows}
     quota = {}
     for spec in args.units:
         unit, count = spec.split('=')
         quota[unit] = int(count)
     next_id = max([int(row['id'][1:]) for row in rows] or [0]) + 1
+    added = []
     for unit, count in quota.items():
-        lines = [line for line in candidate_lines(unit) if (line[0], str(line[1])) not in taken]
+        lines = []
+        for path, number, kind in candidate_lines(unit):
+            with open(os.path.join(ROOT, path)) as handle:
+                text = handle.read().splitlines()[number - 1].strip()
+            if (path, text) not in taken:
+                lines.append((path, number, kind, text))
         control = shuf([line for line in lines if line[2] == 'control'], args.seed)
         datapath = shuf([line for line in lines if line[2] == 'datapath'], args.seed)
-        picked = control[:(count + 1) // 2] + datapath[:count // 2]
-        for path, number, kind in picked:
-            with open(os.path.join(ROOT, path)) as handle:
-                old = handle.read().splitlines()[number - 1]
-            rows.append({'id': f'M{next_id:02d}', 'unit': unit, 'kind': kind, 'file': path,
-                         'line': str(number), 'old': old.strip(), 'new': mutate(old).strip(),
-                         'test': f'unit-{unit}', 'status': 'drawn'})
+        # Half of a unit's share in control logic, the odd one too
+        want_control, want_datapath = (count + 1) // 2, count // 2
+        if len(control) < want_control or len(datapath) < want_datapath:
+            sys.exit(f'{unit}: {len(control)} control and {len(datapath)} datapath lines left, '
+                     f'{want_control} and {want_datapath} needed')
+        for path, number, kind, text in control[:want_control] + datapath[:want_datapath]:
+            added.append({'id': f'M{next_id:02d}', 'unit': unit, 'kind': kind, 'file': path,
+                          'line': str(number), 'old': text, 'new': mutate(text).strip(),
+                          'test': f'unit-{unit}', 'status': 'drawn'})
+            taken.add((path, text))
             next_id += 1
-    with open(args.table, 'w', newline='') as handle:
-        handle.write('# Deliberate test bugs: each row is applied to a copy of the repository, never to the product\n')
+    # Later draws only add rows, so the existing table text is kept as it is
+    new_table = not os.path.exists(args.table)
+    with open(args.table, 'a', newline='') as handle:
+        if new_table:
+            handle.write('# Deliberate test bugs: each row is applied to a copy of the repository, '
+                         'never to the product\n')
         writer = csv.DictWriter(handle, FIELDS, delimiter='\t', lineterminator='\n')
-        writer.writeheader()
-        writer.writerows(rows)
+        if new_table:
+            writer.writeheader()
+        writer.writerows(added)
+    for row in added:
+        print(f"{row['id']} {row['unit']:9s} {row['kind']:8s} {row['file']}:{row['line']} {row['old']}")
+
+
+def locate(row, root):
+    """Find a row's drawn text: at its line, at the nearest copy in its file, or in exactly
+    one other file of its unit. Returns (file, line, note) or None when the text is gone."""
+    def lines_of(path):
+        with open(os.path.join(root, path)) as handle:
+            return handle.read().split('\n')
+
+    lines = lines_of(row['file']) if os.path.exists(os.path.join(root, row['file'])) else []
+    number = int(row['line'])
+    if number <= len(lines) and lines[number - 1].strip() == row['old']:
+        return row['file'], number, ''
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row['old']]
+    if matches:
+        # A line moved by edits elsewhere in the file is followed to the nearest copy
+        found = min(matches, key=lambda candidate: abs(candidate - number))
+        return row['file'], found, f'moved from line {number}'
+    # A line moved into another file of its unit when the file was split
+    unit_dir = os.path.join('rtl', row['unit'])
+    elsewhere = []
+    for name in sorted(os.listdir(os.path.join(root, unit_dir))):
+        path = os.path.join(unit_dir, name)
+        if name.endswith('.sv') and path != row['file']:
+            elsewhere += [(path, index + 1) for index, text in enumerate(lines_of(path))
+                          if text.strip() == row['old']]
+    if len(elsewhere) == 1:
+        path, found = elsewhere[0]
+        return path, found, f'moved from {row["file"]}:{number}'
+    return None
+
+
+def check(args):
+    gone = []
+    for row in read_table(args.table):
+        found = locate(row, ROOT)
+        if found is None:
+            gone.append(row['id'])
+            print(f"{row['id']} {row['unit']:9s} line gone: {row['file']}:{row['line']} "
+                  f"no longer holds '{row['old']}'")
+        elif found[2]:
+            print(f"{row['id']} {row['unit']:9s} {found[0]}:{found[1]} ({found[2]})")
+    if gone:
+        print(f'rows whose line is gone, to leave the table: {" ".join(gone)}')
+    return 1 if gone else 0
+
+
+BUILD_FAILURE = re.compile(r'%Error: Exiting due to|^%Error-[A-Z]|\*\*\* \[V\w+\.mk', re.M)
+
+
+def run_row(row, tests):
+    """Apply one row to its own copy and run its test. Returns (outcome, message)."""
+    copy = os.path.join(ROOT, 'build', 'mutants', row['id'])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns('build', '.git'))
+    found = locate(row, copy)
+    if found is None:
+        return 'gone', (f"{row['id']} {row['unit']:9s} line gone: {row['file']}:{row['line']} "
+                        f"no longer holds '{row['old']}', so the row must leave the table")
+    path, number, note = found
+    target = os.path.join(copy, path)
+    with open(target) as handle:
+        lines = handle.read().split('\n')
+    lines[number - 1] = lines[number - 1].replace(row['old'], row['new'])
+    with open(target, 'w') as handle:
+        handle.write('\n'.join(lines))
+    where = f'{path}:{number}' + (f' ({note})' if note else '')
+    unit_list = os.path.join('rtl', row['unit'], row['unit'] + '.f')
+    lint = subprocess.run(['verilator', '--lint-only', '-Wno-fatal', '-Wno-lint', '-Wno-style',
+                           'rtl/pkg/scv_pkg.sv', *sorted(
+                               os.path.join('rtl', 'wrap', name)
+                               for name in os.listdir(os.path.join(copy, 'rtl', 'wrap'))),
+                           '-f', unit_list, '--top-module', 'scv_' + row['unit']],
+                          cwd=copy, capture_output=True)
+    if lint.returncode != 0:
+        return 'unbuilt', (f"{row['id']} {row['unit']:9s} {where} does not build, "
+                           f"so the row must leave the table")
+    timeout, command = tests[row['test']]
+    log_path = os.path.join(copy, 'mutant.log')
+    with open(log_path, 'w') as log:
+        process = subprocess.Popen(command, shell=True, cwd=copy, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            status = None
+    with open(log_path, errors='replace') as handle:
+        output = handle.read()
+    # Only the test's own checks kill: a build failure or a wall-clock time-out does not
+    if status is None:
+        verdict = 'survived (wall-clock time-out, not a kill)'
+    elif status == 0:
+        verdict = 'survived'
+    elif BUILD_FAILURE.search(output):
+        verdict = 'survived (the test did not build, not a kill)'
+    else:
+        verdict = 'killed'
+    return verdict, f"{row['id']} {row['unit']:9s} {row['kind']:8s} {where} {verdict}"
 
 
 def run(args):
@@ -115,57 +234,35 @@ def run(args):
             fields = line.split('#', 1)[0].split(None, 2)
             if len(fields) == 3:
                 tests[fields[0]] = (int(fields[1]), fields[2])
-    survivors = []
     waived = [row['id'] for row in rows if row['status'].startswith('waived')]
     if len(waived) > 2:
         print(f'at most two rows may be waived, the table waives {len(waived)}')
         return 1
-    for row in rows:
-        if args.units and row['unit'] not in args.units:
-            continue
-        if row['status'].startswith('waived'):
-            print(f"{row['id']} {row['unit']:9s} {row['status']}")
-            continue
-        copy = os.path.join(ROOT, 'build', 'mutants', row['id'])
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns('build', '.git'))
-        target = os.path.join(copy, row['file'])
-        with open(target) as handle:
-            lines = handle.read().split('\n')
-        number = int(row['line'])
-        if number > len(lines) or lines[number - 1].strip() != row['old']:
-            # A line moved by edits elsewhere in the file is followed to the
-            # nearest line that holds the same text
-            matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row['old']]
-            if not matches:
-                print(f"{row['id']}: {row['file']} no longer holds the drawn text")
-                survivors.append(row['id'])
+    missing = sorted({row['test'] for row in rows} - set(tests))
+    if missing:
+        print(f'tests named in the table but not in dv/tests.txt: {" ".join(missing)}')
+        return 1
+    selected = [row for row in rows if not args.units or row['unit'] in args.units]
+
+    survivors, gone, unbuilt = [], [], []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {}
+        for row in selected:
+            if not row['status'].startswith('waived'):
+                futures[row['id']] = pool.submit(run_row, row, tests)
+        for row in selected:
+            if row['status'].startswith('waived'):
+                print(f"{row['id']} {row['unit']:9s} {row['status']}", flush=True)
                 continue
-            number = min(matches, key=lambda candidate: abs(candidate - number))
-        lines[number - 1] = lines[number - 1].replace(row['old'], row['new'])
-        with open(target, 'w') as handle:
-            handle.write('\n'.join(lines))
-        unit_list = os.path.join('rtl', row['unit'], row['unit'] + '.f')
-        lint = subprocess.run(['verilator', '--lint-only', '-Wno-fatal', '-Wno-lint', '-Wno-style',
-                               'rtl/pkg/scv_pkg.sv', *sorted(
-                                   os.path.join('rtl', 'wrap', name)
-                                   for name in os.listdir(os.path.join(copy, 'rtl', 'wrap'))),
-                               '-f', unit_list, '--top-module', 'scv_' + row['unit']],
-                              cwd=copy, capture_output=True)
-        if lint.returncode != 0:
-            print(f"{row['id']}: does not build, so it leaves the table")
-            survivors.append(row['id'])
-            continue
-        timeout, command = tests[row['test']]
-        try:
-            status = subprocess.run(command, shell=True, cwd=copy, timeout=timeout,
-                                    capture_output=True).returncode
-            verdict = 'killed' if status != 0 else 'survived'
-        except subprocess.TimeoutExpired:
-            verdict = 'time-out (not a kill)'
-        print(f"{row['id']} {row['unit']:9s} {row['kind']:8s} {row['file']}:{number} {verdict}")
-        if verdict != 'killed':
-            survivors.append(row['id'])
+            outcome, message = futures[row['id']].result()
+            print(message, flush=True)
+            if outcome == 'gone':
+                gone.append(row['id'])
+            elif outcome == 'unbuilt':
+                unbuilt.append(row['id'])
+            elif outcome != 'killed':
+                survivors.append(row['id'])
+
     known = set()
     if args.known:
         with open(args.known) as handle:
@@ -173,7 +270,12 @@ def run(args):
     for name in survivors:
         if name in known:
             print(f'{name} survives, listed as a known issue')
-    return 1 if set(survivors) - known else 0
+    # Neither kind is a kill: both stay failures until the row leaves the table
+    if gone:
+        print(f'rows whose line is gone: {" ".join(gone)}')
+    if unbuilt:
+        print(f'rows that do not build: {" ".join(unbuilt)}')
+    return 1 if (set(survivors) - known) or gone or unbuilt else 0
 
 
 def main():
@@ -186,11 +288,17 @@ def main():
     run_parser = sub.add_parser('run')
     run_parser.add_argument('--table', required=True)
     run_parser.add_argument('--units', nargs='*')
+    run_parser.add_argument('-j', '--jobs', type=int, default=len(os.sched_getaffinity(0)),
+                            help='rows run at once (default: the cores this process may use)')
     run_parser.add_argument('--known', help='file whose ``mutant:Mnn`` entries list known survivors')
+    check_parser = sub.add_parser('check', help='locate every row without running it')
+    check_parser.add_argument('--table', required=True)
     args = parser.parse_args()
     if args.verb == 'draw':
         draw(args)
         return 0
+    if args.verb == 'check':
+        return check(args)
     return run(args)
 
 
