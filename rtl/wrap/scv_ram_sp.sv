@@ -1,36 +1,42 @@
-// Single-port RAM wrapper, read latency two cycles
+// Single-port RAM wrapper, read data valid exactly two cycles after the read
 //
 // Arrays over MACRO_MIN_BITS map onto ASAP7 fakeram macros when SCV_ASAP7 is
 // defined; smaller ones, and every array in simulation, use the flop model.
 module scv_ram_sp #(
-  parameter int unsigned DEPTH = 1024,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 1024,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              en,
-  input  logic              we,
-  input  logic [ADDR_W-1:0] addr,
-  input  logic [WIDTH-1:0]  wdata,
-  output logic [WIDTH-1:0]  rdata
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 
   logic [WIDTH-1:0] array_q;
 
 `ifdef SCV_ASAP7
   localparam int unsigned MACRO_MIN_BITS = 4096;
-  localparam int unsigned MACRO_DEPTH = (DEPTH > 256) ? 2048 : 256;
-  localparam int unsigned MACRO_WIDTH = (DEPTH > 256) ? 39 : 32;
-  localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam bit USE_MACRO = (DEPTH * WIDTH > MACRO_MIN_BITS);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  if (DEPTH * WIDTH > MACRO_MIN_BITS) begin : g_macro
-    logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_out;
-    logic [COLS*MACRO_WIDTH-1:0]           wide_wdata;
-    logic [ROW_W-1:0]                      row_sel;
-    logic [ROW_W-1:0]                      row_sel_q;
+  if (USE_MACRO) begin : g_macro
+`ifdef SCV_ASAP7
+    localparam int unsigned MACRO_DEPTH = (DEPTH > 256) ? 2048 : 256;
+    localparam int unsigned MACRO_WIDTH = (DEPTH > 256) ? 39 : 32;
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [            ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_out;
+    logic [COLS*MACRO_WIDTH-1:0]                       wide_wdata;
+    logic [           ROW_W-1:0]                       row_sel;
+    logic [           ROW_W-1:0]                       row_sel_q;
 
     assign wide_wdata = (COLS * MACRO_WIDTH)'(wdata);
     assign row_sel = (ROWS > 1) ? ROW_W'(addr >> MACRO_ADDR_W) : '0;
@@ -45,31 +51,29 @@ module scv_ram_sp #(
       for (genvar c = 0; c < COLS; c++) begin : g_col
         if (MACRO_DEPTH == 2048) begin : g_2048
           fakeram7_2048x39 u_macro (
-            .clk     (clk),
-            .ce_in   (en && (row_sel == ROW_W'(r))),
-            .we_in   (we),
-            .addr_in (MACRO_ADDR_W'(addr)),
-            .wd_in   (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out  (row_out[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+              .clk    (clk),
+              .ce_in  (en && (row_sel == ROW_W'(r))),
+              .we_in  (we),
+              .addr_in(MACRO_ADDR_W'(addr)),
+              .wd_in  (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_out[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else begin : g_256
           fakeram7_256x32 u_macro (
-            .clk     (clk),
-            .ce_in   (en && (row_sel == ROW_W'(r))),
-            .we_in   (we),
-            .addr_in (MACRO_ADDR_W'(addr)),
-            .wd_in   (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out  (row_out[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+              .clk    (clk),
+              .ce_in  (en && (row_sel == ROW_W'(r))),
+              .we_in  (we),
+              .addr_in(MACRO_ADDR_W'(addr)),
+              .wd_in  (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_out[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
       end
     end
 
     assign array_q = WIDTH'(row_out[row_sel_q]);
-  end else begin : g_flops
-`else
-  begin : g_flops
 `endif
+  end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -84,9 +88,44 @@ module scv_ram_sp #(
   end
 
   // Output register
+  logic [WIDTH-1:0] rdata_q;
+
   always_ff @(posedge clk) begin
-    rdata <= array_q;
+    rdata_q <= array_q;
   end
+
+`ifdef SYNTHESIS
+  assign rdata = rdata_q;
+`else
+  // A macro's output is defined only in the cycle two after its read, so the
+  // model drives unknown data in every other cycle to make a late sampler fail.
+  // Under Verilator, which has no X, that is fresh random data each cycle.
+  localparam int unsigned NOISE_WORDS = (WIDTH + 31) / 32;
+
+  logic             read_q;
+  logic             read_qq;
+  logic [WIDTH-1:0] noise_q;
+
+  function automatic logic [WIDTH-1:0] unknown_word();
+    logic [WIDTH-1:0] word;
+    word = '0;
+    for (int i = 0; i < NOISE_WORDS; i++) begin
+      word = WIDTH'({word, $urandom});
+    end
+`ifndef VERILATOR
+    word = 'x;
+`endif
+    return word;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    read_q  <= en && !we;
+    read_qq <= read_q;
+    noise_q <= unknown_word();
+  end
+
+  assign rdata = read_qq ? rdata_q : WIDTH'(noise_q);
+`endif
 
 `ifndef SYNTHESIS
   a_addr_range :
