@@ -53,7 +53,9 @@ datapaths.
 At the slow ASAP7 corner a 16 x 16 multiply takes 1.5 ns and a 32-bit add
 1.1 ns, so a pipeline stage holds at most one of them plus a multiplexer, and
 every RAM macro output is registered before logic uses it. The RAM wrapper
-gives a fixed read latency of two cycles for that reason.
+gives a fixed read latency of two cycles for that reason. Its simulation model
+drives unknown (in Verilator, random) data in every other cycle, as the macro
+may, so a user that samples late fails in simulation.
 
 The crossing FIFO carries both branches of one ADC sample in one word, so the
 branches stay sample-aligned by construction. It is reset as a whole from
@@ -222,7 +224,11 @@ restarts the pilot store before it delivers again.
 ``scv_regs`` holds the shadow and active configuration, the statistics and the
 table access. Tables live in the units that read them (the carrier map and the
 continual-pilot list in postsync, the permutations in deint), and the datapath
-has priority on every table RAM.
+has priority on every table RAM. The APB side decodes each address in the
+setup phase (``scv_regs_decode``) and answers registers from that registered
+decode, so a register access has no wait state. The two configuration copies
+sit in ``scv_regs_config``, the counters in ``scv_regs_stats`` and the table
+handshake in ``scv_regs_table``.
 
 Memories
 --------

@@ -16,3 +16,4 @@ SIM_ARGS_COMMON = +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 
 PKG_FILES  = $(ROOT)/rtl/pkg/scv_pkg.sv
 WRAP_FILES = $(wildcard $(ROOT)/rtl/wrap/*.sv)
+HARNESS    = $(ROOT)/dv/unit/common/scv_tb_harness.sv

@@ -13,11 +13,15 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang -DSCV_SMALL -DSYNTHESIS scv_pkg.sv scv_regs_table.sv scv_regs.sv scv_regs_cfg_fv.sv --top scv_regs_cfg_fv
+read_slang -DSCV_SMALL -DSYNTHESIS scv_pkg.sv scv_regs_pkg.sv scv_regs_decode.sv scv_regs_config.sv scv_regs_stats.sv scv_regs_table.sv scv_regs.sv scv_regs_cfg_fv.sv --top scv_regs_cfg_fv
 prep -top scv_regs_cfg_fv
 
 [files]
 ../rtl/pkg/scv_pkg.sv
+../rtl/regs/scv_regs_pkg.sv
+../rtl/regs/scv_regs_decode.sv
+../rtl/regs/scv_regs_config.sv
+../rtl/regs/scv_regs_stats.sv
 ../rtl/regs/scv_regs_table.sv
 ../rtl/regs/scv_regs.sv
 scv_regs_cfg_fv.sv

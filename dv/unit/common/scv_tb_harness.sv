@@ -22,9 +22,12 @@ module scv_tb_harness #(
     if (watchdog_limit == 0) $fatal(1, "scv_tb_harness: a watchdog limit of 0 is not allowed");
   end
 
+  // Reset starts high and falls at time zero, because flops with an
+  // asynchronous reset only clear on a falling edge
   initial begin
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     cycle = 0;
+    #0 rst_n = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;

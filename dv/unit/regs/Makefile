@@ -4,7 +4,7 @@ include ../../common.mk
 
 BUILD := $(BUILD_ROOT)/regs
 SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/regs/regs.f)) \
-         $(CURDIR)/tb_regs.sv
+         $(HARNESS) $(CURDIR)/tb_regs.sv
 
 .PHONY: test clean
 

@@ -847,11 +847,22 @@ module tb_regs;
   import scv_pkg::*;
   import tb_regs_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+  localparam longint unsigned WATCHDOG_CYCLES = 200_000;
 
-  logic clk;
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  logic            clk;
+  logic            harness_rst_n;
+  longint unsigned cycle;
+
+  // The test classes drive their own resets through rst_raw_n on top of the
+  // harness's power-on reset
+  scv_tb_harness #(
+      .HALF_PERIOD     (5),
+      .WATCHDOG_DEFAULT(WATCHDOG_CYCLES)
+  ) u_harness (
+      .clk  (clk),
+      .rst_n(harness_rst_n),
+      .cycle(cycle)
+  );
 
   regs_if vif (.clk(clk));
 
@@ -859,7 +870,7 @@ module tb_regs;
 
   scv_rst_sync u_rst_sync (
       .clk      (clk),
-      .rst_in_n (vif.rst_raw_n),
+      .rst_in_n (harness_rst_n && vif.rst_raw_n),
       .rst_out_n(rst_n)
   );
 
@@ -933,19 +944,12 @@ module tb_regs;
       .irq             (vif.irq)
   );
 
-  int unsigned cycle;
-  initial cycle = 0;
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: test did not finish in %0d cycles", cycle);
-  end
-
   // Preset of the overrun counter near saturation
   always @(posedge clk) begin
     if (vif.preset_stat) begin
-      force dut.stat_q[3] = 32'hFFFF_FFFD;
+      force dut.u_stats.stat_q[3] = 32'hFFFF_FFFD;
     end else begin
-      release dut.stat_q[3];
+      release dut.u_stats.stat_q[3];
     end
   end
 
@@ -970,6 +974,7 @@ module tb_regs;
     vif.hook = '0;
     vif.tps_fill = 0;
     vif.preset_stat = 1'b0;
+    wait (harness_rst_n);
     test = new(vif);
     test.run();
     $display("regs: %0d checks, %0d failures, longest table access %0d wait cycles", test.checks,

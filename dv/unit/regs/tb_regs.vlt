@@ -1,3 +1,3 @@
 `verilator_config
 // The testbench forces one statistic close to saturation, which Verilator sees as a second driver
-lint_off -rule MULTIDRIVEN -file "*/rtl/regs/scv_regs.sv" -match "*stat_q*"
+lint_off -rule MULTIDRIVEN -file "*/rtl/regs/scv_regs_stats.sv" -match "*stat_q*"
