@@ -89,9 +89,10 @@ write side of the crossing FIFO.
 A processing-domain reset returns every register to its reset value, disables
 the receiver and clears every FIFO and statistic. While ``rst_n`` is low and for
 three ``clk`` cycles after it rises, ``pready``, ``m_axis_*_tvalid`` and ``irq``
-are low. An APB transfer whose setup phase falls in that window is completed
-after it with the reset values. Table RAMs keep their contents through any
-reset.
+are low, and the tuner words hold their reset values: ``agc_word`` reads 2048
+(0 dB at the tuner) on each branch and ``afc_word`` reads 0. An APB transfer
+whose setup phase falls in that window is completed after it with the reset
+values. Table RAMs keep their contents through any reset.
 
 An ADC-domain reset alone stops capture. The crossing FIFO is reset as a whole
 from either reset, and both pointers stay in reset until each side has seen the
