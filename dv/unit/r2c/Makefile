@@ -1,4 +1,4 @@
-# scv_r2c unit tests
+# scv_r2c unit tests, with the delay lines in the ASAP7 register-file model
 TB_TOP := tb_r2c
 include ../../common.mk
 
@@ -14,7 +14,7 @@ test: $(BUILD)/obj/V$(TB_TOP)
 
 $(BUILD)/obj/V$(TB_TOP): $(SRCS)
 	mkdir -p $(BUILD)
-	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj $(ROOT)/rtl/lint/waivers.vlt $(SRCS)
+	$(VERILATOR) $(VFLAGS_COMMON) +define+SCV_ASAP7 -Mdir $(BUILD)/obj $(ROOT)/rtl/lint/waivers.vlt $(SRCS)
 
 clean:
 	rm -rf $(BUILD)
