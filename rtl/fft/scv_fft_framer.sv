@@ -104,6 +104,7 @@ module scv_fft_framer
   scv_guard_e                         guard_q;
   logic        [       SYM_CNT_W-1:0] count_q;
   logic        [       SYM_CNT_W-1:0] start_count_q;
+  logic        [           RSI_W-1:0] start_index_q;
   logic signed [       WIN_OFS_W-1:0] win_offset_q;
   logic signed [       WIN_OFS_W-1:0] start_offset_q;
   logic signed [       WIN_OFS_W-1:0] pending_move_q;
@@ -148,6 +149,7 @@ module scv_fft_framer
       next_start_q      <= '0;
       count_q           <= '0;
       start_count_q     <= '0;
+      start_index_q     <= '0;
       win_offset_q      <= '0;
       start_offset_q    <= '0;
       pending_move_q    <= '0;
@@ -194,6 +196,7 @@ module scv_fft_framer
       if (start_now) begin
         count_q        <= count_q + 1'b1;
         start_count_q  <= count_q;
+        start_index_q  <= sample_q.index;
         start_offset_q <= win_offset_q;
         mode_q         <= framer_cmd.mode;
         guard_q        <= framer_cmd.guard;
@@ -294,6 +297,7 @@ module scv_fft_framer
       tag_q.count          <= start_count_q;
       tag_q.sp_phase       <= start_count_q[1:0] + framer_cmd.sp_offset;
       tag_q.win_offset     <= start_offset_q;
+      tag_q.win_start      <= start_index_q;
       tag_q.int_offset     <= framer_cmd.int_offset;
       tag_q.blank_count    <= '0;
       tag_q.cfg.mode       <= mode_q;

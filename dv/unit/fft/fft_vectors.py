@@ -169,8 +169,9 @@ class Scenario:
                 segment = samples[:, first:first + size]
                 blanks = int(np.count_nonzero(blank[:, first:first + size].any(axis=0)))
                 spectra = np.fft.fft(segment, axis=1)
+                win_start = (self.index0 + first) & 0xFFFFFFFF
                 handle.write(f"{window['count']} {window['log2']} {window['win_offset']} "
-                             f"{int(pending['overrun'])} {int(pending['gap'])} {blanks}\n")
+                             f"{int(pending['overrun'])} {int(pending['gap'])} {blanks} {win_start}\n")
                 for m in range(size):
                     handle.write(f"{spectra[0, m].real:.3f} {spectra[0, m].imag:.3f} "
                                  f"{spectra[1, m].real:.3f} {spectra[1, m].imag:.3f}\n")

@@ -139,6 +139,7 @@ package tb_fft_pkg;
     bit overrun;
     bit gap;
     int blanks;
+    longint win_start;
     real value_re[2][];
     real value_im[2][];
   endclass
@@ -458,14 +459,15 @@ package tb_fft_pkg;
         item = new();
         if ($fscanf(
                 fd,
-                "%d %d %d %d %d %d",
+                "%d %d %d %d %d %d %d",
                 item.count,
                 item.log2_size,
                 item.win_offset,
                 overrun,
                 gap,
-                item.blanks
-            ) != 6) begin
+                item.blanks,
+                item.win_start
+            ) != 7) begin
           $fatal(1, "short expectation %s", path);
         end
         size         = 1 << item.log2_size;
@@ -540,6 +542,10 @@ package tb_fft_pkg;
         state.fail(
             $sformatf(
             "symbol %0d blank count %0d, expected %0d", item.count, tag.blank_count, item.blanks));
+      end
+      if (longint'(tag.win_start) != item.win_start) begin
+        state.fail($sformatf("symbol %0d win_start %0d, expected %0d", item.count, tag.win_start,
+                             item.win_start));
       end
       if (tag.sp_phase != 2'(item.count + scen.sp_offset)) state.fail("symbol sp_phase");
       if (int'(tag.cfg.data_cells) != ((item.log2_size == FFT_LOG2_8K) ? 6048 : 1512))
