@@ -1,4 +1,8 @@
 rtl/ctrl/scv_ctrl_tps.sv
 rtl/ctrl/scv_ctrl_loops.sv
 rtl/ctrl/scv_ctrl_window.sv
+rtl/ctrl/scv_ctrl_limits.sv
+rtl/ctrl/scv_ctrl_watch.sv
+rtl/ctrl/scv_ctrl_lock.sv
+rtl/ctrl/scv_ctrl_acq_count.sv
 rtl/ctrl/scv_ctrl.sv

@@ -66,87 +66,17 @@ module scv_ctrl
 );
 
   localparam int unsigned TIMER_W = 28;
-  localparam int unsigned STARVE_W = 24;
-  localparam int unsigned COUNT_W = 4;
   localparam int unsigned GRACE_SYMBOLS = 3;
   localparam int unsigned DELIVERY_SYMBOLS = 4;
 
-  // Cycle counts
-  function automatic int unsigned scaled(int unsigned cycles);
-    int unsigned value;
-    value = cycles >> TIMEOUT_SHIFT;
-    return (value == 0) ? 1 : value;
+  function automatic int unsigned period_samples(scv_mode_e format_mode, scv_guard_e format_guard);
+    return (1 << fft_log2(format_mode)) + guard_len(format_mode, format_guard);
   endfunction
-
-  function automatic int unsigned period_samples(scv_mode_e mode, scv_guard_e guard);
-    return (1 << fft_log2(mode)) + guard_len(mode, guard);
-  endfunction
-
-  function automatic logic [TIMER_W-1:0] period_cycles(scv_mode_e mode, scv_guard_e guard,
-                                                       int unsigned symbols);
-    return TIMER_W'(scaled(symbols * period_samples(mode, guard) * CYCLES_PER_SAMPLE));
-  endfunction
-
-  // Symbol periods by {mode, guard}, so no multiplier is built
-  localparam int unsigned NUM_FORMATS = 8;
-
-  function automatic logic [NUM_FORMATS-1:0][TIMER_W-1:0] period_table(int unsigned symbols);
-    logic [NUM_FORMATS-1:0][TIMER_W-1:0] table_value;
-    for (int i = 0; i < NUM_FORMATS; i++) begin
-      table_value[i] = period_cycles(scv_mode_e'(i >> 2), scv_guard_e'(i & 3), symbols);
-    end
-    return table_value;
-  endfunction
-
-  localparam int unsigned FFT_SYMBOLS = 3;
-  localparam int unsigned FILL_SYMBOLS = 2;
-  localparam int unsigned RESULT_SYMBOLS = 2;
-  localparam logic [NUM_FORMATS-1:0][TIMER_W-1:0] PERIOD_1 = period_table(1);
-  localparam logic [NUM_FORMATS-1:0][TIMER_W-1:0] PERIOD_FFT = period_table(FFT_SYMBOLS);
-  localparam logic [NUM_FORMATS-1:0][TIMER_W-1:0] PERIOD_FILL = period_table(FILL_SYMBOLS);
-  localparam logic [NUM_FORMATS-1:0][TIMER_W-1:0] PERIOD_RESULT = period_table(RESULT_SYMBOLS);
-
-  localparam int unsigned MAX_PERIOD = period_samples(MODE_8K, GUARD_1_4) * CYCLES_PER_SAMPLE;
-  localparam int unsigned BOUND_CYCLES = scaled(4 * MAX_PERIOD);
-  localparam logic [TIMER_W-1:0] EXCURSION_LIMIT = TIMER_W'((BOUND_CYCLES > 8) ? BOUND_CYCLES - 4 : 4);
-  localparam logic [TIMER_W-1:0] SEARCH_LIMIT = TIMER_W'(BOUND_CYCLES);
-  localparam int unsigned AGC_CYCLES = ((1 << FFT_LOG2_2K) / 2) * CYCLES_PER_SAMPLE;
-  localparam logic [TIMER_W-1:0] AGC_LIMIT = TIMER_W'(scaled(AGC_CYCLES));
-  localparam logic [TIMER_W-1:0] RETRY_LIMIT = TIMER_W'(scaled(16));
-
-  // Resync fields of the configuration
-  typedef struct packed {
-    logic       blind;
-    scv_mode_e  mode;
-    scv_guard_e guard;
-    logic       input_zif;
-    logic       afc_tuner;
-    logic       iq_enable;
-    logic       notch_enable;
-    logic       blank_enable;
-  } resync_fields_t;
-
-  resync_fields_t resync_fields;
-
-  always_comb begin
-    resync_fields.blind        = cfg.blind;
-    resync_fields.mode         = cfg.mode;
-    resync_fields.guard        = cfg.guard;
-    resync_fields.input_zif    = cfg.input_zif;
-    resync_fields.afc_tuner    = cfg.afc_tuner;
-    resync_fields.iq_enable    = cfg.iq_enable;
-    resync_fields.notch_enable = cfg.notch_enable;
-    resync_fields.blank_enable = cfg.blank_enable;
-  end
 
   // State
   scv_seq_state_e                 state_q;
   logic           [  TIMER_W-1:0] timer_q;
   logic           [  TIMER_W-1:0] excursion_q;
-  logic           [  TIMER_W-1:0] result_timer_q;
-  logic           [ STARVE_W-1:0] starve_q;
-  logic                           starve_fired_q;
-  resync_fields_t                 resync_prev_q;
   logic                           enable_q;
   logic                           boundary_q;
 
@@ -167,10 +97,7 @@ module scv_ctrl
   logic                           locked_q;
   logic                           lost_before_q;
   logic           [         15:0] relocks_q;
-  logic           [          7:0] acq_count_q;
-  logic           [          7:0] acq_symbols_q;
-  logic           [  TIMER_W-1:0] acq_tick_q;
-  logic                           acq_running_q;
+  logic           [          7:0] acq_symbols;
 
   logic                           handover_due_q;
   logic                           handover_wait_q;
@@ -178,13 +105,6 @@ module scv_ctrl
   logic                           handover_tuner_q;
   logic                           handover_full_q;
   logic                           tuner_done_q;
-
-  logic           [  COUNT_W-1:0] good_q;
-  logic           [  COUNT_W-1:0] bad_q;
-  logic           [          1:0] grace_q;
-  logic           [          1:0] guard_miss_q;
-  logic           [ METRIC_W-1:0] cp_ref_q;
-  logic                           cp_ref_valid_q;
 
 
   logic                           flush_q;
@@ -208,50 +128,54 @@ module scv_ctrl
   // Limits of the current state
   logic           [  TIMER_W-1:0] state_limit;
   logic           [  TIMER_W-1:0] settle_limit;
-  logic           [  TIMER_W-1:0] starve_limit;
   logic           [  TIMER_W-1:0] result_limit;
   logic           [  TIMER_W-1:0] period_now;
+  logic           [  TIMER_W-1:0] excursion_limit;
+  logic           [  TIMER_W-1:0] agc_limit;
 
-  logic           [          2:0] format_index;
-  assign format_index = {mode_q, guard_q};
+  scv_ctrl_limits #(
+      .TIMER_W      (TIMER_W),
+      .TIMEOUT_SHIFT(TIMEOUT_SHIFT)
+  ) u_limits (
+      .state          (state_q),
+      .mode           (mode_q),
+      .guard          (guard_q),
+      .tuner_settle   (cfg.tuner_settle),
+      .state_limit    (state_limit),
+      .settle_limit   (settle_limit),
+      .result_limit   (result_limit),
+      .period_now     (period_now),
+      .excursion_limit(excursion_limit),
+      .agc_limit      (agc_limit)
+  );
 
-  always_comb begin
-    settle_limit = TIMER_W'(({12'b0, cfg.tuner_settle} << 10) >> TIMEOUT_SHIFT);
-    starve_limit = TIMER_W'(({12'b0, cfg.starve_timeout} << 6) >> TIMEOUT_SHIFT);
-    result_limit = PERIOD_RESULT[format_index];
-    period_now   = PERIOD_1[format_index];
-    case (state_q)
-      SEQ_AGC:       state_limit = AGC_LIMIT;
-      SEQ_SEARCH:    state_limit = SEARCH_LIMIT;
-      SEQ_FFT_START: state_limit = PERIOD_FFT[format_index];
-      SEQ_FILL:      state_limit = PERIOD_FILL[format_index];
-      SEQ_RETRY:     state_limit = RETRY_LIMIT;
-      SEQ_SETTLE:    state_limit = settle_limit;
-      default:       state_limit = '1;
-    endcase
-  end
+  // Starvation and resync watch
+  logic starving;
+  logic resync_change;
+
+  scv_ctrl_watch #(
+      .TIMEOUT_SHIFT(TIMEOUT_SHIFT)
+  ) u_watch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .resync       (resync),
+      .sample_valid (sample_valid),
+      .starving     (starving),
+      .resync_change(resync_change)
+  );
 
   // Events
   logic timeout;
   logic excursion_over;
-  logic starving;
-  logic resync_change;
   logic snapshot;
   logic acquiring;
   logic presync_found;
   logic presync_match;
   logic result_valid;
-  logic [METRIC_W-1:0] cp_threshold;
-  logic cp_good;
-  logic symbol_good;
-  logic [COUNT_W-1:0] lock_count;
-  logic [COUNT_W-1:0] loss_count;
 
   assign timeout = (timer_q >= state_limit);
-  assign excursion_over = (excursion_q >= EXCURSION_LIMIT);
-  assign starving = (cfg.starve_timeout != '0) && !starve_fired_q
-                  && (TIMER_W'(starve_q) >= starve_limit);
-  assign resync_change = (resync_fields != resync_prev_q) || resync;
+  assign excursion_over = (excursion_q >= excursion_limit);
   assign snapshot = boundary_q && run_q;
   assign acquiring = (state_q == SEQ_COARSE) || (state_q == SEQ_FFT_START)
                    || (state_q == SEQ_INT_FREQ) || (state_q == SEQ_FILL)
@@ -260,15 +184,12 @@ module scv_ctrl
   assign presync_match = presync_found && (presync_result.mode == mode_q)
                        && (presync_result.guard == guard_q);
   assign result_valid = postsync_result.valid;
-  assign cp_threshold = cp_ref_q >> 2;
-  assign cp_good = !cp_ref_valid_q || (postsync_result.cp_metric >= cp_threshold);
-  assign symbol_good = cp_good && (guard_miss_q < 2'd2);
-  assign lock_count = (cfg.lock_symbols == '0) ? COUNT_W'(1) : cfg.lock_symbols;
-  assign loss_count = (cfg.loss_symbols == '0) ? COUNT_W'(1) : cfg.loss_symbols;
 
-  function automatic logic [COUNT_W-1:0] count_up(logic [COUNT_W-1:0] value);
-    return (&value) ? value : value + 1'b1;
-  endfunction
+  // Lock detector outputs
+  logic lock_measure;
+  logic lock_ready;
+  logic lock_loss;
+  logic acq_start;
 
   // Decisions of the waiting states
   logic int_found;
@@ -286,11 +207,8 @@ module scv_ctrl
     fill_done = (state_q == SEQ_FILL) && snapshot && restart_q;
     fail_fft = (state_q == SEQ_FFT_START) && (timeout || excursion_over) && !int_found;
     fail_fill = (state_q == SEQ_FILL) && (timeout || excursion_over) && !fill_done;
-    track_bad = (state_q == SEQ_TRACK)
-              && ((result_valid && grace_q == '0 && !symbol_good && count_up(bad_q) >=
-        loss_count) || (!result_valid && result_timer_q >= result_limit));
-    lock_now = (state_q == SEQ_TRACK) && result_valid && grace_q == '0 && symbol_good &&
-        count_up(good_q) >= lock_count && handover_due_q;
+    track_bad = lock_loss;
+    lock_now = lock_ready && handover_due_q;
     retry_go  = (fail_fft || fail_fill || (track_bad && !locked_q)) && attempt_q == '0
               && !excursion_over;
     search_go = enable && state_q != SEQ_IDLE && state_q != SEQ_AGC
@@ -299,16 +217,16 @@ module scv_ctrl
                   || (state_q == SEQ_RETRY && excursion_over));
   end
 
+  // Acquisition time restarts on enable and after a loss of lock
+  assign acq_start = (state_q == SEQ_IDLE && enable)
+                   || (search_go && (locked_q || starving || sample_gap || resync_change));
+
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q          <= SEQ_IDLE;
       timer_q          <= '0;
       excursion_q      <= '0;
-      result_timer_q   <= '0;
-      starve_q         <= '0;
-      starve_fired_q   <= 1'b0;
-      resync_prev_q    <= '0;
       enable_q         <= 1'b0;
       boundary_q       <= 1'b0;
       mode_q           <= MODE_2K;
@@ -327,22 +245,12 @@ module scv_ctrl
       locked_q         <= 1'b0;
       lost_before_q    <= 1'b0;
       relocks_q        <= '0;
-      acq_count_q      <= '0;
-      acq_symbols_q    <= '0;
-      acq_tick_q       <= '0;
-      acq_running_q    <= 1'b0;
       handover_due_q   <= 1'b0;
       handover_wait_q  <= 1'b0;
       handover_armed_q <= 1'b0;
       handover_tuner_q <= 1'b0;
       handover_full_q  <= 1'b0;
       tuner_done_q     <= 1'b0;
-      good_q           <= '0;
-      bad_q            <= '0;
-      grace_q          <= '0;
-      guard_miss_q     <= '0;
-      cp_ref_q         <= '0;
-      cp_ref_valid_q   <= 1'b0;
       flush_q          <= 1'b0;
       clear_all_q      <= 1'b0;
       clear_acq_q      <= 1'b0;
@@ -361,7 +269,6 @@ module scv_ctrl
     end else begin
       enable_q       <= enable;
       boundary_q     <= boundary;
-      resync_prev_q  <= resync_fields;
       flush_q        <= 1'b0;
       clear_all_q    <= 1'b0;
       clear_acq_q    <= 1'b0;
@@ -379,37 +286,11 @@ module scv_ctrl
       end else if (state_q != SEQ_SETTLE) begin
         excursion_q <= '0;
       end
-      result_timer_q <= result_valid ? '0 : ((&result_timer_q) ? result_timer_q
-                                                                : result_timer_q + 1'b1);
-      if (sample_valid) begin
-        starve_q       <= '0;
-        starve_fired_q <= 1'b0;
-      end else begin
-        starve_q <= (&starve_q) ? starve_q : starve_q + 1'b1;
-        if (starving) begin
-          starve_fired_q <= 1'b1;
-        end
-      end
-
-      // Symbols from enable or loss to the first delivered symbol
-      if (acq_running_q) begin
-        if (acq_tick_q >= period_now) begin
-          acq_tick_q  <= '0;
-          acq_count_q <= (&acq_count_q) ? acq_count_q : acq_count_q + 1'b1;
-        end else begin
-          acq_tick_q <= acq_tick_q + 1'b1;
-        end
-      end
 
       // Framer flags that apply to exactly one window
       if (snapshot) begin
         restart_q        <= 1'b0;
         transient_once_q <= 1'b0;
-      end
-
-      // Guard correlation watch
-      if (presync_match) begin
-        guard_miss_q <= '0;
       end
 
       // Acquisition frequency loop on the guard correlation
@@ -422,32 +303,16 @@ module scv_ctrl
         end
       end
 
-      // Lock and loss from the pilot and guard correlations
-      if (state_q == SEQ_TRACK && result_valid) begin
-        guard_miss_q <= presync_match ? 2'd0 : ((guard_miss_q == 2'd3) ? 2'd3 : guard_miss_q + 1'b1);
-        if (grace_q != '0) begin
-          grace_q <= grace_q - 1'b1;
-        end else begin
-          if (symbol_good) begin
-            good_q <= count_up(good_q);
-            bad_q <= '0;
-            cp_ref_valid_q <= 1'b1;
-            cp_ref_q <= cp_ref_valid_q
-                      ? cp_ref_q - (cp_ref_q >> 3) + (postsync_result.cp_metric >> 3)
-                      : postsync_result.cp_metric;
-          end else begin
-            good_q <= '0;
-            bad_q  <= count_up(bad_q);
-          end
-          time_req_q      <= 1'b1;
-          time_tracking_q <= locked_q;
-          time_slope_q    <= postsync_result.slope;
-          // Frequency tracking on the mean CPE of the branches
-          if (locked_q && !handover_wait_q && !handover_armed_q) begin
-            track_req_q <= 1'b1;
-            track_cpe_q <= PHASE_W'((32'(signed'(postsync_result.cpe[0]))
-                                     + 32'(signed'(postsync_result.cpe[NUM_BRANCHES-1]))) >>> 1);
-          end
+      // Loop updates from each judged symbol
+      if (lock_measure) begin
+        time_req_q      <= 1'b1;
+        time_tracking_q <= locked_q;
+        time_slope_q    <= postsync_result.slope;
+        // Frequency tracking on the mean CPE of the branches
+        if (locked_q && !handover_wait_q && !handover_armed_q) begin
+          track_req_q <= 1'b1;
+          track_cpe_q <= PHASE_W'((32'(signed'(postsync_result.cpe[0]))
+                                   + 32'(signed'(postsync_result.cpe[NUM_BRANCHES-1]))) >>> 1);
         end
       end
 
@@ -463,7 +328,6 @@ module scv_ctrl
         handover_armed_q <= 1'b1;
         frame_int_q      <= '0;
         transient_once_q <= handover_tuner_q || (acq_int_q != '0);
-        grace_q          <= 2'(GRACE_SYMBOLS);
         if (handover_tuner_q) begin
           deliver_q  <= 1'b0;
           hold_out_q <= 1'b1;
@@ -482,11 +346,8 @@ module scv_ctrl
       case (state_q)
         SEQ_IDLE: begin
           if (enable) begin
-            state_q       <= SEQ_AGC;
-            timer_q       <= '0;
-            acq_running_q <= 1'b1;
-            acq_count_q   <= '0;
-            acq_tick_q    <= '0;
+            state_q <= SEQ_AGC;
+            timer_q <= '0;
           end
         end
 
@@ -557,18 +418,8 @@ module scv_ctrl
 
         SEQ_FILL: begin
           if (fill_done) begin
-            state_q        <= SEQ_TRACK;
-            timer_q        <= '0;
-            good_q         <= '0;
-            bad_q          <= '0;
-            grace_q        <= 2'(GRACE_SYMBOLS);
-            guard_miss_q   <= '0;
-            cp_ref_valid_q <= 1'b0;
-            if (acq_running_q) begin
-              acq_running_q <= 1'b0;
-              acq_symbols_q <= (acq_count_q > 8'(255 - DELIVERY_SYMBOLS))
-                             ? 8'd255 : acq_count_q + 8'(DELIVERY_SYMBOLS);
-            end
+            state_q <= SEQ_TRACK;
+            timer_q <= '0;
           end
         end
 
@@ -652,11 +503,6 @@ module scv_ctrl
           locked_q      <= 1'b0;
           lost_before_q <= 1'b1;
         end
-        if (locked_q || starving || sample_gap || resync_change) begin
-          acq_running_q <= 1'b1;
-          acq_count_q   <= '0;
-          acq_tick_q    <= '0;
-        end
         if (resync_change || starving || sample_gap || locked_q) begin
           attempt_q <= '0;
         end else begin
@@ -678,7 +524,6 @@ module scv_ctrl
         locked_q         <= 1'b0;
         lost_before_q    <= 1'b0;
         attempt_q        <= '0;
-        acq_running_q    <= 1'b0;
         handover_due_q   <= 1'b0;
         handover_wait_q  <= 1'b0;
         handover_armed_q <= 1'b0;
@@ -696,6 +541,40 @@ module scv_ctrl
       end
     end
   end
+
+  // Lock and loss detection
+  scv_ctrl_lock #(
+      .TIMER_W      (TIMER_W),
+      .GRACE_SYMBOLS(GRACE_SYMBOLS)
+  ) u_lock (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .track        (state_q == SEQ_TRACK),
+      .start        (fill_done),
+      .grace_load   (handover_wait_q && snapshot),
+      .lock_symbols (cfg.lock_symbols),
+      .loss_symbols (cfg.loss_symbols),
+      .result_limit (result_limit),
+      .presync_match(presync_match),
+      .result       (postsync_result),
+      .measure      (lock_measure),
+      .lock_ready   (lock_ready),
+      .loss         (lock_loss)
+  );
+
+  // Acquisition time
+  scv_ctrl_acq_count #(
+      .TIMER_W         (TIMER_W),
+      .DELIVERY_SYMBOLS(DELIVERY_SYMBOLS)
+  ) u_acq_count (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (acq_start),
+      .finish (fill_done),
+      .stop   (!enable),
+      .period (period_now),
+      .symbols(acq_symbols)
+  );
 
   // Loop filters
   scv_ctrl_loops u_loops (
@@ -782,7 +661,7 @@ module scv_ctrl
     status.mode                = mode_q;
     status.guard               = guard_q;
     status.int_offset          = acq_int_q;
-    status.acq_symbols         = acq_symbols_q;
+    status.acq_symbols         = acq_symbols;
     status.relocks             = relocks_q;
     status.tps_empty           = tps_empty;
     status.tps_overflow        = tps_overflow;
@@ -810,7 +689,7 @@ module scv_ctrl
 
   a_return_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    away_q <= EXCURSION_LIMIT + AGC_LIMIT + settle_limit + TIMER_W'(RETURN_SLACK));
+    away_q <= excursion_limit + agc_limit + settle_limit + TIMER_W'(RETURN_SLACK));
 
   // Assertions
   a_state_legal :
@@ -820,7 +699,7 @@ module scv_ctrl
   assert property (@(posedge clk) disable iff (!rst_n) !enable |=> state_q == SEQ_IDLE && !run_q);
 
   a_excursion_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) excursion_q <= EXCURSION_LIMIT + 1);
+  assert property (@(posedge clk) disable iff (!rst_n) excursion_q <= excursion_limit + 1);
 
   a_locked_in_track :
   assert property (@(posedge clk) disable iff (!rst_n)

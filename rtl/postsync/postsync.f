@@ -6,4 +6,5 @@ rtl/postsync/scv_ps_search.sv
 rtl/postsync/scv_ps_pilots.sv
 rtl/postsync/scv_ps_tables.sv
 rtl/postsync/scv_ps_reader.sv
+rtl/postsync/scv_ps_datapath.sv
 rtl/postsync/scv_postsync.sv

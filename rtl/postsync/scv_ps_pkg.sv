@@ -34,4 +34,14 @@ package scv_ps_pkg;
     logic signed [INT_OFS_W-1:0] shift;
   } hdr_t;
 
+  // One rotated cell or pilot after the response pipeline
+  typedef struct packed {
+    pass_e                pass;
+    logic [CARRIER_W-1:0] carrier;
+    logic [STORE_AW-1:0]  store_index;
+    scv_map_entry_t       map;
+    logic                 last;
+    logic                 first;
+  } post_t;
+
 endpackage

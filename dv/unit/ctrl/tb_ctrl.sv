@@ -828,11 +828,22 @@ module tb_ctrl;
   import scv_pkg::*;
   import tb_ctrl_pkg::*;
 
-  localparam longint WATCHDOG_CYCLES = 80_000_000;
+  localparam longint unsigned WATCHDOG_CYCLES = 80_000_000;
 
   logic clk;
-  initial clk = 1'b0;
-  always #1 clk = !clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  scv_tb_harness #(
+      .RESET_CYCLES    (5),
+      .WATCHDOG_DEFAULT(WATCHDOG_CYCLES)
+  ) u_harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
+
+  assign vif.rst_n = rst_n;
 
   ctrl_if vif (.clk(clk));
 
@@ -871,17 +882,9 @@ module tb_ctrl;
       .status          (vif.status)
   );
 
-  longint cycle;
-  initial cycle = 0;
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: test did not finish in %0d cycles", cycle);
-  end
-
   ctrl_test test;
 
   initial begin
-    vif.rst_n = 1'b1;
     vif.enable = 1'b0;
     vif.cfg = '0;
     vif.sample_valid = 1'b0;
@@ -894,8 +897,7 @@ module tb_ctrl;
     vif.tps_cell = '0;
     vif.chest_result = '0;
     vif.tps_pop = 1'b0;
-    #1 vif.rst_n = 1'b0;
-    #10 vif.rst_n = 1'b1;
+    wait (rst_n === 1'b1);
     test = new(vif);
     test.run();
     $display("ctrl: %0d checks, %0d failures, %0d cycles", test.checks, test.errors, cycle);

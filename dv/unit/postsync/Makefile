@@ -5,7 +5,7 @@ TB_TOP    = tb_postsync
 BUILD     = $(BUILD_ROOT)/postsync
 DATA      = $(BUILD)/data
 RTL_FILES = $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/postsync/postsync.f))
-TB_FILES  = $(CURDIR)/tb_postsync.sv
+TB_FILES  = $(ROOT)/dv/unit/common/scv_tb_harness.sv $(CURDIR)/tb_postsync.sv
 
 .PHONY: test lint clean
 

@@ -460,10 +460,22 @@ module tb_postsync;
   import scv_pkg::*;
   import tb_postsync_pkg::*;
 
-  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
 
-  logic clk = 1'b0;
-  always #1 clk = ~clk;
+  logic clk;
+  logic rst_n;
+  longint unsigned cycles;
+
+  scv_tb_harness #(
+      .RESET_CYCLES    (5),
+      .WATCHDOG_DEFAULT(WATCHDOG_CYCLES)
+  ) u_harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycles)
+  );
+
+  assign vif.rst_n = rst_n;
 
   ps_if vif (.clk(clk));
 
@@ -518,14 +530,6 @@ module tb_postsync;
   a_busy :
   assert property (@(posedge clk) disable iff (!vif.rst_n) (holding && !vif.sym_release) |-> vif.busy_modes[holding_mode]);
 
-  longint cycles;
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $fatal(1, "watchdog: no completion after %0d cycles", cycles);
-    end
-  end
-
   Scoreboard sb;
   FftModel fft;
   FftModel warmup;
@@ -546,8 +550,6 @@ module tb_postsync;
     tables = new(vif, sb, dir);
     cells = new(vif, sb, dir);
     results = new(vif, sb, dir);
-    cycles = 0;
-    vif.rst_n = 1'b0;
     vif.sym_valid = 1'b0;
     vif.sym_info = '0;
     vif.buf_req_ready = 1'b0;
@@ -559,9 +561,7 @@ module tb_postsync;
     vif.out_ready = 1'b0;
     vif.tbl_req_valid = 1'b0;
     vif.tbl_req = '0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    vif.rst_n = 1'b1;
+    wait (rst_n === 1'b1);
 
     tables.load();
 
@@ -581,17 +581,20 @@ module tb_postsync;
         end
         @(negedge clk);
         warmup.abort = 1;
-        vif.rst_n = 1'b0;
       end
     join
     vif.sym_valid = 1'b0;
     vif.buf_rsp_valid = 1'b0;
     vif.buf_req_ready = 1'b0;
     vif.out_ready = 1'b0;
-    repeat (4) @(posedge clk);
-    sb.check(!vif.out_valid && !vif.buf_req_valid && !vif.sym_release, "outputs idle in reset");
-    @(negedge clk);
-    vif.rst_n = 1'b1;
+    fork
+      u_harness.apply_reset(5);
+      begin
+        repeat (4) @(posedge clk);
+        sb.check(!rst_n && !vif.out_valid && !vif.buf_req_valid && !vif.sym_release,
+                 "outputs idle in reset");
+      end
+    join
     vif.tbl_req_valid = 1'b1;
     vif.tbl_req.write = 1'b0;
     vif.tbl_req.sel = TBL_CMAP;

@@ -1,0 +1,128 @@
+// Lock and loss detection in tracking
+//
+// Each postsync result after the grace symbols is judged good when the pilot
+// correlation holds a quarter of its running reference and presync has not
+// missed the guard peak twice in a row. A run of good symbols reports lock,
+// a run of bad ones (or no result for two symbol periods) reports loss.
+module scv_ctrl_lock
+  import scv_pkg::*;
+#(
+    parameter int unsigned TIMER_W = 28,
+    parameter int unsigned GRACE_SYMBOLS = 3
+) (
+    input logic clk,
+    // rst_n also feeds the assertions' disable iff, which is not a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic                               track,
+    input logic                               start,
+    input logic                               grace_load,
+    input logic                 [        3:0] lock_symbols,
+    input logic                 [        3:0] loss_symbols,
+    input logic                 [TIMER_W-1:0] result_limit,
+    input logic                               presync_match,
+    // Only the validity and the pilot metric are judged here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input scv_postsync_result_t               result,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic measure,
+    output logic lock_ready,
+    output logic loss
+);
+
+  localparam int unsigned COUNT_W = 4;
+
+  logic [ COUNT_W-1:0] good_q;
+  logic [ COUNT_W-1:0] bad_q;
+  logic [         1:0] grace_q;
+  logic [         1:0] guard_miss_q;
+  logic [METRIC_W-1:0] cp_ref_q;
+  logic                cp_ref_valid_q;
+  logic [ TIMER_W-1:0] result_timer_q;
+
+  function automatic logic [COUNT_W-1:0] count_up(logic [COUNT_W-1:0] value);
+    return (&value) ? value : value + 1'b1;
+  endfunction
+
+  // Judgement of one symbol
+  logic [METRIC_W-1:0] cp_threshold;
+  logic                cp_good;
+  logic                symbol_good;
+  logic [ COUNT_W-1:0] lock_count;
+  logic [ COUNT_W-1:0] loss_count;
+
+  assign cp_threshold = cp_ref_q >> 2;
+  assign cp_good = !cp_ref_valid_q || (result.cp_metric >= cp_threshold);
+  assign symbol_good = cp_good && (guard_miss_q < 2'd2);
+  assign lock_count = (lock_symbols == '0) ? COUNT_W'(1) : lock_symbols;
+  assign loss_count = (loss_symbols == '0) ? COUNT_W'(1) : loss_symbols;
+
+  assign measure = track && result.valid && grace_q == '0;
+  assign lock_ready = measure && symbol_good && count_up(good_q) >= lock_count;
+  assign loss = track && ((measure && !symbol_good && count_up(
+      bad_q
+  ) >= loss_count) || (!result.valid && result_timer_q >= result_limit));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      good_q         <= '0;
+      bad_q          <= '0;
+      grace_q        <= '0;
+      guard_miss_q   <= '0;
+      cp_ref_q       <= '0;
+      cp_ref_valid_q <= 1'b0;
+      result_timer_q <= '0;
+    end else begin
+      result_timer_q <= result.valid ? '0 : ((&result_timer_q) ? result_timer_q
+                                                               : result_timer_q + 1'b1);
+
+      // Guard correlation watch
+      if (presync_match) begin
+        guard_miss_q <= '0;
+      end
+
+      // Pilot correlation against its running reference
+      if (track && result.valid) begin
+        guard_miss_q <= presync_match ? 2'd0
+                      : ((guard_miss_q == 2'd3) ? 2'd3 : guard_miss_q + 1'b1);
+        if (grace_q != '0) begin
+          grace_q <= grace_q - 1'b1;
+        end else if (symbol_good) begin
+          good_q <= count_up(good_q);
+          bad_q <= '0;
+          cp_ref_valid_q <= 1'b1;
+          cp_ref_q       <= cp_ref_valid_q
+                          ? cp_ref_q - (cp_ref_q >> 3) + (result.cp_metric >> 3)
+                          : result.cp_metric;
+        end else begin
+          good_q <= '0;
+          bad_q  <= count_up(bad_q);
+        end
+      end
+
+      // Fresh start after the pilot-store fill, grace after each handover
+      if (start) begin
+        good_q         <= '0;
+        bad_q          <= '0;
+        guard_miss_q   <= '0;
+        cp_ref_valid_q <= 1'b0;
+      end
+      if (start || grace_load) begin
+        grace_q <= 2'(GRACE_SYMBOLS);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_lock_not_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lock_ready && loss));
+
+  a_measure_in_track :
+  assert property (@(posedge clk) disable iff (!rst_n) measure |-> track && grace_q == '0);
+`endif
+
+endmodule
