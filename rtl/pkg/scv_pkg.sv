@@ -336,6 +336,7 @@ package scv_pkg;
     logic       blind;
     scv_mode_e  mode;
     scv_guard_e guard;
+    logic       wide;        // retry: peak repeat tolerance doubled
   } scv_presync_cmd_t;
 
   typedef struct packed {
