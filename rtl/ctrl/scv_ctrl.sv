@@ -644,6 +644,7 @@ module scv_ctrl
     presync_cmd.blind          = cfg.blind;
     presync_cmd.mode           = cfg.mode;
     presync_cmd.guard          = cfg.guard;
+    presync_cmd.wide           = (attempt_q != '0);
 
     framer_cmd.run             = run_q;
     framer_cmd.mode            = mode_q;
