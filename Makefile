@@ -39,8 +39,12 @@ formal:
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --known README.rst
 
+# Synthesis and timing before placement: the whole block, or one unit (make synth-scv_regs)
 synth:
 	$(MAKE) -C syn synth
+
+synth-%:
+	$(MAKE) -C syn synth-$*
 
 pnr:
 	$(MAKE) -C syn pnr

@@ -15,14 +15,32 @@ CHECK = run RUN_SCRIPT=$(CURDIR)/layout_check.tcl RUN_LOG_NAME_STEM=layout_check
 
 .PHONY: synth pnr $(addprefix pnr-,$(FULL_UNITS)) $(addprefix pnr-small-,$(SMALL_UNITS))
 
+SHELL       := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
 # One flow job at a time, because a layout takes several GB
 .NOTPARALLEL:
 
-# Whole design, timed before placement
-synth:
-	$(ORFS) DESIGN_NAME=scv_demod synth
-	$(ORFS) DESIGN_NAME=scv_demod run RUN_SCRIPT=$(CURDIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing
-	python3 ram_limit.py $(WORK_HOME)/results/asap7/scv_demod/base/mem.json
+# Whole design, or one unit with synth-<unit>, timed before placement. The
+# hierarchy is kept so the statistics can be given per unit. The run fails on
+# negative slack, on a missing slack line and on a writable flop array over
+# 4,096 bits, after printing the table.
+synth: synth-scv_demod
+
+synth-%:
+	$(ORFS) DESIGN_NAME=$* SYNTH_HIERARCHICAL=1 synth
+	$(ORFS) DESIGN_NAME=$* SYNTH_HIERARCHICAL=1 run RUN_SCRIPT=$(CURDIR)/synth_timing.tcl \
+	  RUN_LOG_NAME_STEM=synth_timing | tee $(WORK_HOME)/synth_timing_$*.txt
+	python3 unit_table.py $(WORK_HOME)/reports/asap7/$*/base/synth_stat.txt $*
+	@status=0; \
+	python3 ram_limit.py $(WORK_HOME)/results/asap7/$*/base/mem.json || status=1; \
+	slack=$$(sed -n 's/^worst setup slack at WC: \(-\?[0-9.]*\) ps$$/\1/p' \
+	  $(WORK_HOME)/synth_timing_$*.txt); \
+	if [ -z "$$slack" ]; then echo "$*: no slack line in the timing report"; status=1; \
+	elif awk -v s=$$slack 'BEGIN {exit !(s < 0)}'; then \
+	  echo "$*: setup slack $$slack ps, timing not met before placement"; status=1; \
+	else echo "$*: setup slack $$slack ps, timing met before placement"; fi; \
+	exit $$status
 
 # Every unit through the full flow and its checks
 pnr: $(addprefix pnr-,$(FULL_UNITS))

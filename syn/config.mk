@@ -39,9 +39,15 @@ export SYNTH_MEMORY_MAX_BITS = 16384
 # Macros
 PLATFORM_ASAP7 = $(FLOW_HOME)/platforms/asap7
 export ADDITIONAL_LEFS = $(PLATFORM_ASAP7)/lef/fakeram7_2048x39.lef \
-                         $(PLATFORM_ASAP7)/lef/fakeram7_256x32.lef
+                         $(PLATFORM_ASAP7)/lef/fakeram7_256x32.lef \
+                         $(PLATFORM_ASAP7)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_ASAP7)/lef/fakeregfile_64x64.lef \
+                         $(PLATFORM_ASAP7)/lef/fakeregfile_32x46.lef
 export ADDITIONAL_LIBS = $(PLATFORM_ASAP7)/lib/NLDM/fakeram7_2048x39.lib \
-                         $(PLATFORM_ASAP7)/lib/NLDM/fakeram7_256x32.lib
+                         $(PLATFORM_ASAP7)/lib/NLDM/fakeram7_256x32.lib \
+                         $(PLATFORM_ASAP7)/lib/NLDM/fakeregfile_128x64.lib \
+                         $(PLATFORM_ASAP7)/lib/NLDM/fakeregfile_64x64.lib \
+                         $(PLATFORM_ASAP7)/lib/NLDM/fakeregfile_32x46.lib
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 

@@ -9,8 +9,9 @@ set sta_recovery_removal_checks_enabled 0
 set path_count [expr {[info exists ::env(TIMING_PATHS)] ? $::env(TIMING_PATHS) : 10}]
 
 # Size
-set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fakeram*" *]
-puts "cells:      [llength [get_cells -hierarchical -filter "is_hierarchical == false" *]]"
+set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fake*" *]
+# The database holds leaf instances only, with or without a kept hierarchy
+puts "cells:      [llength [get_cells -hierarchical *]]"
 puts "macros:     [llength $macros]"
 report_design_area
 
