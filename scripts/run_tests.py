@@ -98,7 +98,7 @@ def main():
     def build_top():
         outcome = run_logged(TOP_BUILD, TOP_BUILD_TIMEOUT, top_log)
         if outcome != 'pass':
-            top_failure.append(f'testbench build {outcome}')
+            top_failure.append('testbench build ' + outcome.replace('fail', 'failed', 1))
             with print_lock:
                 print_log('top-level testbench build', top_log)
         top_ready.set()
