@@ -171,7 +171,11 @@ def check(args):
     return 1 if gone else 0
 
 
-BUILD_FAILURE = re.compile(r'%Error: Exiting due to|^%Error-[A-Z]|\*\*\* \[V\w+\.mk', re.M)
+# Signs that the test failed to build: a Verilator compile error, or make failing on
+# the target that builds a simulation binary (V<top>) rather than on the run
+BUILD_FAILURE = re.compile(r'%Error: Exiting due to|^%Error-[A-Z]|^%Error: Can\'t |'
+                           r'\*\*\* \[[^\]]*(/|\b)V\w+(\.mk)?\] Error|testbench (build failed|did not build)',
+                           re.M)
 
 
 def run_row(row, tests):
@@ -202,7 +206,8 @@ def run_row(row, tests):
         return 'unbuilt', (f"{row['id']} {row['unit']:9s} {where} does not build, "
                            f"so the row must leave the table")
     timeout, command = tests[row['test']]
-    log_path = os.path.join(copy, 'mutant.log')
+    os.makedirs(os.path.join(copy, 'build'), exist_ok=True)
+    log_path = os.path.join(copy, 'build', 'mutant.log')
     with open(log_path, 'w') as log:
         process = subprocess.Popen(command, shell=True, cwd=copy, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True)

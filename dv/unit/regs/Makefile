@@ -12,6 +12,7 @@ test: $(BUILD)/V$(TB_TOP)
 	$(BUILD)/V$(TB_TOP) $(SIM_ARGS_COMMON)
 
 $(BUILD)/V$(TB_TOP): $(SRCS)
+	mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS_COMMON) --Mdir $(BUILD) $(ROOT)/rtl/lint/waivers.vlt $(CURDIR)/tb_regs.vlt $(SRCS)
 
 clean:
