@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the cubic Farrow coefficients and the derotator sine table used by scv_resamp."""
+"""Write the cubic Farrow coefficients used by scv_resamp."""
 import argparse
 
 import numpy as np
@@ -9,8 +9,6 @@ DEGREE = 3
 DESIGN_EDGE = 0.22
 COEF_W = 18
 COEF_FRAC = 16
-SINE_ADDR_W = 10
-SINE_W = 16
 
 
 def basis(freq, mu):
@@ -54,12 +52,6 @@ def tap_weights(coef, mu):
     return weights
 
 
-def sine_quarter():
-    entries = 1 << SINE_ADDR_W
-    angle = 0.5 * np.pi * (np.arange(entries) + 0.5) / entries
-    return np.round(np.sin(angle) * ((1 << (SINE_W - 1)) - 1)).astype(int)
-
-
 def sv_array(name, width, values, signed):
     kind = "logic signed" if signed else "logic"
     mask = (1 << width) - 1
@@ -85,14 +77,10 @@ def main():
         f"  localparam int unsigned FARROW_DEGREE = {DEGREE};",
         f"  localparam int unsigned FARROW_COEF_W = {COEF_W};",
         f"  localparam int unsigned FARROW_COEF_FRAC = {COEF_FRAC};",
-        f"  localparam int unsigned SINE_ADDR_W = {SINE_ADDR_W};",
-        f"  localparam int unsigned SINE_W = {SINE_W};",
         "",
         "  // d[i][k], entry i * 3 + k: weight of m^i on the pair x[k-2] and (-1)^i x[3-k], Q2.16",
     ]
     lines += sv_array("FARROW_COEF", COEF_W, coef.flatten(), True)
-    lines += ["", "  // sin(pi/2 (i + 0.5) / 2^SINE_ADDR_W), Q1.15"]
-    lines += sv_array("SINE_QUARTER", SINE_W, sine_quarter(), False)
     lines += ["", "endpackage", ""]
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines))

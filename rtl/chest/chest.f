@@ -1,5 +1,5 @@
 rtl/chest/scv_fi_coeff_pkg.sv
-rtl/chest/scv_ch_sine_pkg.sv
+rtl/pkg/scv_sine_pkg.sv
 rtl/chest/scv_ch_pilot_store.sv
 rtl/chest/scv_ch_fir.sv
 rtl/chest/scv_ch_rotate.sv

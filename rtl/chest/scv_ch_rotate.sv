@@ -2,13 +2,13 @@
 // quarter-wave sine table and one complex multiply per branch.
 module scv_ch_rotate
   import scv_pkg::*;
-  import scv_ch_sine_pkg::*;
+  import scv_sine_pkg::*;
 #(
-    localparam int unsigned TURN_W = SINE_INDEX_W + 2
+    localparam int unsigned TURN_W = SINE_ADDR_W + 2
 ) (
     input  logic                             clk,
-    // Turns, with one bit below the table resolution for rounding
-    input  logic          [        TURN_W:0] phase,
+    // Turns, 2^TURN_W to the full circle
+    input  logic          [      TURN_W-1:0] phase,
     input  scv_chan_val_t [NUM_BRANCHES-1:0] in_h,
     output scv_chan_val_t [NUM_BRANCHES-1:0] out_h
 );
@@ -16,31 +16,21 @@ module scv_ch_rotate
   localparam int unsigned PROD_W = CHAN_W + SINE_W;
   localparam int unsigned SUM_W = PROD_W + 1;
 
+  // Table points sit half a step above the phase, a fixed offset of 2 pi / 2^(TURN_W+1)
   function automatic logic signed [SINE_W-1:0] sine(logic [TURN_W-1:0] turn);
-    logic [SINE_INDEX_W-1:0] index;
-    logic [  SINE_INDEX_W:0] address;
-    index = turn[SINE_INDEX_W-1:0];
-    address = turn[SINE_INDEX_W] ? (SINE_INDEX_W + 1)'(1 << SINE_INDEX_W) - (SINE_INDEX_W + 1)'(index)
-                                 : (SINE_INDEX_W + 1)'(index);
-    return turn[TURN_W-1] ? -$signed(SINE_TABLE[address]) : $signed(SINE_TABLE[address]);
+    logic [SINE_ADDR_W-1:0] address;
+    address = turn[SINE_ADDR_W] ? ~turn[SINE_ADDR_W-1:0] : turn[SINE_ADDR_W-1:0];
+    return turn[TURN_W-1] ? -$signed(SINE_QUARTER[address]) : $signed(SINE_QUARTER[address]);
   endfunction
 
-  // Table lookup at the rounded phase
-  // Bit 0 only carries the rounding
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [        TURN_W:0] rounded;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic          [      TURN_W-1:0] turn;
+  // Table lookup
   logic signed   [      SINE_W-1:0] sin_q;
   logic signed   [      SINE_W-1:0] cos_q;
   scv_chan_val_t [NUM_BRANCHES-1:0] value_q;
 
-  assign rounded = phase + 1'b1;
-  assign turn    = rounded[TURN_W:1];
-
   always_ff @(posedge clk) begin
-    sin_q   <= sine(turn);
-    cos_q   <= sine(turn + TURN_W'(1 << SINE_INDEX_W));
+    sin_q   <= sine(phase);
+    cos_q   <= sine(phase + TURN_W'(1 << SINE_ADDR_W));
     value_q <= in_h;
   end
 

@@ -1,3 +1,4 @@
+rtl/pkg/scv_sine_pkg.sv
 rtl/r2c/scv_r2c_tables_pkg.sv
 rtl/r2c/scv_r2c_mixer.sv
 rtl/r2c/scv_r2c_fir.sv

@@ -6,7 +6,7 @@
 // rotation of 2 pi / 8192.
 module scv_r2c_mixer
   import scv_pkg::*;
-  import scv_r2c_tables_pkg::*;
+  import scv_sine_pkg::*;
 (
     input  logic                    clk,
     input  logic                    rst_n,

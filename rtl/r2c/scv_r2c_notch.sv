@@ -6,9 +6,9 @@
 // the wanted signal, and only a locked notch passes its own output on.
 module scv_r2c_notch
   import scv_pkg::*;
-  import scv_r2c_tables_pkg::SINE_ADDR_W;
-  import scv_r2c_tables_pkg::SINE_W;
-  import scv_r2c_tables_pkg::SINE_QUARTER;
+  import scv_sine_pkg::SINE_ADDR_W;
+  import scv_sine_pkg::SINE_W;
+  import scv_sine_pkg::SINE_QUARTER;
 #(
     parameter int unsigned POLE_SHIFT   = 7,
     parameter int unsigned STEP_ACQUIRE = 1 << 12,

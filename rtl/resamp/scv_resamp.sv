@@ -7,9 +7,9 @@
 // RSI, but the last loaded rate word stays until a reset.
 module scv_resamp
   import scv_pkg::*;
-  import scv_resamp_tables_pkg::SINE_ADDR_W;
-  import scv_resamp_tables_pkg::SINE_W;
-  import scv_resamp_tables_pkg::SINE_QUARTER;
+  import scv_sine_pkg::SINE_ADDR_W;
+  import scv_sine_pkg::SINE_W;
+  import scv_sine_pkg::SINE_QUARTER;
 #(
     parameter type sample_t  = scv_sample_t,
     parameter type rsample_t = scv_rsample_t

@@ -7,6 +7,7 @@
 module scv_resamp_branch
   import scv_pkg::*;
   import scv_resamp_tables_pkg::*;
+  import scv_sine_pkg::SINE_W;
 (
     input  logic                     clk,
     input  logic                     rst_n,
