@@ -25,8 +25,6 @@ module scv_resamp_branch
 );
 
   localparam int unsigned PAIRS = FARROW_TAPS / 2;
-  localparam int unsigned STEPS = (FARROW_DEGREE + 1) * PAIRS;
-  localparam int unsigned STEP_W = $clog2(STEPS);
   localparam int unsigned V_FRAC = 2;
   localparam int unsigned V_W = SAMPLE_W + 3 + V_FRAC;
   localparam int unsigned SUM_W = SAMPLE_W + 1;
@@ -78,28 +76,36 @@ module scv_resamp_branch
     end
   end
 
-  // Job control
-  logic [ TICKS-1:0] tick;
-  logic              v_active;
-  logic [STEP_W-1:0] v_step;
+  // Job control: the polynomial sums run power 3 down to 0, three pairs each
+  logic [TICKS-1:0] tick;
+  logic             v_active;
+  logic [      1:0] v_power;
+  logic [      1:0] v_pair;
+  logic             v_pair_last;
+
+  assign v_pair_last = (v_pair == 2'(PAIRS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick     <= '0;
       v_active <= 1'b0;
-      v_step   <= '0;
+      v_power  <= '0;
+      v_pair   <= '0;
     end else if (!enable) begin
       tick     <= '0;
       v_active <= 1'b0;
-      v_step   <= '0;
+      v_power  <= '0;
+      v_pair   <= '0;
     end else begin
       tick <= {tick[TICKS-2:0], job_start};
       if (job_start) begin
         v_active <= 1'b1;
-        v_step   <= '0;
+        v_power  <= 2'(FARROW_DEGREE);
+        v_pair   <= '0;
       end else if (v_active) begin
-        v_active <= (v_step != STEP_W'(STEPS - 1));
-        v_step   <= v_step + 1'b1;
+        v_active <= !(v_pair_last && v_power == '0);
+        v_pair   <= v_pair_last ? '0 : v_pair + 1'b1;
+        v_power  <= v_power - 2'(v_pair_last);
       end
     end
   end
@@ -125,9 +131,7 @@ module scv_resamp_branch
     end
   end
 
-  // Polynomial sums: step q takes power i = 3 - q / 3 and pair k = q % 3
-  logic        [              1:0] v_power;
-  logic        [              1:0] v_pair;
+  // Polynomial sums
   logic        [              2:0] v_near;
   logic        [              2:0] v_far;
   logic        [              3:0] v_coef;
@@ -139,13 +143,9 @@ module scv_resamp_branch
   logic        [              1:0] sum_power;
   logic                            sum_valid;
 
-  always_comb begin
-    v_power = 2'(FARROW_DEGREE - int'(v_step) / PAIRS);
-    v_pair  = 2'(int'(v_step) % PAIRS);
-    v_near  = 3'(v_pair);
-    v_far   = 3'(FARROW_TAPS - 1) - 3'(v_pair);
-    v_coef  = 4'(v_power) * 4'(PAIRS) + 4'(v_pair);
-  end
+  assign v_near = 3'(v_pair);
+  assign v_far  = 3'(FARROW_TAPS - 1) - 3'(v_pair);
+  assign v_coef = 4'(v_power) * 4'(PAIRS) + 4'(v_pair);
 
   logic signed [SAMPLE_W-1:0] near_re;
   logic signed [SAMPLE_W-1:0] near_im;
@@ -167,7 +167,7 @@ module scv_resamp_branch
     end
     coef      <= FARROW_COEF[v_coef];
     sum_first <= (v_pair == 2'd0);
-    sum_last  <= (v_pair == 2'(PAIRS - 1));
+    sum_last  <= v_pair_last;
     sum_power <= v_power;
   end
 
@@ -331,6 +331,15 @@ module scv_resamp_branch
   a_job_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |=> !job_start [* 15])
   else $error("scv_resamp_branch: jobs closer than 16 cycles");
+
+  // The sum and product stages carry only steps of a running job
+  a_sum_follows_step :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_valid |-> $past(v_active))
+  else $error("scv_resamp_branch: polynomial sum without a step");
+
+  a_prod_follows_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) prod_valid |-> $past(sum_valid))
+  else $error("scv_resamp_branch: product without a sum");
 
   a_job_after_shift :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> $past(shift))
