@@ -359,6 +359,7 @@ module scv_presync
         .clk           (clk),
         .rst_n         (rst_n),
         .restart       (restart),
+        .wide          (cmd.wide),
         .in_valid      (stage[PIPE]),
         .in_index      (new_index),
         .in_sum_re     (sum_re[h]),

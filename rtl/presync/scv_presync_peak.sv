@@ -9,9 +9,10 @@
 // window mean and 4.5 times the mean of the quiet samples (those below half
 // the running maximum), and confirmed when its run centre also repeats one
 // period after the last significant one, so only the right guard repeats at
-// its own period. Position and correlation are averaged over the last two windows
-// when both were significant. After a significant peak the next window is
-// shifted so that the peak falls in its middle.
+// its own period. On a retry (wide) the repeat may be off by twice as much.
+// Position and correlation are averaged over the last two windows when both
+// were significant. After a significant peak the next window is shifted so
+// that the peak falls in its middle.
 module scv_presync_peak
   import scv_pkg::*;
 #(
@@ -22,6 +23,7 @@ module scv_presync_peak
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    restart,
+    input  logic                    wide,
     input  logic                    in_valid,
     input  logic        [RSI_W-1:0] in_index,
     input  logic signed [SUM_W-1:0] in_sum_re,
@@ -196,7 +198,12 @@ module scv_presync_peak
   logic                     center_repeats;
   logic                     index_near;
 
-  assign center_repeats = (center_delta >= TOLERANCE_LOW) && (center_delta <= TOLERANCE_HIGH);
+  logic signed [ IDX_W-1:0] repeat_low;
+  logic signed [ IDX_W-1:0] repeat_high;
+
+  assign repeat_low = wide ? TOLERANCE_LOW + TOLERANCE_LOW : TOLERANCE_LOW;
+  assign repeat_high = wide ? TOLERANCE_HIGH + TOLERANCE_HIGH : TOLERANCE_HIGH;
+  assign center_repeats = (center_delta >= repeat_low) && (center_delta <= repeat_high);
   assign index_near = (index_delta >= TOLERANCE_LOW + TOLERANCE_LOW)
       && (index_delta <= TOLERANCE_HIGH + TOLERANCE_HIGH);
 
