@@ -115,21 +115,14 @@ module scv_front_agc
       block_count   <= '0;
       block_clip    <= 1'b0;
       block_done    <= 1'b0;
-      block_power   <= '0;
       block_clipped <= 1'b0;
-      error_4       <= '0;
       update_4      <= 1'b0;
       clipped_4     <= 1'b0;
-      step_5        <= '0;
       update_5      <= 1'b0;
-      near_5        <= 1'b0;
-      high_5        <= 1'b0;
-      low_5         <= 1'b0;
       high_last     <= 1'b0;
       low_last      <= 1'b0;
       hold          <= 1'b0;
       clipped_5     <= 1'b0;
-      gain_sum      <= '0;
       update_6      <= 1'b0;
       clipped_6     <= 1'b0;
       gain_acc      <= ACC_RESET;
@@ -145,7 +138,6 @@ module scv_front_agc
         block_clip  <= 1'b0;
       end else if (stage_valid[1]) begin
         if (block_count == '1) begin
-          block_power   <= (SQUARE_W + 1)'((power_sum + POWER_SUM_W'(power_1)) >> BLOCK_LOG2);
           block_clipped <= block_clip || clip_1;
           block_done    <= 1'b1;
           power_sum     <= '0;
@@ -160,19 +152,10 @@ module scv_front_agc
       // Stage 4: error against the target
       update_4  <= block_done;
       clipped_4 <= block_clipped;
-      if (block_done) begin
-        error_4 <= signed'(ERROR_W'(target_power)) - signed'(ERROR_W'(block_power));
-      end
 
       // Stage 5: loop gain
       update_5  <= update_4;
       clipped_5 <= clipped_4;
-      if (update_4) begin
-        step_5 <= error_4 >>> cfg.agc_shift;
-        near_5 <= (error_4 < hold_enter) && (error_4 > -hold_enter);
-        high_5 <= (error_4 < -hold_leave);
-        low_5  <= (error_4 > hold_leave);
-      end
 
       // Hold band
       // The power of a 256-sample block scatters by about 10 %, and a word that
@@ -192,9 +175,6 @@ module scv_front_agc
       // Stage 6: loop sum
       update_6  <= update_5;
       clipped_6 <= clipped_5;
-      if (update_5) begin
-        gain_sum <= signed'(SUM_W'(gain_acc)) + ((hold && !leave) ? '0 : SUM_W'(step_5));
-      end
 
       // Stage 7: gain word, clamped at both ends
       if (update_6) begin
@@ -202,6 +182,26 @@ module scv_front_agc
         saturated <= clipped_6 && ((gain_next[ACC_W-1-:GAIN_W] == '0)
             || (gain_next[ACC_W-1-:GAIN_W] == WORD_MAX));
       end
+    end
+  end
+
+  // Block level, error, loop gain and loop sum, each qualified by its update
+  // strobe, so they carry no reset
+  always_ff @(posedge clk) begin
+    if (enable && stage_valid[1] && block_count == '1) begin
+      block_power <= (SQUARE_W + 1)'((power_sum + POWER_SUM_W'(power_1)) >> BLOCK_LOG2);
+    end
+    if (block_done) begin
+      error_4 <= signed'(ERROR_W'(target_power)) - signed'(ERROR_W'(block_power));
+    end
+    if (update_4) begin
+      step_5 <= error_4 >>> cfg.agc_shift;
+      near_5 <= (error_4 < hold_enter) && (error_4 > -hold_enter);
+      high_5 <= (error_4 < -hold_leave);
+      low_5  <= (error_4 > hold_leave);
+    end
+    if (update_5) begin
+      gain_sum <= signed'(SUM_W'(gain_acc)) + ((hold && !leave) ? '0 : SUM_W'(step_5));
     end
   end
 
