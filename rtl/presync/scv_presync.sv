@@ -40,7 +40,9 @@ module scv_presync
   localparam int unsigned SUM_W = 16;
   localparam int unsigned MAG_W = SUM_W + 1;
   localparam int unsigned FILL_W = $clog2(LAG_8K + LAG_8K / 4) + 1;
-  localparam int unsigned PIPE = 11;
+  localparam int unsigned PIPE = 14;
+  // Quiet-sample count of the longest window, one and a half 8K periods
+  localparam int unsigned COUNT_W = $clog2(2 * (LAG_8K + LAG_8K / 4)) + 1;
 
   // Guard lengths, at least one sample in the reduced build
   function automatic int unsigned guard_samples(int unsigned mode, int unsigned guard);
@@ -65,10 +67,8 @@ module scv_presync
     return isqrt((1 << 22) / guard_samples(hypothesis / NUM_GUARDS, hypothesis % NUM_GUARDS));
   endfunction
 
-  localparam int unsigned PROD_DEPTH_2K = guard_samples(0, NUM_GUARDS - 1);
-  localparam int unsigned PROD_DEPTH_8K = guard_samples(1, NUM_GUARDS - 1);
-  localparam int unsigned PROD_ADDR_2K_W = (PROD_DEPTH_2K > 1) ? $clog2(PROD_DEPTH_2K) : 1;
-  localparam int unsigned PROD_ADDR_8K_W = (PROD_DEPTH_8K > 1) ? $clog2(PROD_DEPTH_8K) : 1;
+  localparam int unsigned PROD_DEPTH = guard_samples(1, NUM_GUARDS - 1);
+  localparam int unsigned PROD_ADDR_W = (PROD_DEPTH > 1) ? $clog2(PROD_DEPTH) : 1;
 
   typedef struct packed {
     logic blank;
@@ -157,15 +157,13 @@ module scv_presync
   // Fill level of the delay lines, in samples
   logic [FILL_W-1:0] fill;
   logic [SIGN_ADDR_W-1:0] sign_pointer;
-  logic [PROD_ADDR_2K_W-1:0] prod_pointer_2k;
-  logic [PROD_ADDR_8K_W-1:0] prod_pointer_8k;
+  logic [PROD_ADDR_W-1:0] prod_pointer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill            <= '0;
-      sign_pointer    <= '0;
-      prod_pointer_2k <= '0;
-      prod_pointer_8k <= '0;
+      fill         <= '0;
+      sign_pointer <= '0;
+      prod_pointer <= '0;
     end else begin
       if (stage[PIPE] && (fill != '1)) begin
         fill <= fill + 1'b1;
@@ -173,11 +171,8 @@ module scv_presync
       if (stage[3]) begin
         sign_pointer <= sign_pointer + 1'b1;
       end
-      if (stage[8]) begin
-        prod_pointer_2k <= prod_pointer_2k + 1'b1;
-      end
-      if (stage[9]) begin
-        prod_pointer_8k <= prod_pointer_8k + 1'b1;
+      if (stage[12]) begin
+        prod_pointer <= prod_pointer + 1'b1;
       end
     end
   end
@@ -240,58 +235,38 @@ module scv_presync
     end
   end
 
-  // Product delay lines: four taps, then the write of the new product
-  logic                          prod_en_2k;
-  logic                          prod_we_2k;
-  logic     [PROD_ADDR_2K_W-1:0] prod_addr_2k;
-  product_t                      prod_rdata_2k;
-  logic                          prod_en_8k;
-  logic                          prod_we_8k;
-  logic     [PROD_ADDR_8K_W-1:0] prod_addr_8k;
-  product_t                      prod_rdata_8k;
+  // Product delay line. Both lags share one RAM word, so the 2K products sit
+  // in the spare bits of the 8K line's macro instead of a flop array. Four 2K
+  // taps, four 8K taps, then the write of both new products.
+  logic                       prod_en;
+  logic                       prod_we;
+  logic     [PROD_ADDR_W-1:0] prod_addr;
+  product_t [            1:0] prod_rdata;
 
   always_comb begin
-    prod_en_2k   = |stage[8:4];
-    prod_we_2k   = stage[8];
-    prod_addr_2k = prod_pointer_2k;
+    prod_en   = |stage[12:4];
+    prod_we   = stage[12];
+    prod_addr = prod_pointer;
     for (int g = 0; g < NUM_GUARDS; g++) begin
       if (stage[4+g]) begin
-        prod_addr_2k = prod_pointer_2k - PROD_ADDR_2K_W'(guard_samples(0, g));
+        prod_addr = prod_pointer - PROD_ADDR_W'(guard_samples(0, g));
       end
-    end
-
-    prod_en_8k   = |stage[9:5];
-    prod_we_8k   = stage[9];
-    prod_addr_8k = prod_pointer_8k;
-    for (int g = 0; g < NUM_GUARDS; g++) begin
-      if (stage[5+g]) begin
-        prod_addr_8k = prod_pointer_8k - PROD_ADDR_8K_W'(guard_samples(1, g));
+      if (stage[8+g]) begin
+        prod_addr = prod_pointer - PROD_ADDR_W'(guard_samples(1, g));
       end
     end
   end
 
   scv_ram_sp #(
-      .DEPTH(PROD_DEPTH_2K),
-      .WIDTH(PROD_WORD_W)
-  ) u_product_line_2k (
+      .DEPTH(PROD_DEPTH),
+      .WIDTH(2 * PROD_WORD_W)
+  ) u_product_line (
       .clk  (clk),
-      .en   (prod_en_2k),
-      .we   (prod_we_2k),
-      .addr (prod_addr_2k),
-      .wdata(product_2k),
-      .rdata(prod_rdata_2k)
-  );
-
-  scv_ram_sp #(
-      .DEPTH(PROD_DEPTH_8K),
-      .WIDTH(PROD_WORD_W)
-  ) u_product_line_8k (
-      .clk  (clk),
-      .en   (prod_en_8k),
-      .we   (prod_we_8k),
-      .addr (prod_addr_8k),
-      .wdata(product_8k),
-      .rdata(prod_rdata_8k)
+      .en   (prod_en),
+      .we   (prod_we),
+      .addr (prod_addr),
+      .wdata({product_8k, product_2k}),
+      .rdata(prod_rdata)
   );
 
   // Running sums, one per hypothesis. A tap counts only once the product
@@ -307,19 +282,19 @@ module scv_presync
       for (int g = 0; g < NUM_GUARDS; g++) begin
         if (stage[6+g]) begin
           if (fill >= FILL_W'(guard_samples(0, g))) begin
-            sum_re[g] <= sum_re[g] + SUM_W'(product_2k.re) - SUM_W'(prod_rdata_2k.re);
-            sum_im[g] <= sum_im[g] + SUM_W'(product_2k.im) - SUM_W'(prod_rdata_2k.im);
+            sum_re[g] <= sum_re[g] + SUM_W'(product_2k.re) - SUM_W'(prod_rdata[0].re);
+            sum_im[g] <= sum_im[g] + SUM_W'(product_2k.im) - SUM_W'(prod_rdata[0].im);
           end else begin
             sum_re[g] <= sum_re[g] + SUM_W'(product_2k.re);
             sum_im[g] <= sum_im[g] + SUM_W'(product_2k.im);
           end
         end
-        if (stage[7+g]) begin
+        if (stage[10+g]) begin
           if (fill >= FILL_W'(guard_samples(1, g))) begin
             sum_re[NUM_GUARDS+g] <= sum_re[NUM_GUARDS+g] + SUM_W'(product_8k.re)
-                - SUM_W'(prod_rdata_8k.re);
+                - SUM_W'(prod_rdata[1].re);
             sum_im[NUM_GUARDS+g] <= sum_im[NUM_GUARDS+g] + SUM_W'(product_8k.im)
-                - SUM_W'(prod_rdata_8k.im);
+                - SUM_W'(prod_rdata[1].im);
           end else begin
             sum_re[NUM_GUARDS+g] <= sum_re[NUM_GUARDS+g] + SUM_W'(product_8k.re);
             sum_im[NUM_GUARDS+g] <= sum_im[NUM_GUARDS+g] + SUM_W'(product_8k.im);
@@ -338,13 +313,17 @@ module scv_presync
   assign restart = cmd.search && !search_last;
 
   // Peak trackers
-  logic        [NUM_HYPOTHESES-1:0]            peak_valid;
-  logic        [NUM_HYPOTHESES-1:0]            peak_confirmed;
-  logic        [NUM_HYPOTHESES-1:0][MAG_W-1:0] peak_metric;
-  logic        [NUM_HYPOTHESES-1:0][RSI_W-1:0] peak_index;
-  logic        [NUM_HYPOTHESES-1:0][RSI_W-1:0] peak_edge;
-  logic signed [NUM_HYPOTHESES-1:0][  SUM_W:0] peak_re;
-  logic signed [NUM_HYPOTHESES-1:0][  SUM_W:0] peak_im;
+  logic        [NUM_HYPOTHESES-1:0]              peak_valid;
+  logic        [NUM_HYPOTHESES-1:0]              peak_confirmed;
+  logic        [NUM_HYPOTHESES-1:0][  MAG_W-1:0] peak_metric;
+  logic        [NUM_HYPOTHESES-1:0][  RSI_W-1:0] peak_index;
+  logic        [NUM_HYPOTHESES-1:0][  RSI_W-1:0] peak_edge;
+  logic signed [NUM_HYPOTHESES-1:0][    SUM_W:0] peak_re;
+  logic signed [NUM_HYPOTHESES-1:0][    SUM_W:0] peak_im;
+  logic        [NUM_HYPOTHESES-1:0]              mul_valid;
+  logic        [NUM_HYPOTHESES-1:0][    SUM_W:0] mul_magnitude;
+  logic        [NUM_HYPOTHESES-1:0][COUNT_W-1:0] mul_count;
+  logic        [   SUM_W+COUNT_W:0]              mul_product;
 
   for (genvar h = 0; h < NUM_HYPOTHESES; h++) begin : g_hypothesis
     localparam int unsigned MODE = h / NUM_GUARDS;
@@ -352,9 +331,12 @@ module scv_presync
     localparam int unsigned GUARD = guard_samples(MODE, h % NUM_GUARDS);
 
     scv_presync_peak #(
-        .LAG  (LAG),
-        .GUARD(GUARD),
-        .SUM_W(SUM_W)
+        .LAG    (LAG),
+        .GUARD  (GUARD),
+        .SUM_W  (SUM_W),
+        .SLOT   (h),
+        .SLOTS  (NUM_HYPOTHESES),
+        .COUNT_W(COUNT_W)
     ) u_peak (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -371,8 +353,32 @@ module scv_presync
         .out_peak_index(peak_index[h]),
         .out_edge_index(peak_edge[h]),
         .out_peak_re   (peak_re[h]),
-        .out_peak_im   (peak_im[h])
+        .out_peak_im   (peak_im[h]),
+        .mul_valid     (mul_valid[h]),
+        .mul_magnitude (mul_magnitude[h]),
+        .mul_count     (mul_count[h]),
+        .mul_product   (mul_product)
     );
+  end
+
+  // Shared multiplier for the quiet-sample test. Each tracker uses it in its
+  // own cycle after a window closes, so at most one request is active.
+  logic [SUM_W:0] mul_a;
+  logic [COUNT_W-1:0] mul_b;
+
+  always_comb begin
+    mul_a = '0;
+    mul_b = '0;
+    for (int h = 0; h < NUM_HYPOTHESES; h++) begin
+      mul_a = mul_a | (mul_valid[h] ? mul_magnitude[h] : '0);
+      mul_b = mul_b | (mul_valid[h] ? mul_count[h] : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mul_valid != '0) begin
+      mul_product <= mul_a * mul_b;
+    end
   end
 
   // Latest window of every hypothesis, one cycle after its tracker reported
@@ -539,6 +545,10 @@ module scv_presync
   assert property (@(posedge clk) disable iff (!checks_on)
     (accept & pending & ~({NUM_HYPOTHESES{cordic_start}} & (NUM_HYPOTHESES'(1) << select))) == '0)
   else $error("scv_presync: event arrived while the previous one was pending");
+
+  a_one_multiply :
+  assert property (@(posedge clk) disable iff (!checks_on) $onehot0(mul_valid))
+  else $error("scv_presync: two trackers share a multiplier slot");
 
   a_result_pulse :
   assert property (@(posedge clk) disable iff (!checks_on) result_valid |=> !result_valid)

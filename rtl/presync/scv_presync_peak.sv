@@ -12,13 +12,17 @@
 // its own period. On a retry (wide) the repeat may be off by twice as much.
 // Position and correlation are averaged over the last two windows when both
 // were significant. After a significant peak the next window is shifted so
-// that the peak falls in its middle.
+// that the peak falls in its middle. The trackers share one multiplier, each
+// in its own cycle after a window closes (SLOT), and all report together.
 module scv_presync_peak
   import scv_pkg::*;
 #(
-    parameter int unsigned LAG   = 2048,
-    parameter int unsigned GUARD = 64,
-    parameter int unsigned SUM_W = 16
+    parameter int unsigned LAG     = 2048,
+    parameter int unsigned GUARD   = 64,
+    parameter int unsigned SUM_W   = 16,
+    parameter int unsigned SLOT    = 0,
+    parameter int unsigned SLOTS   = 1,
+    parameter int unsigned COUNT_W = 16
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -35,7 +39,17 @@ module scv_presync_peak
     output logic        [RSI_W-1:0] out_peak_index,
     output logic        [RSI_W-1:0] out_edge_index,
     output logic signed [  SUM_W:0] out_peak_re,
-    output logic signed [  SUM_W:0] out_peak_im
+    output logic signed [  SUM_W:0] out_peak_im,
+
+    // Shared multiplier, product registered outside
+    output logic                   mul_valid,
+    output logic [        SUM_W:0] mul_magnitude,
+    output logic [    COUNT_W-1:0] mul_count,
+    // Bits above this tracker's own sum width are zero, because its quiet
+    // count is narrower than the shared one
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [SUM_W+COUNT_W:0] mul_product
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   function automatic int unsigned isqrt(int unsigned value);
@@ -55,6 +69,7 @@ module scv_presync_peak
   localparam int unsigned MAG_W = SUM_W + 1;
   localparam int unsigned POS_W = $clog2(2 * PERIOD) + 1;
   localparam int unsigned MEAN_W = MAG_W + $clog2(2 * PERIOD) + 2;
+  localparam int unsigned ALIGN = SLOTS - 1 - SLOT;
   localparam logic signed [POS_W-1:0] POS_LAST = POS_W'(PERIOD - 1);
   localparam logic signed [POS_W-1:0] POS_MIDDLE = POS_W'(PERIOD / 2);
   localparam logic signed [POS_W-1:0] POS_LOW = -POS_W'(PERIOD / 2);
@@ -187,7 +202,6 @@ module scv_presync_peak
   logic signed [ IDX_W-1:0] edge_offset;
   logic        [MEAN_W-1:0] peak_weight;
   logic        [MEAN_W-1:0] mean_weight;
-  logic        [MEAN_W-1:0] quiet_peak_weight;
   logic        [MEAN_W-1:0] quiet_weight;
   logic                     quiet_enough;
   logic        [ IDX_W-1:0] half_width;
@@ -206,6 +220,45 @@ module scv_presync_peak
   assign center_repeats = (center_delta >= repeat_low) && (center_delta <= repeat_high);
   assign index_near = (index_delta >= TOLERANCE_LOW + TOLERANCE_LOW)
       && (index_delta <= TOLERANCE_HIGH + TOLERANCE_HIGH);
+
+  // Window close, delayed to this tracker's multiplier slot
+  logic           close_now;
+  logic [ SLOT:0] close_pipe;
+  logic           reported;
+  logic [ALIGN:0] report_pipe;
+
+  assign close_now      = !restart && valid_c && window_end;
+  assign close_pipe[0]  = close_now;
+  assign report_pipe[0] = reported;
+  assign out_valid      = report_pipe[ALIGN];
+
+  if (SLOT > 0) begin : g_slot_delay
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        close_pipe[SLOT:1] <= '0;
+      end else if (restart) begin
+        close_pipe[SLOT:1] <= '0;
+      end else begin
+        close_pipe[SLOT:1] <= close_pipe[SLOT-1:0];
+      end
+    end
+  end
+
+  if (ALIGN > 0) begin : g_report_align
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        report_pipe[ALIGN:1] <= '0;
+      end else if (restart) begin
+        report_pipe[ALIGN:1] <= '0;
+      end else begin
+        report_pipe[ALIGN:1] <= report_pipe[ALIGN-1:0];
+      end
+    end
+  end
+
+  assign mul_valid     = evaluate[1];
+  assign mul_magnitude = window_mag;
+  assign mul_count     = COUNT_W'(window_quiet_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,7 +305,6 @@ module scv_presync_peak
       evaluate           <= '0;
       peak_weight        <= '0;
       mean_weight        <= '0;
-      quiet_peak_weight  <= '0;
       quiet_weight       <= '0;
       quiet_enough       <= 1'b0;
       half_width         <= '0;
@@ -260,7 +312,7 @@ module scv_presync_peak
       center_delta       <= '0;
       index_delta        <= '0;
       significant        <= 1'b0;
-      out_valid          <= 1'b0;
+      reported           <= 1'b0;
       out_confirmed      <= 1'b0;
       out_metric         <= '0;
       out_peak_index     <= '0;
@@ -272,11 +324,11 @@ module scv_presync_peak
       out_peak_re        <= '0;
       out_peak_im        <= '0;
     end else begin
-      valid_a   <= in_valid;
-      valid_b   <= valid_a;
-      valid_c   <= valid_b;
-      out_valid <= 1'b0;
-      evaluate  <= {evaluate[5:1], 1'b0};
+      valid_a  <= in_valid;
+      valid_b  <= valid_a;
+      valid_c  <= valid_b;
+      reported <= 1'b0;
+      evaluate <= {evaluate[5:1], close_pipe[SLOT]};
 
       if (restart) begin
         position         <= '0;
@@ -334,7 +386,6 @@ module scv_presync_peak
           quiet_sum          <= '0;
           quiet_count        <= '0;
           position           <= '0;
-          evaluate[1]        <= 1'b1;
         end else begin
           mag_sum  <= mag_sum + MEAN_W'(mag_c);
           position <= position + 1'b1;
@@ -347,18 +398,17 @@ module scv_presync_peak
 
       // Evaluation 1: peak against twice the window mean, run width
       if (evaluate[1]) begin
-        peak_weight <= (MEAN_W'(window_mag) << LAG_LOG2) + (MEAN_W'(window_mag) << GUARD_LOG2);
-        mean_weight <= window_sum << 1;
-        quiet_peak_weight <= MEAN_W'(window_mag) * MEAN_W'(window_quiet_count);
+        peak_weight  <= (MEAN_W'(window_mag) << LAG_LOG2) + (MEAN_W'(window_mag) << GUARD_LOG2);
+        mean_weight  <= window_sum << 1;
         quiet_weight <= (window_quiet_sum << 2) + (window_quiet_sum >> 1);
         quiet_enough <= (window_quiet_count >= POS_W'(PERIOD / 4));
-        half_width <= (window_last - window_first) >> 1;
+        half_width   <= (window_last - window_first) >> 1;
       end
 
       // Evaluation 2: run centre
       if (evaluate[2]) begin
         significant <= window_ready && (peak_weight > mean_weight) && quiet_enough
-            && (quiet_peak_weight > quiet_weight)
+            && (MEAN_W'(mul_product) > quiet_weight)
             && (window_mag >= MAG_W'(PEAK_FLOOR));
         center <= window_first + half_width;
       end
@@ -416,7 +466,7 @@ module scv_presync_peak
         edge_offset <= signed'(window_edge - window_reference[IDX_W-1:0]);
       end
       if (evaluate[6] && !restart) begin
-        out_valid      <= 1'b1;
+        reported       <= 1'b1;
         out_peak_index <= window_reference + RSI_W'(peak_offset);
         out_edge_index <= window_reference + RSI_W'(edge_offset);
       end
@@ -437,6 +487,11 @@ module scv_presync_peak
   a_evaluation_between_samples :
   assert property (@(posedge clk) disable iff (!checks_on) (evaluate != '0) |-> !valid_c)
   else $error("scv_presync_peak: sample arrived during window evaluation");
+
+  a_count_width :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    mul_valid |-> (32'(window_quiet_count) < (32'(1) << COUNT_W)))
+  else $error("scv_presync_peak: quiet count wider than the shared multiplier");
 
   a_position_range :
   assert property (@(posedge clk) disable iff (!checks_on)
