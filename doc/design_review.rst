@@ -100,7 +100,8 @@ Where the covering test does not exist yet, the row says so.
      - minor
      - blank bit in the presync delay line, product zero when either sample is
        blanked
-     - ``unit-presync`` (impulse straddling the guard correlation, blanked)
+     - ``unit-presync`` (impulse straddling the guard correlation during a
+       blind search, blanked and not blanked, and with the wide retry window)
    * - R13
      - a monitor beat not taken is dropped while presented, breaking
        AXI4-Stream

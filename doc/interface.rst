@@ -154,7 +154,11 @@ sample after ``CTRL.ENABLE`` is set. For 2K blind acquisition the schedule is:
 The specification limit is valid soft bits within 14 symbols for 2K blind
 acquisition at 15 dB SNR, with up to +-64 carrier spacings and +-100 ppm of
 offset. A failed attempt retries with the integer search widened to +-129
-carriers and a wider timing window.
+carriers and a wider timing window. In the wider window the guard correlator
+confirms a peak whose position repeats one symbol period later within guard/4 +
+4 samples, where a first attempt needs guard/8 + 2 (for example 20 instead of
+10 samples at 2K, guard 1/32). The retry window stays on until the receiver is
+locked.
 
 The relock bound is the bound within which an enabled receiver, after the
 signal returns in either mode, delivers valid soft bits again: 2 x 14 symbols
@@ -416,6 +420,28 @@ widest frequency interpolator.
 ``AGC_TARGET`` is the wanted RMS level of the ADC input in units of 8 LSB of a
 12-bit ADC word. ``BLANK_FACTOR`` sets the blanker threshold at
 ``BLANK_FACTOR``/2 times the tracked envelope.
+
+The AGC measures the mean square of each component over blocks of 256 ADC
+samples and moves ``agc_word`` by the error to the target, shifted right by
+``AGC_SHIFT``. The word reads 2048 after a processing-domain reset, holds while
+the receiver is disabled and moves only at the end of a measured block. When a
+block clips with the word at 0 or 4095, ``STATUS`` shows the branch as AGC
+saturated until a block ends without that condition. The word then stays at its
+limit, ``CLIP0`` or ``CLIP1`` counts every clipped ADC word of an enabled
+receiver, and the samples keep flowing, so the receiver carries on with the
+clipped signal.
+
+A sample whose L1 magnitude (abs(I) + abs(Q) at zero IF, abs(I) at low IF,
+after DC removal) is above the blanker threshold is set to zero and flagged
+when ``BLANK_ENABLE`` is set. A sample exactly at the threshold is kept. The
+flag travels with the sample, the guard correlator ignores flagged samples, and
+the number of samples of an FFT window in which either branch was blanked
+enters the symbol's tag.
+
+With ``IQ_ENABLE`` at zero IF the front corrects a gain mismatch of up to
++-1 dB and a phase error of up to +-5 degrees between the I and Q arms of
+each branch. From 60,000 ADC samples after enable the image of a full-band
+signal lies at least 40 dB below it. The correction is off at low IF.
 
 With ``PARITY`` = 0 a symbol whose count is even uses the symbol permutation in
 the even-symbol direction. Firmware sets ``PARITY`` once it has found the frame
