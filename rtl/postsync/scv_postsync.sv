@@ -238,6 +238,7 @@ module scv_postsync
   logic signed [   INT_OFS_W-1:0]            best_shift;
   logic        [    METRIC_W-1:0]            best_metric;
   logic                                      search_half;
+  logic                                      peak_clear;
   logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] cpe_re;
   logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] cpe_im;
   logic signed [             1:0][SUM_W-1:0] half_re;
@@ -268,7 +269,8 @@ module scv_postsync
       .in_im        (search_im),
       .done         (search_done),
       .best_shift   (best_shift),
-      .best_metric  (best_metric)
+      .best_metric  (best_metric),
+      .peak_clear   (peak_clear)
   );
 
   scv_ps_pilots #(
@@ -464,7 +466,7 @@ module scv_postsync
 
         ST_SEARCH: begin
           if (search_done) begin
-            if (search_prev_ok) begin
+            if (search_prev_ok && peak_clear) begin
               int_found      <= 1'b1;
               applied_offset <= tag.int_offset + best_shift;
             end

@@ -24,7 +24,8 @@ module scv_ps_search
     input  logic signed [NUM_BRANCHES-1:0][Y_W-1:0] in_im,
     output logic                                    done,
     output logic signed [     SHIFT_W-1:0]          best_shift,
-    output logic        [    METRIC_W-1:0]          best_metric
+    output logic        [    METRIC_W-1:0]          best_metric,
+    output logic                                    peak_clear
 );
 
   localparam int unsigned MAP_DEPTH = 2 * MAX_FFT_SIZE;
@@ -33,6 +34,7 @@ module scv_ps_search
   localparam int unsigned ACC_W = Q_W + 9;
   localparam int unsigned MAG_W = ACC_W + 1;
   localparam int unsigned SUM_W = MAG_W + 3;
+  localparam int unsigned TOTAL_W = SUM_W + 9;
 
   typedef struct packed {
     logic                                    dummy;
@@ -253,22 +255,50 @@ module scv_ps_search
     end
   end
 
+  // A peak counts only at three times the mean over all shifts (the sum over
+  // 257 or 259 shifts is taken as 256 means). Noise alone reaches about twice
+  // the mean, so an offset just outside the window is not taken for one inside.
+  logic               last_seen;
+  logic               floor_ready;
+  logic [TOTAL_W-1:0] total_sum;
+  logic [TOTAL_W-1:0] floor_x3;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      have_best  <= 1'b0;
-      best_sum   <= '0;
-      best_shift <= '0;
-      done       <= 1'b0;
+      have_best   <= 1'b0;
+      best_sum    <= '0;
+      best_shift  <= '0;
+      total_sum   <= '0;
+      last_seen   <= 1'b0;
+      floor_ready <= 1'b0;
+      floor_x3    <= '0;
+      peak_clear  <= 1'b0;
+      done        <= 1'b0;
     end else if (clear) begin
-      have_best <= 1'b0;
-      best_sum  <= '0;
-      done      <= 1'b0;
+      have_best   <= 1'b0;
+      best_sum    <= '0;
+      total_sum   <= '0;
+      last_seen   <= 1'b0;
+      floor_ready <= 1'b0;
+      peak_clear  <= 1'b0;
+      done        <= 1'b0;
     end else begin
-      done <= shift_valid && shift_search_end;
+      last_seen   <= shift_valid && shift_search_end;
+      floor_ready <= last_seen;
+      done        <= floor_ready;
+      if (shift_valid) begin
+        total_sum <= total_sum + TOTAL_W'(shift_metric);
+      end
       if (shift_valid && (!have_best || (shift_metric > best_sum))) begin
         have_best  <= 1'b1;
         best_sum   <= shift_metric;
         best_shift <= shift_value;
+      end
+      if (last_seen) begin
+        floor_x3 <= total_sum + (total_sum << 1);
+      end
+      if (floor_ready) begin
+        peak_clear <= (TOTAL_W'(best_sum) << 8) >= floor_x3;
       end
     end
   end
@@ -278,6 +308,9 @@ module scv_ps_search
 `ifndef SYNTHESIS
   a_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid);
+
+  a_done_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(last_seen, 2));
 `endif
 
 endmodule

@@ -48,6 +48,12 @@ class Scenario:
             add(128, 128, 0)
             add(-64, 0, 1, restart=1)
             add(-64, 0, 1)
+            # One carrier outside the narrow window: no peak stands out and
+            # nothing is found. Both symbols restart the pilot history, because
+            # the CPE of misaligned pilots is noise that the model cannot
+            # match to the LSB.
+            add(-129, 0, 1, restart=1)
+            add(-129, 0, 1, restart=1)
         elif name.endswith("small"):
             # Small build: no search, the window moves and the drift turns the ramp
             add(0, 0, 0, restart=1, drift=0)
@@ -105,7 +111,8 @@ class Scenario:
 
             # Reference model of the unit
             searched = step["search"] == 1
-            int_valid = searched and search_state == (self.mode, step["tag_offset"])
+            in_window = abs(step["true"] - step["tag_offset"]) <= (129 if step["wide"] else 128)
+            int_valid = searched and in_window and search_state == (self.mode, step["tag_offset"])
             search_state = (self.mode, step["tag_offset"]) if searched else None
             applied = step["true"] if int_valid else step["tag_offset"]
             tau = win_offset + drift_acc / 1024.0
