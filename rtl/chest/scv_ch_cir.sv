@@ -43,9 +43,7 @@ module scv_ch_cir
 );
 
   localparam int unsigned PDP_W = 16;
-  localparam int unsigned PDP_AW = $clog2(PDP_DEPTH);
   localparam int unsigned GRID_FIFO = 16;
-  localparam int unsigned SUM_W = PDP_W + PDP_AW;
   // A path counts from 1/32 of the strongest (-15 dB), so a -10 dB pre-echo
   // is kept even when it falls between two bins of the grid transform
   localparam int unsigned THRESHOLD_SHIFT = 5;
@@ -214,148 +212,44 @@ module scv_ch_cir
     end
   end
 
-  // Profile RAM: read-modify-write in READ, two reads per bin in SCAN
-  logic              pdp_en;
-  logic              pdp_we;
-  logic [PDP_AW-1:0] pdp_addr;
-  logic [ PDP_W-1:0] pdp_wdata;
-  logic [ PDP_W-1:0] pdp_rdata;
-  logic [       2:0] rmw_pipe;
-  logic [ PDP_W-1:0] rmw_power     [2];
-  logic [PDP_AW-1:0] rmw_addr      [3];
-  logic [ PDP_W-1:0] pdp_max;
-  logic              scan_read;
-  logic              scan_lag_read;
-  logic [ BIN_W-1:0] scan_index;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rmw_pipe <= '0;
-    end else begin
-      rmw_pipe <= {rmw_pipe[1:0], power_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rmw_power[0] <= power;
-    rmw_power[1] <= rmw_power[0];
-    rmw_addr[0]  <= PDP_AW'(power_index);
-    rmw_addr[1]  <= rmw_addr[0];
-    rmw_addr[2]  <= rmw_addr[1];
-    if (pdp_fresh) begin
-      pdp_wdata <= rmw_power[1];
-    end else begin
-      pdp_wdata <= pdp_rdata - (pdp_rdata >> 2) + (rmw_power[1] >> 2);
-    end
-  end
-
-  always_comb begin
-    pdp_en   = power_valid || rmw_pipe[2] || scan_read || scan_lag_read;
-    pdp_we   = rmw_pipe[2];
-    pdp_addr = PDP_AW'(power_index);
-    if (rmw_pipe[2]) begin
-      pdp_addr = rmw_addr[2];
-    end else if (scan_read) begin
-      pdp_addr = PDP_AW'(scan_index);
-    end else if (scan_lag_read) begin
-      pdp_addr = PDP_AW'(scan_index - window_bins - 1'b1);
-    end
-  end
-
-  scv_ram_sp #(
-      .DEPTH(PDP_DEPTH),
-      .WIDTH(PDP_W)
-  ) u_pdp (
-      .clk  (clk),
-      .en   (pdp_en),
-      .we   (pdp_we),
-      .addr (pdp_addr),
-      .wdata(pdp_wdata),
-      .rdata(pdp_rdata)
-  );
-
-  // Scan: threshold crossings and the strongest guard-length window
-  logic [      1:0] scan_pipe;
-  logic [      1:0] lag_pipe;
-  logic [BIN_W-1:0] scan_at          [2];
-  logic [PDP_W-1:0] scan_value;
-  logic             scan_value_valid;
-  logic [BIN_W-1:0] scan_value_index;
-  logic [SUM_W-1:0] window_sum;
-  logic             window_updated;
-  logic [BIN_W-1:0] window_index;
-  logic [SUM_W-1:0] best_sum;
-  logic [BIN_W-1:0] best_end;
+  // Profile and scan
+  logic             write_done;
+  logic [PDP_W-1:0] write_value;
+  logic [PDP_W-1:0] pdp_max;
+  logic             scan_read;
+  logic             scan_lag_read;
+  logic [BIN_W-1:0] scan_index;
+  logic             scan_idle;
+  logic             found;
   logic [BIN_W-1:0] first_bin;
   logic [BIN_W-1:0] last_bin;
-  logic             found;
-  logic [PDP_W-1:0] threshold;
+  logic [BIN_W-1:0] best_end;
   logic             scan_done;
 
-  assign threshold = pdp_max >> THRESHOLD_SHIFT;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_pipe <= '0;
-      lag_pipe  <= '0;
-    end else begin
-      scan_pipe <= {scan_pipe[0], scan_read};
-      lag_pipe  <= {lag_pipe[0], scan_lag_read};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    scan_at[0] <= scan_index;
-    scan_at[1] <= scan_at[0];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_value       <= '0;
-      scan_value_valid <= 1'b0;
-      scan_value_index <= '0;
-      window_sum       <= '0;
-      window_updated   <= 1'b0;
-      window_index     <= '0;
-      best_sum         <= '0;
-      best_end         <= '0;
-      first_bin        <= '0;
-      last_bin         <= '0;
-      found            <= 1'b0;
-    end else if (state == CIR_READ) begin
-      scan_value_valid <= 1'b0;
-      window_updated   <= 1'b0;
-      window_sum       <= '0;
-      best_sum         <= '0;
-      best_end         <= '0;
-      found            <= 1'b0;
-    end else begin
-      scan_value_valid <= 1'b0;
-      window_updated   <= 1'b0;
-      if (scan_pipe[1]) begin
-        scan_value       <= pdp_rdata;
-        scan_value_index <= scan_at[1];
-        scan_value_valid <= 1'b1;
-        if (pdp_rdata >= threshold) begin
-          if (!found) begin
-            first_bin <= scan_at[1];
-          end
-          found    <= 1'b1;
-          last_bin <= scan_at[1];
-        end
-      end
-      // The bin leaving the window arrives one cycle after the one entering it
-      if (scan_value_valid) begin
-        window_sum     <= window_sum + SUM_W'(scan_value) - (lag_pipe[1] ? SUM_W'(pdp_rdata) : '0);
-        window_updated <= 1'b1;
-        window_index   <= scan_value_index;
-      end
-      if (window_updated && (window_sum > best_sum)) begin
-        best_sum <= window_sum;
-        best_end <= window_index;
-      end
-    end
-  end
+  scv_ch_pdp #(
+      .PDP_DEPTH(PDP_DEPTH),
+      .PDP_W    (PDP_W)
+  ) u_pdp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fresh        (pdp_fresh),
+      .power_valid  (power_valid),
+      .power        (power),
+      .power_index  ($clog2(PDP_DEPTH)'(power_index)),
+      .write_done   (write_done),
+      .write_value  (write_value),
+      .scan_clear   (state == CIR_READ),
+      .scan_read    (scan_read),
+      .scan_lag_read(scan_lag_read),
+      .scan_index   (scan_index),
+      .window_bins  (window_bins),
+      .threshold    (pdp_max >> THRESHOLD_SHIFT),
+      .scan_idle    (scan_idle),
+      .found        (found),
+      .first_bin    (first_bin),
+      .last_bin     (last_bin),
+      .best_end     (best_end)
+  );
 
   // Bins of the interval to samples relative to the reference origin
   function automatic logic signed [WIN_OFS_W-1:0] to_samples(logic signed [BIN_W:0] count);
@@ -368,7 +262,13 @@ module scv_ch_cir
   logic signed [     BIN_W:0] target_bins;
   logic        [   BIN_W-1:0] spread_bins;
   logic        [SPREAD_W-1:0] spread_samples;
-  logic signed [     BIN_W:0] centre_bins;
+  logic        [SPREAD_W+1:0] spread_scaled;
+
+  // The thresholds count samples of the 8K mode, so a 2K spread counts four
+  // times before the compare and one register set serves both modes
+  assign spread_scaled = (pdp_mode == MODE_8K) ? (SPREAD_W + 2)'(spread_samples)
+                                               : (SPREAD_W + 2)'(spread_samples) << 2;
+  logic signed [BIN_W:0] centre_bins;
 
   // Sequencing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -497,10 +397,10 @@ module scv_ch_cir
           if (aux_req_valid && aux_req_ready) begin
             issued <= issued + 1'b1;
           end
-          if (rmw_pipe[2]) begin
+          if (write_done) begin
             returned <= returned + 1'b1;
-            if (pdp_wdata > pdp_max) begin
-              pdp_max <= pdp_wdata;
+            if (write_value > pdp_max) begin
+              pdp_max <= write_value;
             end
             if (returned + 1'b1 == size) begin
               pdp_fresh  <= 1'b0;
@@ -526,8 +426,7 @@ module scv_ch_cir
                 scan_index <= scan_index + 1'b1;
               end
             end
-          end else if (scan_pipe == '0 && lag_pipe == '0 && !scan_read && !scan_lag_read
-                       && !scan_value_valid && !window_updated) begin
+          end else if (scan_idle && !scan_read && !scan_lag_read) begin
             result_step <= '0;
             state       <= CIR_RESULT;
           end
@@ -558,13 +457,13 @@ module scv_ch_cir
               centre <= to_samples(centre_bins) + cir_offset;
             end
             result.spread <= spread_samples;
-            if (spread_samples < spread_thr[0]) begin
+            if (spread_scaled < (SPREAD_W + 2)'(spread_thr[0])) begin
               auto_set      <= 2'd0;
               result.fi_set <= 2'd0;
-            end else if (spread_samples < spread_thr[1]) begin
+            end else if (spread_scaled < (SPREAD_W + 2)'(spread_thr[1])) begin
               auto_set      <= 2'd1;
               result.fi_set <= 2'd1;
-            end else if (spread_samples < spread_thr[2]) begin
+            end else if (spread_scaled < (SPREAD_W + 2)'(spread_thr[2])) begin
               auto_set      <= 2'd2;
               result.fi_set <= 2'd2;
             end else begin
@@ -590,9 +489,6 @@ module scv_ch_cir
   a_start_hold :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
     (cir_start_valid && !cir_start_ready) |=> cir_start_valid);
-
-  a_pdp_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rmw_pipe[2] && power_valid));
 
   a_grid_room :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,8 +1,9 @@
 // Pilot store: the last two scattered pilots of every grid carrier and
 // branch, with the low bits of their symbol counts, and the linear temporal
-// interpolation between them. An update reads its entry in the cycle after
-// the grid cell is taken and writes it two cycles later. Interpolation reads
-// use the first cycle of the beat, so the single port never sees two users.
+// interpolation between them. Every command to the RAM is registered, so in
+// each four-cycle beat the port sees the interpolation read in cycle 1, the
+// update read in cycle 2 and the write of the previous beat's update in
+// cycle 3.
 module scv_ch_pilot_store
   import scv_pkg::*;
 #(
@@ -53,9 +54,10 @@ module scv_ch_pilot_store
     return ref_bit ? -CHAN_W'(quarter) : CHAN_W'(quarter);
   endfunction
 
-  // Update: read, then write two cycles later. Updates come at most once
-  // per beat, so the captured request stays put until its write.
-  logic          [             2:0] update_pipe;
+  // Update: read, then write in the next beat
+  localparam int unsigned UPDATE_LAT = 6;
+
+  logic          [  UPDATE_LAT-1:0] update_pipe;
   logic          [     INDEX_W-1:0] update_index_q;
   logic                             update_pilot_q;
   logic                             update_restart_q;
@@ -66,7 +68,7 @@ module scv_ch_pilot_store
     if (!rst_n) begin
       update_pipe <= '0;
     end else begin
-      update_pipe <= {update_pipe[1:0], update_valid};
+      update_pipe <= {update_pipe[UPDATE_LAT-2:0], update_valid};
     end
   end
 
@@ -83,9 +85,11 @@ module scv_ch_pilot_store
     end
   end
 
-  entry_t ram_rdata;
-  entry_t new_entry;
-  logic   update_write;
+  entry_t               ram_rdata;
+  entry_t               new_entry;
+  entry_t               write_entry_q;
+  logic   [INDEX_W-1:0] write_index_q;
+  logic                 write_needed_q;
 
   always_comb begin
     new_entry             = ram_rdata;
@@ -98,21 +102,40 @@ module scv_ch_pilot_store
     if (update_restart_q) begin
       new_entry.older_valid = 1'b0;
     end
-    update_write = update_pipe[2] && (update_pilot_q || update_restart_q);
   end
 
-  logic               ram_en;
-  logic               ram_we;
-  logic [INDEX_W-1:0] ram_addr;
+  // The read data of an update arrives as the next update is taken, so the
+  // request moves to its own write registers there
+  always_ff @(posedge clk) begin
+    if (update_pipe[3]) begin
+      write_entry_q  <= new_entry;
+      write_index_q  <= update_index_q;
+      write_needed_q <= update_pilot_q || update_restart_q;
+    end
+  end
 
-  always_comb begin
-    ram_en   = read_valid || update_pipe[0] || update_write;
-    ram_we   = update_write;
-    ram_addr = read_index;
-    if (update_pipe[0]) begin
-      ram_addr = update_index_q;
-    end else if (update_write) begin
-      ram_addr = update_index_q;
+  // RAM commands
+  logic               ram_en_q;
+  logic               ram_we_q;
+  logic [INDEX_W-1:0] ram_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_en_q <= 1'b0;
+      ram_we_q <= 1'b0;
+    end else begin
+      ram_en_q <= read_valid || update_pipe[0] || (update_pipe[UPDATE_LAT-1] && write_needed_q);
+      ram_we_q <= !read_valid && !update_pipe[0] && update_pipe[UPDATE_LAT-1] && write_needed_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      ram_addr_q <= read_index;
+    end else if (update_pipe[0]) begin
+      ram_addr_q <= update_index_q;
+    end else begin
+      ram_addr_q <= write_index_q;
     end
   end
 
@@ -121,39 +144,43 @@ module scv_ch_pilot_store
       .WIDTH(ENTRY_W)
   ) u_store (
       .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(new_entry),
+      .en   (ram_en_q),
+      .we   (ram_we_q),
+      .addr (ram_addr_q),
+      .wdata(write_entry_q),
       .rdata(ram_rdata)
   );
 
-  assign update_done = update_pipe[2];
+  assign update_done = update_pipe[UPDATE_LAT-1];
 
   // Interpolation: weights (4 - d, d) in quarters between the two pilots
-  logic [1:0] read_pipe;
-  logic [7:0] read_time_q[2];
-  logic       use_linear;
-  logic       use_newer;
+  localparam int unsigned READ_LAT = 3;
+
+  logic [READ_LAT-1:0] read_pipe;
+  logic [         7:0] read_time_q[READ_LAT];
+  logic                use_linear;
+  logic                use_newer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pipe <= '0;
     end else begin
-      read_pipe <= {read_pipe[0], read_valid};
+      read_pipe <= {read_pipe[READ_LAT-2:0], read_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     read_time_q[0] <= read_time;
-    read_time_q[1] <= read_time_q[0];
+    for (int i = 1; i < READ_LAT; i++) begin
+      read_time_q[i] <= read_time_q[i-1];
+    end
   end
 
   logic [7:0] since_older;
   logic [7:0] span;
 
   always_comb begin
-    since_older = read_time_q[1] - ram_rdata.older_time;
+    since_older = read_time_q[READ_LAT-1] - ram_rdata.older_time;
     span = ram_rdata.newer_time - ram_rdata.older_time;
     use_linear  = ram_rdata.older_valid && ram_rdata.newer_valid && (span == 8'd4)
                 && (since_older <= 8'd4);
@@ -171,7 +198,7 @@ module scv_ch_pilot_store
     if (!rst_n) begin
       mix_valid <= 1'b0;
     end else begin
-      mix_valid <= read_pipe[1];
+      mix_valid <= read_pipe[READ_LAT-1];
     end
   end
 
@@ -239,7 +266,8 @@ module scv_ch_pilot_store
 `ifndef SYNTHESIS
   a_no_port_clash :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(read_valid && (update_pipe[0] || update_write)));
+    !(read_valid && update_pipe[0])
+    && !((read_valid || update_pipe[0]) && update_pipe[UPDATE_LAT-1] && write_needed_q));
 
   a_update_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) update_valid |=> !update_valid [* 3]);

@@ -63,11 +63,9 @@ module scv_chest
   localparam int unsigned SSF_DEPTH = 32;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned GRID_DEPTH = 8;
-  localparam int unsigned FIR_LAT = 5;
   localparam int unsigned ROT_LAT = 4;
-  localparam int unsigned CELL_LAT = FIR_LAT + 1 + ROT_LAT;
+  localparam int unsigned READ_LAT = 3;
   localparam int unsigned TURN_BITS = 24;
-  localparam int unsigned STEP_HALF = TURN_BITS / 2;
   localparam int unsigned CIR_BIN_W = $clog2(MAX_FFT_SIZE / 2) + 1;
   localparam int unsigned FILL_STEPS = FI_TAPS / 2 + 1;
   localparam int unsigned FLUSH_HOLD = 8;
@@ -85,12 +83,6 @@ module scv_chest
     logic [IDX_W-1:0] index;
     delay_word_t      word;
   } ssf_t;
-
-  typedef struct packed {
-    delay_word_t word;
-    logic        first;
-    logic        last;
-  } pipe_t;
 
   typedef scv_chan_val_t [NUM_BRANCHES-1:0] grid_t;
 
@@ -119,6 +111,7 @@ module scv_chest
   scv_tag_t                           slot_tag        [SLOTS];
   logic     [              SLOTS-1:0] slot_valid;
   logic     [              IDX_W-1:0] slot_cells      [SLOTS];
+  logic     [              IDX_W-1:0] slot_last_data  [SLOTS];
   logic     [                G_W-1:0] slot_grid       [SLOTS];
 
   // Input side
@@ -142,6 +135,7 @@ module scv_chest
   logic     [                    1:0] out_slot;
   scv_tag_t                           out_tag;
   logic     [              IDX_W-1:0] out_cells;
+  logic     [              IDX_W-1:0] out_last_data;
   logic     [                G_W-1:0] out_grid;
   logic     [                    1:0] out_set;
   logic     [              IDX_W-1:0] out_index;
@@ -179,7 +173,14 @@ module scv_chest
                              && (!in_cell.hdr.first || start_ok));
   assign accept = in_valid && in_ready && !flush;
 
-  assign take_first = accept && !skip && in_cell.hdr.first;
+  // After a flush ctrl starts every deliverable symbol with a restart, so a
+  // deliverable symbol without one was already in flight at the flush and is
+  // skipped whole, because its pilots belong to the old epoch
+  logic stale_first;
+
+  assign stale_first = in_cell.hdr.first && pending_restart && !in_cell.hdr.tag.flags.restart
+                     && in_cell.hdr.tag.flags.deliver;
+  assign take_first = accept && !skip && in_cell.hdr.first && !stale_first;
   assign start_slot = next_slot(in_slot);
   assign start_restart = in_cell.hdr.tag.flags.restart || pending_restart;
   assign out_starts = take_first && !start_restart && slot_valid[start_slot];
@@ -189,7 +190,7 @@ module scv_chest
   logic [IDX_W-1:0] cell_index;
   logic [  G_W-1:0] cell_grid;
 
-  assign cell_kept  = accept && !skip && (in_cell.hdr.first || in_active);
+  assign cell_kept  = accept && !skip && ((in_cell.hdr.first && !stale_first) || in_active);
   assign cell_slot  = in_cell.hdr.first ? start_slot : in_slot;
   assign cell_index = in_cell.hdr.first ? '0 : in_index;
   assign cell_grid  = in_cell.hdr.first ? '0 : in_grid;
@@ -209,9 +210,10 @@ module scv_chest
     if (!rst_n) begin
       slot_valid <= '0;
       for (int s = 0; s < SLOTS; s++) begin
-        slot_tag[s]   <= '0;
-        slot_cells[s] <= '0;
-        slot_grid[s]  <= '0;
+        slot_tag[s]       <= '0;
+        slot_cells[s]     <= '0;
+        slot_last_data[s] <= '0;
+        slot_grid[s]      <= '0;
       end
       in_active       <= 1'b0;
       in_done         <= 1'b0;
@@ -238,6 +240,9 @@ module scv_chest
       if (accept && skip && in_cell.hdr.last) begin
         skip <= 1'b0;
       end
+      if (accept && !skip && stale_first && !in_cell.hdr.last) begin
+        skip <= 1'b1;
+      end
 
       if (take_first) begin
         if (start_restart) begin
@@ -254,6 +259,9 @@ module scv_chest
       end
 
       if (cell_kept) begin
+        if (in_cell.hdr.kind == CELL_DATA) begin
+          slot_last_data[cell_slot] <= cell_index;
+        end
         in_index <= cell_index + 1'b1;
         in_grid  <= cell_grid + G_W'(in_cell.hdr.grid);
         if (in_cell.hdr.last) begin
@@ -298,16 +306,26 @@ module scv_chest
       .grid_h(grid_h)
   );
 
+  // Updates of the previous symbol can still be in flight when a symbol
+  // starts, so their completions are skipped before counting the new ones
+  logic [2:0] stale_updates;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grid_written    <= '0;
       updates_pending <= '0;
+      stale_updates   <= '0;
     end else begin
       updates_pending <= updates_pending + 3'(update_valid) - 3'(update_done);
       if (take_first) begin
-        grid_written <= '0;
+        grid_written  <= '0;
+        stale_updates <= updates_pending - 3'(update_done);
       end else if (update_done) begin
-        grid_written <= grid_written + 1'b1;
+        if (stale_updates != '0) begin
+          stale_updates <= stale_updates - 1'b1;
+        end else begin
+          grid_written <= grid_written + 1'b1;
+        end
       end
     end
   end
@@ -335,6 +353,10 @@ module scv_chest
 
   logic                       delay_read;
   logic        [DELAY_AW-1:0] delay_addr;
+  logic                       delay_en_q;
+  logic                       delay_we_q;
+  logic        [DELAY_AW-1:0] delay_addr_q;
+  delay_word_t                delay_wdata_q;
   delay_word_t                delay_rdata;
 
   // A cell of m may overwrite its slot only once m-3 has been read past it
@@ -348,15 +370,32 @@ module scv_chest
     end
   end
 
+  // The macros see their command one cycle after the decision, so the
+  // same-slot compare and the address mux stay off the macro pins
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_en_q <= 1'b0;
+      delay_we_q <= 1'b0;
+    end else begin
+      delay_en_q <= delay_read || ssf_pop;
+      delay_we_q <= ssf_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    delay_addr_q  <= delay_addr;
+    delay_wdata_q <= ssf_head.word;
+  end
+
   scv_ram_sp #(
       .DEPTH(DELAY_DEPTH),
       .WIDTH($bits(delay_word_t))
   ) u_delay (
       .clk  (clk),
-      .en   (delay_read || ssf_pop),
-      .we   (ssf_pop),
-      .addr (delay_addr),
-      .wdata(ssf_head.word),
+      .en   (delay_en_q),
+      .we   (delay_we_q),
+      .addr (delay_addr_q),
+      .wdata(delay_wdata_q),
       .rdata(delay_rdata)
   );
 
@@ -416,18 +455,19 @@ module scv_chest
   logic                                          fill_repeat;
   logic                                          cell_shift;
   logic                                          cell_shift_pop;
-  logic          [             1:0]              read_pipe;
+  logic          [    READ_LAT-1:0]              read_pipe;
   delay_word_t                                   cell_word;
   logic                                          cell_valid;
   logic                                          cell_first;
   logic                                          cell_last;
-  logic          [       IDX_W-1:0]              read_index_q   [2];
+  logic                                          cell_last_data;
+  logic          [       IDX_W-1:0]              read_index_q   [READ_LAT];
 
   assign fill_pop = out_active && (fill_step == '0) && !grid_empty && (out_grid != '0);
   assign fill_repeat = out_active && (fill_step != '0) && (32'(fill_step) < FILL_STEPS)
                      && ((grid_consumed == out_grid) || !grid_empty);
 
-  assign cell_valid = read_pipe[1];
+  assign cell_valid = read_pipe[READ_LAT-1];
   assign cell_word = delay_rdata;
   assign cell_shift = cell_valid && cell_word.grid && first_grid_seen;
   assign cell_shift_pop = cell_shift && (grid_consumed != out_grid);
@@ -476,6 +516,7 @@ module scv_chest
       out_slot        <= '0;
       out_tag         <= '0;
       out_cells       <= '0;
+      out_last_data   <= '0;
       out_grid        <= '0;
       out_set         <= '0;
       out_index       <= '0;
@@ -489,9 +530,10 @@ module scv_chest
       step_cell       <= '0;
       step_grid       <= '0;
       grid_phase      <= '0;
-      read_index_q[0] <= '0;
-      read_index_q[1] <= '0;
-      out_finish      <= 1'b0;
+      for (int i = 0; i < READ_LAT; i++) begin
+        read_index_q[i] <= '0;
+      end
+      out_finish <= 1'b0;
     end else begin
       // The rest of the incoming symbol is skipped after a flush, so its
       // pilots never settle and the leaving symbol reads the store as it is
@@ -501,11 +543,13 @@ module scv_chest
         out_finish <= 1'b0;
       end
 
-      read_pipe       <= {read_pipe[0], delay_read};
+      read_pipe       <= {read_pipe[READ_LAT-2:0], delay_read};
       read_index_q[0] <= out_index;
-      read_index_q[1] <= read_index_q[0];
-      grid_inflight   <= grid_inflight + 3'(store_read) - 3'(grid_push);
-      step_grid       <= step_cell + (step_cell << 1);
+      for (int i = 1; i < READ_LAT; i++) begin
+        read_index_q[i] <= read_index_q[i-1];
+      end
+      grid_inflight <= grid_inflight + 3'(store_read) - 3'(grid_push);
+      step_grid     <= step_cell + (step_cell << 1);
       if (grid_valid) begin
         grid_phase <= grid_phase + step_grid;
       end
@@ -515,6 +559,7 @@ module scv_chest
         out_slot <= start_slot;
         out_tag <= slot_tag[start_slot];
         out_cells <= slot_cells[start_slot];
+        out_last_data <= slot_last_data[start_slot];
         out_grid <= slot_grid[start_slot];
         out_set <= slot_tag[start_slot].cfg.fi_auto ? auto_set : slot_tag[start_slot].cfg.fi_set;
         step_cell       <= (slot_tag[start_slot].cfg.mode == MODE_8K)
@@ -555,104 +600,50 @@ module scv_chest
     end
   end
 
-  // Coefficients for the cell's phase between grid carriers
-  logic [                1:0]              coeff_phase;
-  logic [$clog2(FI_ROWS)-1:0]              coeff_row;
-  logic [        FI_TAPS-1:0][COEFF_W-1:0] coeff;
+  // Frequency interpolation and the centring turned back
+  logic    [1:0] coeff_phase;
+  chcell_t       cell_out;
 
   always_comb begin
     coeff_phase = '0;
     if (!cell_word.grid && first_grid_seen) begin
       coeff_phase = (cell_phase == 2'd2) ? 2'd2 : cell_phase + 2'd1;
     end
-    coeff_row = $clog2(FI_ROWS)'(out_set * 2'(FI_PHASES)) + $clog2(FI_ROWS)'(coeff_phase);
   end
 
-  scv_rom #(
-      .DEPTH   (FI_ROWS),
-      .WIDTH   (FI_TAPS * COEFF_W),
-      .CONTENTS(FI_COEFF)
-  ) u_coeff (
-      .clk  (clk),
-      .en   (cell_valid),
-      .addr (coeff_row),
-      .rdata(coeff)
+  assign cell_first     = (read_index_q[READ_LAT-1] == '0);
+  assign cell_last      = (read_index_q[READ_LAT-1] + 1'b1 == out_cells);
+  assign cell_last_data = (read_index_q[READ_LAT-1] == out_last_data);
+
+  scv_ch_fi #(
+      .TURN_BITS(TURN_BITS)
+  ) u_fi (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (cell_valid),
+      .in_carrier  (cell_word.carrier),
+      .in_kind     (cell_word.kind),
+      .in_ref_bit  (cell_word.ref_bit),
+      .in_grid     (cell_word.grid),
+      .in_y        (cell_word.y),
+      .in_first    (cell_first),
+      .in_last     (cell_last),
+      .in_last_data(cell_last_data),
+      .in_phase    (coeff_phase),
+      .set         (out_set),
+      .step        (step_cell),
+      .taps        (taps),
+      .tag         (out_tag),
+      .out_valid   (cell_push),
+      .out_cell    (cell_out)
   );
-
-  grid_t fir_h;
-  grid_t cell_h;
-
-  for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_fir
-    scv_ch_fir u_fir (
-        .clk  (clk),
-        .taps (taps[b]),
-        .coeff(coeff),
-        .h    (fir_h[b])
-    );
-  end
-
-  // Undo the centring at the cell's own carrier, angle -k centre / N
-  logic [          TURN_BITS-1:0] neg_step;
-  logic [          TURN_BITS-1:0] angle_lo;
-  logic [TURN_BITS-STEP_HALF-1:0] angle_hi;
-  logic [          TURN_BITS-1:0] angle_pipe[FIR_LAT];
-
-  always_ff @(posedge clk) begin
-    neg_step      <= TURN_BITS'(0) - step_cell;
-    angle_lo      <= TURN_BITS'(cell_word.carrier * neg_step[STEP_HALF-1:0]);
-    angle_hi      <= (TURN_BITS - STEP_HALF)'(cell_word.carrier * neg_step[TURN_BITS-1:STEP_HALF]);
-    angle_pipe[0] <= angle_lo + {angle_hi, STEP_HALF'(0)};
-    for (int i = 1; i < FIR_LAT; i++) begin
-      angle_pipe[i] <= angle_pipe[i-1];
-    end
-  end
-
-  scv_ch_rotate u_restore (
-      .clk  (clk),
-      .phase(angle_pipe[FIR_LAT-1][TURN_BITS-1-:12]),
-      .in_h (fir_h),
-      .out_h(cell_h)
-  );
-
-  // Cell header and data alongside the interpolator
-  pipe_t                cell_pipe       [CELL_LAT];
-  logic  [CELL_LAT-1:0] cell_pipe_valid;
-
-  assign cell_first = (read_index_q[1] == '0);
-  assign cell_last  = (read_index_q[1] + 1'b1 == out_cells);
-
-  always_ff @(posedge clk) begin
-    cell_pipe[0] <= '{word: cell_word, first: cell_first, last: cell_last};
-    for (int i = 1; i < CELL_LAT; i++) begin
-      cell_pipe[i] <= cell_pipe[i-1];
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cell_pipe_valid <= '0;
-      cells_inflight  <= '0;
+      cells_inflight <= '0;
     end else begin
-      cell_pipe_valid <= {cell_pipe_valid[CELL_LAT-2:0], cell_valid};
-      cells_inflight  <= cells_inflight + 4'(delay_read) - 4'(cell_push);
+      cells_inflight <= cells_inflight + 4'(delay_read) - 4'(cell_push);
     end
-  end
-
-  assign cell_push = cell_pipe_valid[CELL_LAT-1];
-
-  chcell_t cell_out;
-
-  always_comb begin
-    cell_out             = '0;
-    cell_out.hdr.tag     = out_tag;
-    cell_out.hdr.carrier = cell_pipe[CELL_LAT-1].word.carrier;
-    cell_out.hdr.kind    = cell_pipe[CELL_LAT-1].word.kind;
-    cell_out.hdr.ref_bit = cell_pipe[CELL_LAT-1].word.ref_bit;
-    cell_out.hdr.grid    = cell_pipe[CELL_LAT-1].word.grid;
-    cell_out.hdr.first   = cell_pipe[CELL_LAT-1].first;
-    cell_out.hdr.last    = cell_pipe[CELL_LAT-1].last;
-    cell_out.y           = cell_pipe[CELL_LAT-1].word.y;
-    cell_out.h           = cell_h;
   end
 
   logic out_empty;

@@ -1,0 +1,154 @@
+// Frequency interpolation of the cells leaving the data delay. Each cell
+// picks the coefficient row of its set and its phase between grid carriers,
+// the FIR runs over the centred tap line, and the estimate is turned back by
+// the centring angle at the cell's own carrier. The cell header and values
+// travel alongside, so the cell leaves with its estimate CELL_LAT cycles later.
+module scv_ch_fi
+  import scv_pkg::*;
+  import scv_fi_coeff_pkg::*;
+#(
+    parameter  int unsigned TURN_BITS = 24,
+    localparam int unsigned FIR_LAT   = 5,
+    localparam int unsigned ROT_LAT   = 4,
+    localparam int unsigned CELL_LAT  = FIR_LAT + 1 + ROT_LAT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                           in_valid,
+    input logic           [   CARRIER_W-1:0]              in_carrier,
+    input scv_cell_type_e                                 in_kind,
+    input logic                                           in_ref_bit,
+    input logic                                           in_grid,
+    input scv_cell_val_t  [NUM_BRANCHES-1:0]              in_y,
+    input logic                                           in_first,
+    input logic                                           in_last,
+    input logic                                           in_last_data,
+    input logic           [             1:0]              in_phase,
+    input logic           [             1:0]              set,
+    input logic           [   TURN_BITS-1:0]              step,
+    input scv_chan_val_t  [NUM_BRANCHES-1:0][FI_TAPS-1:0] taps,
+    input scv_tag_t                                       tag,
+
+    output logic        out_valid,
+    output scv_chcell_t out_cell
+);
+
+  localparam int unsigned STEP_HALF = TURN_BITS / 2;
+
+  typedef struct packed {
+    logic [CARRIER_W-1:0]             carrier;
+    scv_cell_type_e                   kind;
+    logic                             ref_bit;
+    logic                             grid;
+    logic                             first;
+    logic                             last;
+    logic                             last_data;
+    scv_cell_val_t [NUM_BRANCHES-1:0] y;
+  } pipe_t;
+
+  // Coefficient row
+  logic [$clog2(FI_ROWS)-1:0]              coeff_row;
+  logic [        FI_TAPS-1:0][COEFF_W-1:0] coeff;
+
+  assign coeff_row = $clog2(FI_ROWS)'(set * 2'(FI_PHASES)) + $clog2(FI_ROWS)'(in_phase);
+
+  scv_rom #(
+      .DEPTH   (FI_ROWS),
+      .WIDTH   (FI_TAPS * COEFF_W),
+      .CONTENTS(FI_COEFF)
+  ) u_coeff (
+      .clk  (clk),
+      .en   (in_valid),
+      .addr (coeff_row),
+      .rdata(coeff)
+  );
+
+  scv_chan_val_t [NUM_BRANCHES-1:0] fir_h;
+  scv_chan_val_t [NUM_BRANCHES-1:0] cell_h;
+
+  for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_fir
+    scv_ch_fir u_fir (
+        .clk  (clk),
+        .taps (taps[b]),
+        .coeff(coeff),
+        .h    (fir_h[b])
+    );
+  end
+
+  // Centring angle at the cell's carrier, -k centre / N
+  logic [          TURN_BITS-1:0] neg_step;
+  logic [          TURN_BITS-1:0] angle_lo;
+  logic [TURN_BITS-STEP_HALF-1:0] angle_hi;
+  logic [          TURN_BITS-1:0] angle_pipe[FIR_LAT];
+
+  always_ff @(posedge clk) begin
+    neg_step      <= TURN_BITS'(0) - step;
+    angle_lo      <= TURN_BITS'(in_carrier * neg_step[STEP_HALF-1:0]);
+    angle_hi      <= (TURN_BITS - STEP_HALF)'(in_carrier * neg_step[TURN_BITS-1:STEP_HALF]);
+    angle_pipe[0] <= angle_lo + {angle_hi, STEP_HALF'(0)};
+    for (int i = 1; i < FIR_LAT; i++) begin
+      angle_pipe[i] <= angle_pipe[i-1];
+    end
+  end
+
+  scv_ch_rotate u_restore (
+      .clk  (clk),
+      .phase(angle_pipe[FIR_LAT-1][TURN_BITS-1-:12]),
+      .in_h (fir_h),
+      .out_h(cell_h)
+  );
+
+  // Header and values alongside
+  pipe_t                cell_pipe  [CELL_LAT];
+  logic  [CELL_LAT-1:0] pipe_valid;
+
+  always_ff @(posedge clk) begin
+    cell_pipe[0] <= '{
+        carrier: in_carrier,
+        kind: in_kind,
+        ref_bit: in_ref_bit,
+        grid: in_grid,
+        first: in_first,
+        last: in_last,
+        last_data: in_last_data,
+        y: in_y
+    };
+    for (int i = 1; i < CELL_LAT; i++) begin
+      cell_pipe[i] <= cell_pipe[i-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid <= '0;
+    end else begin
+      pipe_valid <= {pipe_valid[CELL_LAT-2:0], in_valid};
+    end
+  end
+
+  assign out_valid = pipe_valid[CELL_LAT-1];
+
+  always_comb begin
+    out_cell               = '0;
+    out_cell.hdr.tag       = tag;
+    out_cell.hdr.carrier   = cell_pipe[CELL_LAT-1].carrier;
+    out_cell.hdr.kind      = cell_pipe[CELL_LAT-1].kind;
+    out_cell.hdr.ref_bit   = cell_pipe[CELL_LAT-1].ref_bit;
+    out_cell.hdr.grid      = cell_pipe[CELL_LAT-1].grid;
+    out_cell.hdr.first     = cell_pipe[CELL_LAT-1].first;
+    out_cell.hdr.last      = cell_pipe[CELL_LAT-1].last;
+    out_cell.hdr.last_data = cell_pipe[CELL_LAT-1].last_data;
+    out_cell.y             = cell_pipe[CELL_LAT-1].y;
+    out_cell.h             = cell_h;
+  end
+
+`ifndef SYNTHESIS
+  a_set_range :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> (32'(set) < FI_SETS));
+
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> (32'(in_phase) < FI_PHASES));
+`endif
+
+endmodule
