@@ -5,7 +5,8 @@ TB_TOP    = tb_chest
 BUILD     = $(BUILD_ROOT)/chest
 DATA      = $(BUILD)/data
 RTL_FILES = $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/chest/chest.f))
-TB_FILES  = $(CURDIR)/tb_chest.sv
+HARNESS   = $(ROOT)/dv/unit/common/scv_tb_harness.sv
+TB_FILES  = $(HARNESS) $(CURDIR)/tb_chest.sv
 LINT_CFG  = $(ROOT)/dv/unit/postsync/lint.vlt
 
 .PHONY: test lint clean
@@ -30,10 +31,10 @@ $(BUILD)/obj/V$(TB_TOP): $(RTL_FILES) $(TB_FILES)
 	mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj $(RTL_FILES) $(TB_FILES)
 
-$(BUILD)/obj_cir/Vtb_ch_cir: $(RTL_FILES) $(CURDIR)/tb_ch_cir.sv
+$(BUILD)/obj_cir/Vtb_ch_cir: $(RTL_FILES) $(HARNESS) $(CURDIR)/tb_ch_cir.sv
 	mkdir -p $(BUILD)
 	$(VERILATOR) $(filter-out --top-module $(TB_TOP),$(VFLAGS_COMMON)) --top-module tb_ch_cir \
-	  -Mdir $(BUILD)/obj_cir $(RTL_FILES) $(CURDIR)/tb_ch_cir.sv
+	  -Mdir $(BUILD)/obj_cir $(RTL_FILES) $(HARNESS) $(CURDIR)/tb_ch_cir.sv
 
 $(BUILD)/obj_small/V$(TB_TOP): $(RTL_FILES) $(TB_FILES)
 	mkdir -p $(BUILD)

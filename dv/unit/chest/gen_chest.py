@@ -18,7 +18,8 @@ TAPS = gen_chest_coeffs.TAPS
 FRAC = gen_chest_coeffs.COEFF_FRAC
 SCENARIOS = {
     # delays in samples and gains per branch, the expected fi set for the
-    # thresholds 20, 100 and 400 samples that the testbench programs
+    # thresholds 80, 400 and 1600 samples that the testbench programs. The
+    # thresholds count 8K samples, so a 2K spread of 40 compares as 160.
     # After the flush the window sits 100 samples later in the reference
     # frame; the measured figures must not change
     "echo": dict(delays=[0, 40], gains=([1.0, 0.6j], [0.7, -0.5]), fi_set=1, moved=100),

@@ -8,7 +8,6 @@ module tb_ch_cir;
   localparam int CIR_SIZE = 1024;
   localparam int GRID_VALUES = 16;
   localparam int READ_LATENCY = 2;
-  localparam int TIMEOUT_CYCLES = 200_000;
 
   // Two paths a whole grid period (N/3 samples) less one bin apart, so no
   // guard-length window holds both. Delays are in thirds of a sample.
@@ -19,6 +18,7 @@ module tb_ch_cir;
 
   logic                                clk;
   logic                                rst_n;
+  longint unsigned                     cycle;
   logic                                capture_start;
   logic                                grid_valid;
   scv_chan_val_t                       grid_h;
@@ -37,10 +37,14 @@ module tb_ch_cir;
   logic              [READ_LATENCY:1]  read_pipe;
   logic              [CARRIER_W-1:0]   read_addr [READ_LATENCY+1];
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  scv_tb_harness #(
+      .RESET_CYCLES    (4),
+      .WATCHDOG_DEFAULT(200_000)
+  ) u_harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   scv_ch_cir u_dut (
       .clk            (clk),
@@ -125,15 +129,12 @@ module tb_ch_cir;
 
   initial begin
     automatic int errors = 0;
-    automatic int cycles = 0;
     automatic logic signed [WIN_OFS_W-1:0] target;
     automatic int start_3;
-    rst_n         = 1'b0;
     capture_start = 1'b0;
     grid_valid    = 1'b0;
     grid_h        = '0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    @(posedge rst_n);
     @(posedge clk);
 
     capture_start <= 1'b1;
@@ -147,13 +148,8 @@ module tb_ch_cir;
       repeat (3) @(posedge clk);
     end
 
-    while (!result.valid && cycles < TIMEOUT_CYCLES) begin
-      @(posedge clk);
-      cycles++;
-    end
-    if (!result.valid) begin
-      $fatal(1, "tb_ch_cir: no window result within %0d cycles", TIMEOUT_CYCLES);
-    end
+    // A missing result ends the run at the harness watchdog
+    while (!result.valid) @(posedge clk);
 
     // The strongest guard-length window must hold the strong path and not the weak one
     target  = result.target;

@@ -66,6 +66,8 @@ package tb_chest_pkg;
     bit abort;
     int cells_sent;
     int stop_after = -1;
+    bit deliver_all;
+    bit no_restart;
     virtual ch_if vif;
     Scoreboard sb;
     Lfsr rng;
@@ -152,7 +154,8 @@ package tb_chest_pkg;
           vif.in_cell.hdr.tag.cfg.fi_auto = fi_auto[0];
           vif.in_cell.hdr.tag.cfg.fi_set = 2'(fi_set);
           vif.in_cell.hdr.tag.win_offset = WIN_OFS_W'(win_offset);
-          vif.in_cell.hdr.tag.flags.restart = restart[0];
+          vif.in_cell.hdr.tag.flags.restart = restart[0] && !no_restart;
+          vif.in_cell.hdr.tag.flags.deliver = deliver_all;
           vif.in_cell.hdr.tag.flags.transient = transient[0];
           vif.in_cell.hdr.carrier = CARRIER_W'(carrier);
           vif.in_cell.hdr.kind = scv_cell_type_e'(kind);
@@ -188,6 +191,7 @@ package tb_chest_pkg;
     int received;
     int max_error;
     int centred_symbols;
+    int left_during_queue[$];
 
     function new(virtual ch_if vif, Scoreboard sb, string dir);
       this.vif = vif;
@@ -206,6 +210,8 @@ package tb_chest_pkg;
       bit centred_ok;
       int plain_error;
       int centred_error;
+      int last_data_flags;
+      bit data_after_flag;
       fd = $fopen({dir, "/exp_out.txt"}, "r");
       if (fd == 0) $fatal(1, "cannot open exp_out.txt");
       void'($fscanf(fd, "%d", expected));
@@ -266,13 +272,44 @@ package tb_chest_pkg;
               vif.out_cell.hdr.tag.count,
               vif.out_cell.hdr.carrier
               ));
-          // Symbol m-3 leaves while symbol m comes in
-          sb.check(driver.current_count == during, $sformatf(
-                   "symbol %0d left while symbol %0d was entering, expected %0d",
-                   count,
-                   driver.current_count,
-                   during
-                   ));
+          // Symbol m-3 leaves the delay while symbol m comes in. The cell may
+          // still wait in the output FIFO when m+1 starts, so the symbol
+          // entering is taken when the cell joined that FIFO.
+          begin
+            int left_during;
+            left_during = (left_during_queue.size() > 0) ? left_during_queue.pop_front() : -1;
+            sb.check(left_during == during, $sformatf(
+                     "symbol %0d left while symbol %0d was entering, expected %0d",
+                     count,
+                     left_during,
+                     during
+                     ));
+          end
+          // Exactly one last-data flag per symbol, on its last data cell
+          if (first != 0) begin
+            last_data_flags = 0;
+            data_after_flag = 0;
+          end
+          if (vif.out_cell.hdr.last_data) begin
+            sb.check(vif.out_cell.hdr.kind == CELL_DATA, $sformatf(
+                     "last-data flag on a cell of kind %0d, symbol %0d carrier %0d",
+                     vif.out_cell.hdr.kind,
+                     count,
+                     carrier
+                     ));
+            last_data_flags++;
+          end else if (vif.out_cell.hdr.kind == CELL_DATA && last_data_flags != 0) begin
+            data_after_flag = 1;
+          end
+          if (last != 0) begin
+            sb.check(last_data_flags == 1 && !data_after_flag, $sformatf(
+                     "symbol %0d: %0d last-data flags, data cell after the flag %0d",
+                     count,
+                     last_data_flags,
+                     data_after_flag
+                     ));
+          end
+
           // The whole symbol must match one variant, centred or not
           if (first != 0) begin
             plain_ok = 1;
@@ -442,13 +479,22 @@ module tb_chest;
   import scv_pkg::*;
   import tb_chest_pkg::*;
 
-  localparam longint WATCHDOG_CYCLES = 1_500_000;
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
 
-  logic clk;
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  scv_tb_harness #(
+      .RESET_CYCLES    (5),
+      .WATCHDOG_DEFAULT(1_500_000)
+  ) u_harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   ch_if vif (.clk(clk));
+
+  assign vif.rst_n = rst_n;
 
   scv_chest #(
       .cell_t   (scv_cell_t),
@@ -501,17 +547,31 @@ module tb_chest;
     end
   end
 
+  // Symbol entering when each estimated cell joins the output FIFO
+  int entering_count;
+  bit track_leaving = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && vif.in_valid && vif.in_ready && !vif.flush && vif.in_cell.hdr.first) begin
+      entering_count <= int'(vif.in_cell.hdr.tag.count);
+    end
+    if (rst_n && track_leaving && u_dut.cell_push) begin
+      monitor.left_during_queue.push_back(entering_count);
+    end
+  end
+
   Scoreboard    sb;
   CellDriver    driver;
   CellDriver    warmup;
   CellDriver    late;
+  CellDriver    stale;
+  int           stale_outputs;
   int           late_outputs;
   int           late_results;
   int           warmup_outputs;
   OutputMonitor monitor;
   AuxModel      aux;
   string        dir;
-  longint       cycles;
   int           results;
   int           result_ok;
   int           exp_spread;
@@ -519,13 +579,6 @@ module tb_chest;
   int           exp_set;
   int           target_tol;
   int           expect_centred;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $fatal(1, "watchdog: no completion after %0d cycles", cycles);
-    end
-  end
 
   always @(posedge clk) begin
     if (vif.rst_n && vif.result.valid) begin
@@ -559,14 +612,12 @@ module tb_chest;
     if ($value$plusargs("aux_latency=%d", aux.latency))
       $display("aux read latency %0d", aux.latency);
     aux.load_grids(dir);
-    cycles = 0;
     results = 0;
     result_ok = 0;
-    vif.rst_n = 1'b0;
     vif.cfg = '0;
-    vif.cfg.spread_thr0 = SPREAD_W'(20);
-    vif.cfg.spread_thr1 = SPREAD_W'(100);
-    vif.cfg.spread_thr2 = SPREAD_W'(400);
+    vif.cfg.spread_thr0 = SPREAD_W'(80);
+    vif.cfg.spread_thr1 = SPREAD_W'(400);
+    vif.cfg.spread_thr2 = SPREAD_W'(1600);
     vif.in_valid = 1'b0;
     vif.in_cell = '0;
     vif.out_ready = 1'b0;
@@ -579,9 +630,7 @@ module tb_chest;
     vif.cir_done = 1'b0;
     vif.cir_exponent = '0;
     // Four symbols leave before the flush (200 to 203)
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    vif.rst_n = 1'b1;
+    @(posedge rst_n);
 
     fork
       aux.run();
@@ -595,30 +644,34 @@ module tb_chest;
       begin
         while (warmup.current_count < 203) begin
           @(negedge clk);
-          vif.out_ready = (cycles % 4) != 0;
+          vif.out_ready = (cycle % 4) != 0;
         end
         while (warmup_outputs < warmup.carriers / 8) begin
           @(negedge clk);
-          vif.out_ready = (cycles % 4) != 0;
+          vif.out_ready = (cycle % 4) != 0;
           @(posedge clk);
           if (vif.out_valid && vif.out_ready) warmup_outputs++;
         end
-        @(negedge clk);
         warmup.abort = 1;
-        vif.rst_n = 1'b0;
       end
     join
-    vif.in_valid  = 1'b0;
-    vif.out_ready = 1'b0;
-    repeat (4) @(posedge clk);
-    sb.check(!vif.out_valid && vif.busy_modes == '0, "outputs idle in reset");
-    @(negedge clk);
-    vif.rst_n = 1'b1;
+    fork
+      u_harness.apply_reset(6);
+      begin
+        wait (rst_n === 1'b0);
+        vif.in_valid  = 1'b0;
+        vif.out_ready = 1'b0;
+        repeat (4) @(posedge clk);
+        sb.check(!vif.out_valid && vif.busy_modes == '0, "outputs idle in reset");
+      end
+    join
 
+    track_leaving = 1'b1;
     fork
       driver.run(monitor.received);
       monitor.run(driver);
     join
+    track_leaving = 1'b0;
     repeat (50) @(posedge clk);
 
     // Flush in the middle of an input symbol: the rest of it is skipped, the
@@ -664,6 +717,20 @@ module tb_chest;
              ));
     results = late_results;
 
+    // Deliverable symbols without a restart after the flush were in flight
+    // before it, so none of them is stored or leaves
+    stale = new(vif, sb, dir);
+    stale.stop_after = 4;
+    stale.deliver_all = 1;
+    stale.no_restart = 1;
+    late_cells = 0;
+    late_watch = 1'b1;
+    stale.run(stale_outputs);
+    repeat (200) @(posedge clk);
+    late_watch = 1'b0;
+    sb.check(late_cells == 0 && !vif.out_valid && vif.busy_modes == '0, $sformatf(
+             "stale symbols after a flush: %0d cells left, busy %b", late_cells, vif.busy_modes));
+
     sb.check(expect_centred == 0 || monitor.centred_symbols > 0,
              "no symbol was estimated with the centred channel");
     sb.check(results > 0 && result_ok == results, $sformatf(
@@ -671,7 +738,7 @@ module tb_chest;
     $display(
         "chest: %0d symbols in, %0d cells out, largest h error %0d LSB, %0d CIR transforms (%0d inputs matching the model), %0d cycles",
         driver.symbols_sent, monitor.received, monitor.max_error, aux.transforms,
-        aux.grids_matched, cycles);
+        aux.grids_matched, cycle);
     if (sb.errors != 0) begin
       $fatal(1, "chest: FAIL, %0d of %0d checks failed", sb.errors, sb.checks);
     end
