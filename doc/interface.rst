@@ -640,9 +640,9 @@ datapath.
 
 CSI is sum\ :sub:`b` abs(H\ :sub:`b`)\ :sup:`2` / s\ :sub:`b` for the cell's
 carrier, where H is the channel estimate and s the tracked noise power of
-branch b, scaled so that the mean over the previous symbol's data cells reads
-64, and saturated at 255. The first symbol after acquisition uses its own
-running mean. A top-level test requires at least 95 % of the data cells' CSI
+branch b (see noise tracking below), scaled so that the mean over the previous
+symbol's data cells reads 64, and saturated at 255. The first two symbols after
+acquisition use their own running mean. A top-level test requires at least 95 % of the data cells' CSI
 values to be within 8 or 15 % of the model's, whichever is larger.
 
 Equalized cells are x = sum\ :sub:`b` conj(H\ :sub:`b`) Y\ :sub:`b` /
@@ -652,6 +652,54 @@ error vector: the MER of the RTL cells, measured against the model's cells,
 must exceed the model's own MER by 10 dB or more, and the RTL's MER must be
 within 0.3 dB of the model's. The model's cells are computed for the block's
 FFT window positions and pilot history, which the test finds from the data.
+
+Noise tracking
+~~~~~~~~~~~~~~
+
+The equalizer keeps a noise state N\ :sub:`b`\ (k) for every carrier k of
+each branch, the log2 of the residual power in 1/128 steps (unsigned, 0 to
+4095, so 0 dB to 96 dB above one cell LSB squared). Both branches of a carrier
+sit in one 24-bit word of a single-port RAM of 6817 words (``scv_ram_sp``, four
+``fakeram7_2048x39`` macros at ASAP7). The word is read when the cell enters
+and written back when its residual is known, and only the relative values of
+the states matter, because CSI is normalized per symbol.
+
+Every active cell is measured on every branch. The reference d is the pilot
+value for scattered and continual pilots, +-1 by the sign of Re x for TPS cells,
+and for data cells the constellation point nearest to the equalized cell x on
+each axis (levels alpha + 2j of the symbol's constellation and alpha, as the
+demapper uses them). With the grid scale k (the square root of the mean power,
+3 for pilots, 1 for TPS) and K = round(256 k), the residual per axis is
+e = floor((Y K + 128) / 256) - (H a), where a is d on the unnormalized grid, and
+the measured level is l = 128 p + T(f) - round(128 log2 k\ :sup:`2`). Here p is
+the position of the leading one of P = e\ :sub:`re`\ :sup:`2` +
+e\ :sub:`im`\ :sup:`2`, f the seven bits below it and T(f) = round(128
+log2(1 + (f + 0.5)/128)). P = 0 gives l = 0, and l is clamped to 0 to 4095.
+
+The state moves by N = N + floor((l - N + 2\ :sup:`S-1`) / 2\ :sup:`S`) per
+symbol, with S = ``CFG_CHEST.NOISE_SHIFT`` (S = 0 takes l). A symbol starts the
+states afresh (N = l) when its tag has the restart flag, and also after a reset
+or after a symbol that started afresh was cut short. Such a symbol is combined
+with equal weights (w = 1), and it and the symbol after it take CSI from their
+own running mean, because the scale of the sum changes. Note that the first
+cell of a symbol is taken only after every state of the previous symbol has
+been written, about 30 cycles.
+
+For a carrier with states N\ :sub:`0` and N\ :sub:`1`, let i\ :sub:`b` = N\
+:sub:`b` / 128 (whole part), f\ :sub:`b` the seven fraction bits, m =
+min(i\ :sub:`b`) and G(f) = round(256 x 2\ :sup:`-f/128`). The weighted
+terms are floor(v G(f\ :sub:`b`) / 2\ :sup:`8 + i_b - m`) for each of the
+products Re and Im of conj(H\ :sub:`b`) Y\ :sub:`b` and for abs(H\
+:sub:`b`)\ :sup:`2`, and their sums over the branches give x. CSI uses the
+power sum times 2\ :sup:`2 - m`. The symbol mean sums floor(abs(H\
+:sub:`b`)\ :sup:`2` G(f\ :sub:`b`) / 2\ :sup:`6 + i_b`) over branches and data
+cells. An interfered carrier of one branch therefore reads a large state there,
+that branch's weight falls by 2\ :sup:`-(N_0 - N_1)/128` against the other
+and the carrier's CSI falls.
+
+``NOISE_SHIFT`` is read from the active configuration, so a change takes effect
+within one symbol. With S above 4 the average moves in steps coarser than 0.2 dB
+and stalls within 2\ :sup:`S`/128 of the level.
 
 MER
 ~~~

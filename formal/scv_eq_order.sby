@@ -17,7 +17,7 @@ fill: depth 60
 cover: mode cover
 cover: depth 58
 eq: mode prove
-eq: depth 24
+eq: depth 26
 
 [engines]
 free: abc bmc3
@@ -29,7 +29,7 @@ eq: smtbmc bitwuzla
 free: read_slang -DSCV_SMALL -DSYNTHESIS -G RESTART_ANY=1 rtl/pkg/scv_pkg.sv rtl/wrap/scv_ram_sp.sv rtl/wrap/scv_rom.sv rtl/wrap/scv_fifo.sv -f rtl/chest/chest.f -f rtl/eq/eq.f scv_eq_order_watch.sv scv_eq_order_fv.sv --top scv_eq_order_fv
 fill: read_slang -DSCV_SMALL -DSYNTHESIS -G RESTART_ANY=0 rtl/pkg/scv_pkg.sv rtl/wrap/scv_ram_sp.sv rtl/wrap/scv_rom.sv rtl/wrap/scv_fifo.sv -f rtl/chest/chest.f -f rtl/eq/eq.f scv_eq_order_watch.sv scv_eq_order_fv.sv --top scv_eq_order_fv
 cover: read_slang -DSCV_SMALL -DSYNTHESIS -G RESTART_ANY=0 rtl/pkg/scv_pkg.sv rtl/wrap/scv_ram_sp.sv rtl/wrap/scv_rom.sv rtl/wrap/scv_fifo.sv -f rtl/chest/chest.f -f rtl/eq/eq.f scv_eq_order_watch.sv scv_eq_order_fv.sv --top scv_eq_order_fv
-eq: read_slang -DSCV_SMALL -DSYNTHESIS rtl/pkg/scv_pkg.sv rtl/wrap/scv_rom.sv rtl/wrap/scv_fifo.sv -f rtl/eq/eq.f scv_eq_order_eq_fv.sv --top scv_eq_order_eq_fv
+eq: read_slang -DSCV_SMALL -DSYNTHESIS rtl/pkg/scv_pkg.sv rtl/wrap/scv_ram_sp.sv rtl/wrap/scv_rom.sv rtl/wrap/scv_fifo.sv -f rtl/eq/eq.f scv_eq_order_eq_fv.sv --top scv_eq_order_eq_fv
 free: prep -top scv_eq_order_fv
 fill: prep -top scv_eq_order_fv
 cover: prep -top scv_eq_order_fv

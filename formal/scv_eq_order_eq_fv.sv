@@ -41,7 +41,8 @@ module scv_eq_order_eq_fv
       .m_axis_mon_tuser (mon_user),
       .m_axis_mon_tlast (mon_last),
       .mon_drop         (mon_drop),
-      .busy_modes       (busy_modes)
+      .busy_modes       (busy_modes),
+      .cfg              (scv_cfg_t'(0))
   );
 
   // Start in reset, upstream holds a beat until it is taken
@@ -106,7 +107,7 @@ module scv_eq_order_eq_fv
   // the pipeline from the last stage back. These internal invariants make the
   // proof inductive. They name eq internals and its latency, so a change
   // there fails the proof rather than passing it unseen.
-  localparam int unsigned STAGES = 19;
+  localparam int unsigned STAGES = 21;
   localparam int unsigned FIFO_DEPTH = 8;
 
   scv_cell_hdr_t               watched_now;

@@ -98,7 +98,8 @@ module scv_eq_order_fv
       .m_axis_mon_tuser (mon_user),
       .m_axis_mon_tlast (mon_last),
       .mon_drop         (mon_drop),
-      .busy_modes       (eq_busy)
+      .busy_modes       (eq_busy),
+      .cfg              (scv_cfg_t'(0))
   );
 
   // Start in reset, watch choices fixed for the whole trace

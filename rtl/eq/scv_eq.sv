@@ -1,44 +1,54 @@
-// Maximal-ratio combining equalizer with CSI and the monitor stream
+// Maximal-ratio combining equalizer with noise tracking, CSI and the monitor stream
 //
-// Each cell is combined as sum(conj(H_b) Y_b / s_b) / sum(|H_b|^2 / s_b), with
-// the reciprocal of the denominator from a seed table and Newton steps. CSI is
-// the same denominator scaled so that the previous symbol's data cells average
-// 64, using a second reciprocal of that symbol's sum. The pipeline never
-// stalls, because the input is admitted against credits in the output FIFO,
-// and a copy of every cell goes to the monitor FIFO or is dropped there.
+// Each cell is combined as sum(conj(H_b) Y_b / s_b) / sum(|H_b|^2 / s_b), where
+// s_b is the tracked noise of the carrier on branch b, with the reciprocal of
+// the denominator from a seed table and Newton steps. CSI is the same
+// denominator scaled so that the previous symbol's data cells average 64. The
+// pipeline never stalls, because the input is admitted against credits in the
+// output FIFO, and a copy of every cell goes to the monitor FIFO or is dropped.
 module scv_eq
   import scv_pkg::*;
+  import scv_eq_noise_pkg::*;
 #(
     parameter type chcell_t = scv_chcell_t,
     parameter type eqcell_t = scv_eqcell_t
 ) (
-    input  logic                          clk,
+    input  logic                           clk,
     // The reset also disables the concurrent assertions, which Verilator sees
     // as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                          rst_n,
+    input  logic                           rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                          in_valid,
-    output logic                          in_ready,
-    input  chcell_t                       in_cell,
-    output logic                          out_valid,
-    input  logic                          out_ready,
-    output eqcell_t                       out_cell,
-    output logic                          m_axis_mon_tvalid,
-    input  logic                          m_axis_mon_tready,
-    output logic    [     AXIS_MON_W-1:0] m_axis_mon_tdata,
-    output logic    [AXIS_MON_USER_W-1:0] m_axis_mon_tuser,
-    output logic                          m_axis_mon_tlast,
-    output logic                          mon_drop,
-    output logic    [                1:0] busy_modes
+    input  logic                           in_valid,
+    output logic                           in_ready,
+    input  chcell_t                        in_cell,
+    output logic                           out_valid,
+    input  logic                           out_ready,
+    output eqcell_t                        out_cell,
+    output logic                           m_axis_mon_tvalid,
+    input  logic                           m_axis_mon_tready,
+    output logic     [     AXIS_MON_W-1:0] m_axis_mon_tdata,
+    output logic     [AXIS_MON_USER_W-1:0] m_axis_mon_tuser,
+    output logic                           m_axis_mon_tlast,
+    output logic                           mon_drop,
+    output logic     [                1:0] busy_modes,
+    // Only the noise averaging field is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  scv_cfg_t                       cfg
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned PROD_W = CELL_W + CHAN_W;
   localparam int unsigned NUM_W = PROD_W + 3;
   localparam int unsigned DEN_W = PROD_W + 2;
-  localparam int unsigned SUM_W = DEN_W + CARRIER_W + 1;
   localparam int unsigned COUNT_W = CARRIER_W + 1;
-  localparam int unsigned NOISE_SHIFT_W = 4;
+  localparam int unsigned NOISE_STATE_W = 12;
+  localparam int unsigned NOISE_INT_W = NOISE_STATE_W - NOISE_FRAC;
+  localparam int unsigned WNUM_W = NUM_W + NOISE_GAIN_W;
+  localparam int unsigned WPOW_W = DEN_W + NOISE_GAIN_W;
+  localparam int unsigned ABS_FRAC = 2;
+  localparam int unsigned ABS_W = DEN_W + ABS_FRAC;
+  localparam int unsigned SUM_W = ABS_W + CARRIER_W + 1;
   localparam int unsigned DEN_LZ_W = $clog2(DEN_W + 1);
   localparam int unsigned SUM_LZ_W = $clog2(SUM_W + 1);
   localparam int unsigned MANT_W = 17;
@@ -51,8 +61,9 @@ module scv_eq
   localparam int unsigned CSI_PROD_W = MANT_W + RECIP_W;
   localparam int unsigned RATIO_W = 18;
   localparam int unsigned SCALED_W = RATIO_W + COUNT_W;
-  localparam int CSI_SHIFT_BIAS = int'(SUM_W) - int'(DEN_W) + 10;
-  localparam int unsigned LATENCY = 19;
+  localparam int CSI_SHIFT_BIAS = int'(SUM_W) - int'(DEN_W) + 10 - int'(ABS_FRAC);
+  localparam int unsigned LATENCY = 21;
+  localparam int unsigned DECIDE_STAGE = 19;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OCC_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned MODE_CNT_W = OCC_W;
@@ -64,14 +75,32 @@ module scv_eq
     logic                       last;
   } mon_beat_t;
 
-  // Admission against output credits
+  // Admission against output credits and the noise RAM
+  // A cell is not taken when its state read would meet a write-back, and after
+  // the last cell of a symbol nothing is taken until its states are all
+  // written, so a carrier is never read before its last update lands.
   logic             in_fire;
   logic             out_fire;
   logic [OCC_W-1:0] occupancy;
   logic             running;
+  logic             noise_ready;
+  logic             noise_busy;
+  logic             noise_write_next;
+  logic             pipe_busy;
+  logic             draining;
 
-  assign in_ready = running && (occupancy < OCC_W'(OUT_DEPTH));
+  assign in_ready = running && (occupancy < OCC_W'(OUT_DEPTH)) && !noise_write_next && !draining;
   assign in_fire  = in_valid && in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining <= 1'b0;
+    end else if (in_fire && in_cell.hdr.last) begin
+      draining <= 1'b1;
+    end else if (!pipe_busy) begin
+      draining <= 1'b0;
+    end
+  end
   assign out_fire = out_valid && out_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -85,8 +114,29 @@ module scv_eq
   end
 
   // Header and valid pipeline
-  scv_cell_hdr_t             hdr_q   [1:LATENCY];
+  scv_cell_hdr_t             hdr_q    [1:LATENCY];
   logic          [LATENCY:1] valid_q;
+  logic          [      7:1] init_q;
+  logic                      init_sym;
+  logic                      init_now;
+
+  assign pipe_busy = (|valid_q) || noise_busy;
+
+  // A symbol starts the noise states afresh after a restart or before any
+  // symbol has been tracked, and is combined with equal weights
+  assign init_now  = in_cell.hdr.first ? (in_cell.hdr.tag.flags.restart || !noise_ready) : init_sym;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_sym <= 1'b1;
+    end else if (in_fire) begin
+      init_sym <= init_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    init_q <= {init_q[6:1], init_now};
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,55 +194,152 @@ module scv_eq
     end
   end
 
-  // Noise weighting
-  // Per-carrier noise tracking is not built yet, so s_b = 1 for every branch
-  // and the weight is a shift of zero. The stage keeps its place in the pipe.
-  logic        [NUM_BRANCHES-1:0][NOISE_SHIFT_W-1:0] noise_shift;
-  logic signed [       NUM_W-1:0]                    num_re_4    [NUM_BRANCHES];
-  logic signed [       NUM_W-1:0]                    num_im_4    [NUM_BRANCHES];
-  logic        [       DEN_W-1:0]                    pow_4       [NUM_BRANCHES];
+  // Noise state of the cell's carrier
+  scv_eq_val_t                                         x_19;
+  logic          [NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] noise_state;
+  scv_cell_val_t [NUM_BRANCHES-1:0]                    y_2;
+  scv_chan_val_t [NUM_BRANCHES-1:0]                    h_2;
+  scv_cell_val_t [NUM_BRANCHES-1:0]                    y_3;
+  scv_chan_val_t [NUM_BRANCHES-1:0]                    h_3;
 
-  assign noise_shift = '0;
+  always_ff @(posedge clk) begin
+    y_2 <= y_1;
+    h_2 <= h_1;
+    y_3 <= y_2;
+    h_3 <= h_2;
+  end
+
+  scv_eq_noise #(
+      .STATE_W(NOISE_STATE_W)
+  ) u_noise (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .noise_shift   (cfg.noise_shift),
+      .lookup_valid  (valid_q[1]),
+      .lookup_carrier(hdr_q[1].carrier),
+      .state         (noise_state),
+      .capture_valid (valid_q[3]),
+      .capture_y     (y_3),
+      .capture_h     (h_3),
+      .capture_hdr   (hdr_q[3]),
+      .capture_init  (init_q[3]),
+      .decide_valid  (valid_q[DECIDE_STAGE]),
+      .decide_x      (x_19),
+      .ready         (noise_ready),
+      .busy          (noise_busy),
+      .write_next    (noise_write_next)
+  );
+
+  // Branch weights 2^-(state / 128) relative to the smaller whole part
+  logic        [NUM_BRANCHES-1:0][NOISE_GAIN_W-1:0] gain_4;
+  logic        [NUM_BRANCHES-1:0][ NOISE_INT_W-1:0] rel_shift_4;
+  logic        [NUM_BRANCHES-1:0][ NOISE_INT_W-1:0] abs_shift_4;
+  logic        [ NOISE_INT_W-1:0]                   floor_4;
+  logic signed [       NUM_W-1:0]                   num_re_4    [NUM_BRANCHES];
+  logic signed [       NUM_W-1:0]                   num_im_4    [NUM_BRANCHES];
+  logic        [       DEN_W-1:0]                   pow_4       [NUM_BRANCHES];
+
+  always_ff @(posedge clk) begin
+    logic [NOISE_INT_W-1:0] whole [NUM_BRANCHES];
+    logic [NOISE_INT_W-1:0] least;
+    least = '1;
+    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+      whole[b] = noise_state[b][NOISE_STATE_W-1:NOISE_FRAC];
+      if (whole[b] < least) begin
+        least = whole[b];
+      end
+    end
+    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+      if (init_q[3]) begin
+        gain_4[b]      <= NOISE_GAIN_W'(1 << NOISE_GAIN_FRAC);
+        rel_shift_4[b] <= '0;
+        abs_shift_4[b] <= '0;
+      end else begin
+        gain_4[b]      <= NOISE_GAIN[noise_state[b][NOISE_FRAC-1:0]];
+        rel_shift_4[b] <= whole[b] - least;
+        abs_shift_4[b] <= whole[b];
+      end
+      num_re_4[b] <= num_re_3[b];
+      num_im_4[b] <= num_im_3[b];
+      pow_4[b]    <= pow_3[b];
+    end
+    floor_4 <= init_q[3] ? '0 : least;
+  end
+
+  // Weighted terms
+  logic signed [      WNUM_W-1:0]                  wnum_re_5   [NUM_BRANCHES];
+  logic signed [      WNUM_W-1:0]                  wnum_im_5   [NUM_BRANCHES];
+  logic        [      WPOW_W-1:0]                  wpow_5      [NUM_BRANCHES];
+  logic        [NUM_BRANCHES-1:0][NOISE_INT_W-1:0] rel_shift_5;
+  logic        [NUM_BRANCHES-1:0][NOISE_INT_W-1:0] abs_shift_5;
+  logic        [ NOISE_INT_W-1:0]                  floor_5;
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      num_re_4[b] <= num_re_3[b] >>> noise_shift[b];
-      num_im_4[b] <= num_im_3[b] >>> noise_shift[b];
-      pow_4[b]    <= pow_3[b] >> noise_shift[b];
+      wnum_re_5[b] <= WNUM_W'(num_re_4[b]) * WNUM_W'($signed({1'b0, gain_4[b]}));
+      wnum_im_5[b] <= WNUM_W'(num_im_4[b]) * WNUM_W'($signed({1'b0, gain_4[b]}));
+      wpow_5[b]    <= WPOW_W'(pow_4[b]) * WPOW_W'(gain_4[b]);
     end
+    rel_shift_5 <= rel_shift_4;
+    abs_shift_5 <= abs_shift_4;
+    floor_5     <= floor_4;
+  end
+
+  // Align the branches; the absolute power feeds the CSI mean
+  logic signed [      NUM_W-1:0] num_re_6 [NUM_BRANCHES];
+  logic signed [      NUM_W-1:0] num_im_6 [NUM_BRANCHES];
+  logic        [      DEN_W-1:0] pow_6    [NUM_BRANCHES];
+  logic        [      ABS_W-1:0] pow_abs_6[NUM_BRANCHES];
+  logic        [NOISE_INT_W-1:0] floor_6;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+      num_re_6[b]  <= NUM_W'(wnum_re_5[b] >>> (NOISE_GAIN_FRAC + 32'(rel_shift_5[b])));
+      num_im_6[b]  <= NUM_W'(wnum_im_5[b] >>> (NOISE_GAIN_FRAC + 32'(rel_shift_5[b])));
+      pow_6[b]     <= DEN_W'(wpow_5[b] >> (NOISE_GAIN_FRAC + 32'(rel_shift_5[b])));
+      pow_abs_6[b] <= ABS_W'(wpow_5[b] >> (NOISE_GAIN_FRAC - ABS_FRAC + 32'(abs_shift_5[b])));
+    end
+    floor_6 <= floor_5;
   end
 
   // Branch sums
-  logic signed [NUM_W-1:0] num_re_5;
-  logic signed [NUM_W-1:0] num_im_5;
-  logic        [DEN_W-1:0] den_5;
-  logic signed [NUM_W-1:0] num_re_sum;
-  logic signed [NUM_W-1:0] num_im_sum;
-  logic        [DEN_W-1:0] den_sum;
+  logic signed [      NUM_W-1:0] num_re_7;
+  logic signed [      NUM_W-1:0] num_im_7;
+  logic        [      DEN_W-1:0] den_7;
+  logic        [      ABS_W-1:0] den_abs_7;
+  logic        [NOISE_INT_W-1:0] floor_7;
+  logic signed [      NUM_W-1:0] num_re_sum;
+  logic signed [      NUM_W-1:0] num_im_sum;
+  logic        [      DEN_W-1:0] den_sum;
+  logic        [      ABS_W-1:0] den_abs_sum;
 
   always_comb begin
-    num_re_sum = '0;
-    num_im_sum = '0;
-    den_sum    = '0;
+    num_re_sum  = '0;
+    num_im_sum  = '0;
+    den_sum     = '0;
+    den_abs_sum = '0;
     for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      num_re_sum = num_re_sum + num_re_4[b];
-      num_im_sum = num_im_sum + num_im_4[b];
-      den_sum    = den_sum + pow_4[b];
+      num_re_sum  = num_re_sum + num_re_6[b];
+      num_im_sum  = num_im_sum + num_im_6[b];
+      den_sum     = den_sum + pow_6[b];
+      den_abs_sum = den_abs_sum + pow_abs_6[b];
     end
   end
 
   always_ff @(posedge clk) begin
-    num_re_5 <= num_re_sum;
-    num_im_5 <= num_im_sum;
-    den_5    <= den_sum;
+    num_re_7  <= num_re_sum;
+    num_im_7  <= num_im_sum;
+    den_7     <= den_sum;
+    den_abs_7 <= den_abs_sum;
+    floor_7   <= floor_6;
   end
 
   // CSI normalization sum
-  // The first symbol after acquisition or reset has no previous mean, so it is
-  // scaled by its own running mean over the data cells up to this cell.
-  logic               data_5;
-  logic               first_5;
-  logic               last_5;
+  // A symbol without a usable previous mean is scaled by its own running mean
+  // over the data cells up to this cell.
+  logic               data_7;
+  logic               first_7;
+  logic               last_7;
   logic               running_now;
   logic               running_sym;
   logic [  SUM_W-1:0] sum_acc;
@@ -206,19 +353,19 @@ module scv_eq
   logic [COUNT_W-1:0] run_cnt;
   logic [  SUM_W-1:0] total_sum;
   logic [COUNT_W-1:0] total_cnt;
-  logic [  SUM_W-1:0] sel_sum_6;
-  logic [COUNT_W-1:0] sel_cnt_6;
+  logic [  SUM_W-1:0] sel_sum_8;
+  logic [COUNT_W-1:0] sel_cnt_8;
 
-  assign data_5      = valid_q[5] && (hdr_q[5].kind == CELL_DATA);
-  assign first_5     = valid_q[5] && hdr_q[5].first;
-  assign last_5      = valid_q[5] && hdr_q[5].last;
-  assign running_now = first_5 ? (hdr_q[5].tag.flags.restart || !prev_valid) : running_sym;
-  assign base_sum    = first_5 ? '0 : sum_acc;
-  assign base_cnt    = first_5 ? '0 : cnt_acc;
-  assign run_sum     = base_sum + SUM_W'(den_5);
+  assign data_7      = valid_q[7] && (hdr_q[7].kind == CELL_DATA);
+  assign first_7     = valid_q[7] && hdr_q[7].first;
+  assign last_7      = valid_q[7] && hdr_q[7].last;
+  assign running_now = first_7 ? (init_q[7] || !prev_valid) : running_sym;
+  assign base_sum    = first_7 ? '0 : sum_acc;
+  assign base_cnt    = first_7 ? '0 : cnt_acc;
+  assign run_sum     = base_sum + SUM_W'(den_abs_7);
   assign run_cnt     = base_cnt + 1'b1;
-  assign total_sum   = data_5 ? run_sum : base_sum;
-  assign total_cnt   = data_5 ? run_cnt : base_cnt;
+  assign total_sum   = data_7 ? run_sum : base_sum;
+  assign total_cnt   = data_7 ? run_cnt : base_cnt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,11 +375,15 @@ module scv_eq
       sum_prev    <= '0;
       cnt_prev    <= '0;
       prev_valid  <= 1'b0;
-    end else if (valid_q[5]) begin
+    end else if (valid_q[7]) begin
       running_sym <= running_now;
       sum_acc     <= total_sum;
       cnt_acc     <= total_cnt;
-      if (last_5 && (total_cnt != '0) && (total_sum != '0)) begin
+      // A symbol with equal weights has its sum in other units, so the
+      // symbol after it also runs on its own mean
+      if (last_7 && init_q[7]) begin
+        prev_valid <= 1'b0;
+      end else if (last_7 && (total_cnt != '0) && (total_sum != '0)) begin
         sum_prev   <= total_sum;
         cnt_prev   <= total_cnt;
         prev_valid <= 1'b1;
@@ -241,58 +392,60 @@ module scv_eq
   end
 
   always_ff @(posedge clk) begin
-    sel_sum_6 <= running_now ? run_sum : sum_prev;
-    sel_cnt_6 <= running_now ? run_cnt : cnt_prev;
+    sel_sum_8 <= running_now ? run_sum : sum_prev;
+    sel_cnt_8 <= running_now ? run_cnt : cnt_prev;
   end
 
   // Reciprocals of the cell power and of the symbol sum
-  logic                den_zero_14;
-  logic [DEN_LZ_W-1:0] den_lz_14;
-  logic [  MANT_W-1:0] den_mant_14;
-  logic [ RECIP_W-1:0] den_recip_14;
-  logic                sum_zero_15;
-  logic [SUM_LZ_W-1:0] sum_lz_15;
-  logic [ RECIP_W-1:0] sum_recip_15;
+  logic                den_zero_16;
+  logic [DEN_LZ_W-1:0] den_lz_16;
+  logic [  MANT_W-1:0] den_mant_16;
+  logic [ RECIP_W-1:0] den_recip_16;
+  logic                sum_zero_17;
+  logic [SUM_LZ_W-1:0] sum_lz_17;
+  logic [ RECIP_W-1:0] sum_recip_17;
   // Only the reciprocal of the sum is needed, not its mantissa
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [  MANT_W-1:0] sum_mant_15;
+  logic [  MANT_W-1:0] sum_mant_17;
   /* verilator lint_on UNUSEDSIGNAL */
 
   scv_eq_recip #(
       .IN_W(DEN_W)
   ) u_den_recip (
       .clk      (clk),
-      .in_value (den_5),
-      .out_zero (den_zero_14),
-      .out_lz   (den_lz_14),
-      .out_mant (den_mant_14),
-      .out_recip(den_recip_14)
+      .in_value (den_7),
+      .out_zero (den_zero_16),
+      .out_lz   (den_lz_16),
+      .out_mant (den_mant_16),
+      .out_recip(den_recip_16)
   );
 
   scv_eq_recip #(
       .IN_W(SUM_W)
   ) u_sum_recip (
       .clk      (clk),
-      .in_value (sel_sum_6),
-      .out_zero (sum_zero_15),
-      .out_lz   (sum_lz_15),
-      .out_mant (sum_mant_15),
-      .out_recip(sum_recip_15)
+      .in_value (sel_sum_8),
+      .out_zero (sum_zero_17),
+      .out_lz   (sum_lz_17),
+      .out_mant (sum_mant_17),
+      .out_recip(sum_recip_17)
   );
 
   // Delay lines to the reciprocal outputs
-  logic signed [        NUM_W-1:0]              num_re_dly[RECIP_LATENCY];
-  logic signed [        NUM_W-1:0]              num_im_dly[RECIP_LATENCY];
-  logic        [RECIP_LATENCY-1:0][COUNT_W-1:0] cnt_dly;
+  logic signed [        NUM_W-1:0]                  num_re_dly[RECIP_LATENCY];
+  logic signed [        NUM_W-1:0]                  num_im_dly[RECIP_LATENCY];
+  logic        [RECIP_LATENCY-1:0][    COUNT_W-1:0] cnt_dly;
+  logic        [  RECIP_LATENCY:0][NOISE_INT_W-1:0] floor_dly;
 
   always_ff @(posedge clk) begin
-    num_re_dly[0] <= num_re_5;
-    num_im_dly[0] <= num_im_5;
+    num_re_dly[0] <= num_re_7;
+    num_im_dly[0] <= num_im_7;
     for (int s = 1; s < int'(RECIP_LATENCY); s++) begin
       num_re_dly[s] <= num_re_dly[s-1];
       num_im_dly[s] <= num_im_dly[s-1];
     end
-    cnt_dly <= {cnt_dly[RECIP_LATENCY-2:0], sel_cnt_6};
+    cnt_dly   <= {cnt_dly[RECIP_LATENCY-2:0], sel_cnt_8};
+    floor_dly <= {floor_dly[RECIP_LATENCY-1:0], floor_7};
   end
 
   // Normalize the numerator by the denominator shift
@@ -302,73 +455,72 @@ module scv_eq
   logic signed [  WIDE_W-1:0] wide_im;
   // The low bits fall away when the quotient is formed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [  NORM_W-1:0] norm_re_15;
-  logic signed [  NORM_W-1:0] norm_im_15;
+  logic signed [  NORM_W-1:0] norm_re_17;
+  logic signed [  NORM_W-1:0] norm_im_17;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       ovf_re_15;
-  logic                       ovf_im_15;
-  logic                       neg_re_15;
-  logic                       neg_im_15;
-  logic                       den_zero_15;
-  logic        [DEN_LZ_W-1:0] den_lz_15;
-  logic        [  MANT_W-1:0] den_mant_15;
-  logic        [ RECIP_W-1:0] den_recip_15;
+  logic                       ovf_re_17;
+  logic                       ovf_im_17;
+  logic                       neg_re_17;
+  logic                       neg_im_17;
+  logic                       den_zero_17;
+  logic        [DEN_LZ_W-1:0] den_lz_17;
+  logic        [  MANT_W-1:0] den_mant_17;
+  logic        [ RECIP_W-1:0] den_recip_17;
 
-  assign wide_re = WIDE_W'(num_re_dly[RECIP_LATENCY-1]) <<< den_lz_14;
-  assign wide_im = WIDE_W'(num_im_dly[RECIP_LATENCY-1]) <<< den_lz_14;
+  assign wide_re = WIDE_W'(num_re_dly[RECIP_LATENCY-1]) <<< den_lz_16;
+  assign wide_im = WIDE_W'(num_im_dly[RECIP_LATENCY-1]) <<< den_lz_16;
 
   always_ff @(posedge clk) begin
-    norm_re_15   <= NORM_W'(wide_re);
-    norm_im_15   <= NORM_W'(wide_im);
-    ovf_re_15    <= !(&wide_re[WIDE_W-1:NORM_W-1] || !(|wide_re[WIDE_W-1:NORM_W-1]));
-    ovf_im_15    <= !(&wide_im[WIDE_W-1:NORM_W-1] || !(|wide_im[WIDE_W-1:NORM_W-1]));
-    neg_re_15    <= wide_re[WIDE_W-1];
-    neg_im_15    <= wide_im[WIDE_W-1];
-    den_zero_15  <= den_zero_14;
-    den_lz_15    <= den_lz_14;
-    den_mant_15  <= den_mant_14;
-    den_recip_15 <= den_recip_14;
+    norm_re_17   <= NORM_W'(wide_re);
+    norm_im_17   <= NORM_W'(wide_im);
+    ovf_re_17    <= !(&wide_re[WIDE_W-1:NORM_W-1] || !(|wide_re[WIDE_W-1:NORM_W-1]));
+    ovf_im_17    <= !(&wide_im[WIDE_W-1:NORM_W-1] || !(|wide_im[WIDE_W-1:NORM_W-1]));
+    neg_re_17    <= wide_re[WIDE_W-1];
+    neg_im_17    <= wide_im[WIDE_W-1];
+    den_zero_17  <= den_zero_16;
+    den_lz_17    <= den_lz_16;
+    den_mant_17  <= den_mant_16;
+    den_recip_17 <= den_recip_16;
   end
 
   // Quotient and CSI ratio products
-  logic signed [        X_PROD_W-1:0] x_prod_re_16;
-  logic signed [        X_PROD_W-1:0] x_prod_im_16;
-  logic                               x_sat_re_16;
-  logic                               x_sat_im_16;
-  logic                               x_neg_re_16;
-  logic                               x_neg_im_16;
-  logic                               x_zero_16;
-  logic        [      CSI_PROD_W-1:0] ratio_16;
-  logic                               csi_zero_16;
-  logic signed [                 7:0] csi_shift_16;
-  logic        [         COUNT_W-1:0] cnt_16;
+  logic signed [        X_PROD_W-1:0] x_prod_re_18;
+  logic signed [        X_PROD_W-1:0] x_prod_im_18;
+  logic                               x_sat_re_18;
+  logic                               x_sat_im_18;
+  logic                               x_neg_re_18;
+  logic                               x_neg_im_18;
+  logic                               x_zero_18;
+  logic        [      CSI_PROD_W-1:0] ratio_18;
+  logic                               csi_zero_18;
+  logic signed [                 7:0] csi_shift_18;
+  logic        [         COUNT_W-1:0] cnt_18;
 
   logic signed [NORM_W-NORM_DROP-1:0] trunc_re;
   logic signed [NORM_W-NORM_DROP-1:0] trunc_im;
 
-  assign trunc_re = norm_re_15[NORM_W-1:NORM_DROP];
-  assign trunc_im = norm_im_15[NORM_W-1:NORM_DROP];
+  assign trunc_re = norm_re_17[NORM_W-1:NORM_DROP];
+  assign trunc_im = norm_im_17[NORM_W-1:NORM_DROP];
 
   always_ff @(posedge clk) begin
-    x_prod_re_16 <= X_PROD_W'(trunc_re) * X_PROD_W'($signed({1'b0, den_recip_15}));
-    x_prod_im_16 <= X_PROD_W'(trunc_im) * X_PROD_W'($signed({1'b0, den_recip_15}));
-    x_sat_re_16 <= ovf_re_15;
-    x_sat_im_16 <= ovf_im_15;
-    x_neg_re_16 <= neg_re_15;
-    x_neg_im_16 <= neg_im_15;
-    x_zero_16 <= den_zero_15;
-    ratio_16 <= den_mant_15 * sum_recip_15;
-    csi_zero_16 <= den_zero_15 || sum_zero_15;
-    csi_shift_16 <= 8'(signed'({1'b0, den_lz_15})) - 8'(signed'({1'b0, sum_lz_15}))
-        + 8'(CSI_SHIFT_BIAS);
-    cnt_16 <= cnt_dly[RECIP_LATENCY-1];
+    x_prod_re_18 <= X_PROD_W'(trunc_re) * X_PROD_W'($signed({1'b0, den_recip_17}));
+    x_prod_im_18 <= X_PROD_W'(trunc_im) * X_PROD_W'($signed({1'b0, den_recip_17}));
+    x_sat_re_18 <= ovf_re_17;
+    x_sat_im_18 <= ovf_im_17;
+    x_neg_re_18 <= neg_re_17;
+    x_neg_im_18 <= neg_im_17;
+    x_zero_18 <= den_zero_17;
+    ratio_18 <= den_mant_17 * sum_recip_17;
+    csi_zero_18 <= den_zero_17 || sum_zero_17;
+    csi_shift_18 <= 8'(signed'({1'b0, den_lz_17})) - 8'(signed'({1'b0, sum_lz_17}))
+        + 8'(CSI_SHIFT_BIAS) + 8'(floor_dly[RECIP_LATENCY]);
+    cnt_18 <= cnt_dly[RECIP_LATENCY-1];
   end
 
   // Round and saturate the cell, scale the CSI by the cell count
-  scv_eq_val_t                x_17;
-  logic        [SCALED_W-1:0] scaled_17;
-  logic                       csi_zero_17;
-  logic signed [         7:0] csi_shift_17;
+  logic        [SCALED_W-1:0] scaled_19;
+  logic                       csi_zero_19;
+  logic signed [         7:0] csi_shift_19;
 
   function automatic logic signed [EQ_W-1:0] round_sat(input logic signed [X_PROD_W-1:0] value,
                                                        input logic sat, input logic negative,
@@ -389,45 +541,45 @@ module scv_eq
   endfunction
 
   always_ff @(posedge clk) begin
-    x_17.re      <= round_sat(x_prod_re_16, x_sat_re_16, x_neg_re_16, x_zero_16);
-    x_17.im      <= round_sat(x_prod_im_16, x_sat_im_16, x_neg_im_16, x_zero_16);
-    scaled_17    <= RATIO_W'(ratio_16 >> RECIP_W - 1) * cnt_16;
-    csi_zero_17  <= csi_zero_16;
-    csi_shift_17 <= csi_shift_16;
+    x_19.re      <= round_sat(x_prod_re_18, x_sat_re_18, x_neg_re_18, x_zero_18);
+    x_19.im      <= round_sat(x_prod_im_18, x_sat_im_18, x_neg_im_18, x_zero_18);
+    scaled_19    <= RATIO_W'(ratio_18 >> RECIP_W - 1) * cnt_18;
+    csi_zero_19  <= csi_zero_18;
+    csi_shift_19 <= csi_shift_18;
   end
 
   // CSI shift, keeping one extra bit for rounding
-  scv_eq_val_t                x_18;
-  logic        [SCALED_W-1:0] half_18;
-  logic                       csi_sat_18;
-  logic                       csi_zero_18;
+  scv_eq_val_t                x_20;
+  logic        [SCALED_W-1:0] half_20;
+  logic                       csi_sat_20;
+  logic                       csi_zero_20;
 
   always_ff @(posedge clk) begin
-    x_18        <= x_17;
-    csi_zero_18 <= csi_zero_17;
-    csi_sat_18  <= (csi_shift_17 <= 0);
-    if (csi_shift_17 <= 0 || csi_shift_17 > 8'(SCALED_W)) begin
-      half_18 <= '0;
+    x_20        <= x_19;
+    csi_zero_20 <= csi_zero_19;
+    csi_sat_20  <= (csi_shift_19 <= 0);
+    if (csi_shift_19 <= 0 || csi_shift_19 > 8'(SCALED_W)) begin
+      half_20 <= '0;
     end else begin
-      half_18 <= scaled_17 >> (csi_shift_17 - 1);
+      half_20 <= scaled_19 >> (csi_shift_19 - 1);
     end
   end
 
   // CSI round and saturate
-  scv_eq_val_t                x_19;
-  logic        [   CSI_W-1:0] csi_19;
+  scv_eq_val_t                x_21;
+  logic        [   CSI_W-1:0] csi_21;
   logic        [SCALED_W-1:0] csi_round;
 
-  assign csi_round = (half_18 + 1'b1) >> 1;
+  assign csi_round = (half_20 + 1'b1) >> 1;
 
   always_ff @(posedge clk) begin
-    x_19 <= x_18;
-    if (csi_zero_18) begin
-      csi_19 <= '0;
-    end else if (csi_sat_18 || csi_round > SCALED_W'((1 << CSI_W) - 1)) begin
-      csi_19 <= '1;
+    x_21 <= x_20;
+    if (csi_zero_20) begin
+      csi_21 <= '0;
+    end else if (csi_sat_20 || csi_round > SCALED_W'((1 << CSI_W) - 1)) begin
+      csi_21 <= '1;
     end else begin
-      csi_19 <= CSI_W'(csi_round);
+      csi_21 <= CSI_W'(csi_round);
     end
   end
 
@@ -442,8 +594,8 @@ module scv_eq
   always_comb begin
     pipe_cell     = '0;
     pipe_cell.hdr = hdr_q[LATENCY];
-    pipe_cell.x   = x_19;
-    pipe_cell.csi = csi_19;
+    pipe_cell.x   = x_21;
+    pipe_cell.csi = csi_21;
   end
 
   scv_fifo #(
@@ -479,9 +631,9 @@ module scv_eq
 
   always_comb begin
     mon_beat             = '0;
-    mon_beat.data[11:0]  = x_19.re;
-    mon_beat.data[23:12] = x_19.im;
-    mon_beat.data[31:24] = csi_19;
+    mon_beat.data[11:0]  = x_21.re;
+    mon_beat.data[23:12] = x_21.im;
+    mon_beat.data[31:24] = csi_21;
     mon_beat.user[15:0]  = hdr_q[LATENCY].tag.count;
     mon_beat.user[28:16] = 13'(hdr_q[LATENCY].carrier);
     mon_beat.user[29]    = gap_pending;

@@ -17,6 +17,8 @@ from gen_deint import BITS, CELLS, expected_streams, make_tables  # noqa: E402
 
 LAYOUTS = [(2, 0, 1), (1, 2, 1), (0, 0, 0), (2, 3, 1)]
 PILOTS = 190
+# Reset value of CFG_CHEST.NOISE_SHIFT, as tb_chain sets it
+NOISE_SHIFT = 3
 
 
 def make_symbols(rng):
@@ -45,9 +47,10 @@ def reference(symbols, tables):
     for s in symbols:
         n = len(s["kinds"])
         for i in range(n):
-            rows.append(dict(count=s["count"], first=int(i == 0), last=int(i == n - 1), restart=0,
-                             kind=int(s["kinds"][i]), y=s["y"][:, i], h=s["h"][:, i]))
-    eq_out = gen_eq.reference(rows)
+            rows.append(dict(count=s["count"], carrier=i, first=int(i == 0), last=int(i == n - 1), restart=0,
+                             kind=int(s["kinds"][i]), constel=s["constel"], alpha=s["alpha"], ref=0,
+                             y=s["y"][:, i], h=s["h"][:, i]))
+    eq_out = gen_eq.reference(rows, None, NOISE_SHIFT)
     streams = []
     pos = 0
     for s in symbols:
@@ -58,7 +61,7 @@ def reference(symbols, tables):
         for i in range(n):
             if s["kinds"][i] != 0:
                 continue
-            x, csi = eq_out[pos + i]
+            x, csi, _ = eq_out[pos + i]
             xq = np.clip(np.round(x.real * 512), -2047, 2047) + 1j * np.clip(np.round(x.imag * 512), -2047, 2047)
             m = gen_demap.bit_metrics(xq.real / 512 * scale, xq.imag / 512 * scale, s["constel"], alpha)
             c = min(255, round(csi))

@@ -44,6 +44,14 @@ module tb_chain;
     forever #1 clk = ~clk;
   end
 
+  // Reset value of the noise averaging
+  scv_cfg_t chain_cfg;
+
+  always_comb begin
+    chain_cfg             = '0;
+    chain_cfg.noise_shift = 4'd3;
+  end
+
   scv_eq u_eq (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -59,7 +67,8 @@ module tb_chain;
       .m_axis_mon_tuser (mon_user),
       .m_axis_mon_tlast (mon_last),
       .mon_drop         (),
-      .busy_modes       ()
+      .busy_modes       (),
+      .cfg              (chain_cfg)
   );
 
   scv_demap u_demap (

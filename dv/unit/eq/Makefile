@@ -6,10 +6,11 @@ include ../../common.mk
 export PYTHONDONTWRITEBYTECODE := 1
 
 BUILD := $(BUILD_ROOT)/eq
-SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/eq/eq.f)) tb_eq.sv
+SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/eq/eq.f)) \
+         $(ROOT)/dv/unit/common/scv_tb_harness.sv tb_eq.sv
 SEED  ?= 7
 
-.PHONY: test test_full test_small lint clean
+.PHONY: test test_full test_small test_cw lint clean
 
 # The small build used by the proofs: 16 carriers, 6-bit carrier index
 SMALL_BUILD := $(BUILD)/small
@@ -29,12 +30,20 @@ test_full: $(BUILD)/obj/V$(TB_TOP)
 	  +mon=$(BUILD)/mon.txt +summary=$(BUILD)/summary.txt +split=800 +reset_at=1300
 	$(PYTHON) check_eq.py $(BUILD)/stim.txt $(BUILD)/out.txt $(BUILD)/mon.txt 800 $(BUILD)/summary.txt
 
+# Interfered carriers: weighted cells must beat plain MRC by the margin in check_eq.py
+test_cw: $(BUILD)/obj/V$(TB_TOP)
+	$(PYTHON) gen_eq.py --seed $(SEED) --out $(BUILD)/cw_stim.txt
+	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +stim=$(BUILD)/cw_stim.txt +out=$(BUILD)/cw_out.txt \
+	  +mon=$(BUILD)/cw_mon.txt +summary=$(BUILD)/cw_summary.txt +split=800
+	$(PYTHON) check_eq.py $(BUILD)/cw_stim.txt $(BUILD)/cw_out.txt $(BUILD)/cw_mon.txt 800 \
+	  $(BUILD)/cw_summary.txt --weighting
+
 $(SMALL_BUILD)/obj/V$(TB_TOP): $(SRCS)
 	mkdir -p $(SMALL_BUILD)
 	$(VERILATOR) $(VFLAGS_COMMON) +define+SCV_SMALL -Mdir $(SMALL_BUILD)/obj $(SRCS)
 
 test_small: $(SMALL_BUILD)/obj/V$(TB_TOP)
-	$(PYTHON) gen_eq.py --seed $(SEED) --symbols 40 --cells 14 --carriers 16 --out $(SMALL_BUILD)/stim.txt
+	$(PYTHON) gen_eq.py --seed $(SEED) --symbols 40 --cells 14 --carriers 16 --constel 1 --alpha 2 --hit 0 --out $(SMALL_BUILD)/stim.txt
 	$(SMALL_BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +stim=$(SMALL_BUILD)/stim.txt \
 	  +out=$(SMALL_BUILD)/out.txt +mon=$(SMALL_BUILD)/mon.txt +summary=$(SMALL_BUILD)/summary.txt +split=200
 	$(PYTHON) check_eq.py $(SMALL_BUILD)/stim.txt $(SMALL_BUILD)/out.txt $(SMALL_BUILD)/mon.txt 200 \

@@ -1,10 +1,15 @@
 #!/usr/bin/env python3
-"""Compare the equalizer outputs with float MRC and check the monitor stream."""
+"""Compare the equalizer outputs with the NumPy model of noise-weighted MRC and check the monitor stream."""
 import sys
 
 import numpy as np
 
-from gen_eq import EQ_FRAC, EQ_MAX, CSI_MAX, reference
+from gen_eq import EQ_FRAC, EQ_MAX, CSI_MAX, KIND_DATA, reference
+
+# Cells whose model state may differ because an earlier decision sat on a boundary
+MISMATCH_SHARE = 0.01
+# Down-weighting of the interfered branch against plain MRC on the hit carriers
+HIT_GAIN_DB = 3.0
 
 
 def read_stim(path):
@@ -15,7 +20,8 @@ def read_stim(path):
             v = [int(t) for t in f.readline().split()]
             rows.append(dict(count=v[0], carrier=v[1], kind=v[2], first=v[3], last=v[4], restart=v[5],
                              mode=v[6], y=np.array([v[7] + 1j * v[8], v[9] + 1j * v[10]]),
-                             h=np.array([v[11] + 1j * v[12], v[13] + 1j * v[14]])))
+                             h=np.array([v[11] + 1j * v[12], v[13] + 1j * v[14]]),
+                             constel=v[15], alpha=v[16], ref=v[17], hit=v[18], x=(v[19] + 1j * v[20]) / 4096))
     return rows
 
 
@@ -25,9 +31,12 @@ def read_table(path):
 
 
 def main():
-    stim, outs, mons, phase_split, summary = sys.argv[1], sys.argv[2], sys.argv[3], int(sys.argv[4]), sys.argv[5]
+    args = [a for a in sys.argv[1:] if not a.startswith("--")]
+    stim, outs, mons, phase_split, summary = args[0], args[1], args[2], int(args[3]), args[4]
+    noise_shift = int(args[5]) if len(args) > 5 else 3
+    # The gain on the interfered carriers is its own test, unit-eq-cw
+    weighting = "--weighting" in sys.argv
     rows = read_stim(stim)
-    ref = reference(rows)
     out = read_table(outs)
     mon = read_table(mons)
     fails = 0
@@ -35,10 +44,13 @@ def main():
     if len(out) != len(rows):
         print(f"FAIL: {len(out)} cells out, {len(rows)} in")
         return 1
+    # The decision of each cell is taken from the cell that left eq, which is itself checked below
+    ref = reference(rows, [complex(o[4], o[5]) for o in out], noise_shift)
 
     errs = []
     csi_errs = []
-    for i, (r, (x, csi), o) in enumerate(zip(rows, ref, out)):
+    bad = 0
+    for i, (r, (x, csi, _), o) in enumerate(zip(rows, ref, out)):
         count, carrier, first, last, xr, xi, c = o
         if (count, carrier, first, last) != (r["count"], r["carrier"], r["first"], r["last"]):
             print(f"FAIL: cell {i} header {o[:4]} expected {(r['count'], r['carrier'], r['first'], r['last'])}")
@@ -50,16 +62,48 @@ def main():
         ec = min(CSI_MAX, csi)
         csi_errs.append(abs(c - ec))
         if errs[-1] > 1.0 or csi_errs[-1] > 1.0:
-            if fails < 30:
-                print(f"FAIL: cell {i} x=({xr},{xi}) ref=({er:.2f},{ei:.2f}) csi={c} ref={ec:.2f}")
-            fails += 1
+            if bad < 20:
+                print(f"cell {i} (count {count} carrier {carrier}) x=({xr},{xi}) ref=({er:.2f},{ei:.2f}) "
+                      f"csi={c} ref={ec:.2f}")
+            bad += 1
     errs = np.array(errs)
     csi_errs = np.array(csi_errs)
     print(f"cells {len(rows)}: x error max {errs.max():.3f} LSB, rms {np.sqrt(np.mean(errs ** 2)):.3f} LSB; "
-          f"CSI error max {csi_errs.max():.3f}")
+          f"CSI error max {csi_errs.max():.3f}; {bad} cells off by more than 1")
+    if bad > MISMATCH_SHARE * len(rows):
+        print(f"FAIL: {bad} cells off the model, limit {MISMATCH_SHARE:.0%}")
+        fails += 1
     if np.sqrt(np.mean(errs ** 2)) > 0.5:
         print("FAIL: x rms error above 0.5 LSB")
         fails += 1
+
+    # Interfered carriers of the last symbols: the RTL cells against plain MRC
+    counts = sorted({r["count"] for r in rows})
+    late = set(counts[-3:])
+    # Cells that lost branch 1 have nothing to weight against and are left out
+    sel = [i for i, r in enumerate(rows)
+           if r["count"] in late and r["hit"] and r["kind"] == KIND_DATA and abs(r["h"][1]) > 0]
+    if sel:
+        sent = np.array([rows[i]["x"] for i in sel])
+        rtl = np.array([complex(out[i][4], out[i][5]) / (1 << EQ_FRAC) for i in sel])
+        plain = []
+        for i in sel:
+            h, y = rows[i]["h"], rows[i]["y"]
+            den = np.sum(np.abs(h) ** 2)
+            plain.append(0j if den == 0 else np.sum(np.conj(h) * y) / den)
+        plain = np.array(plain)
+        mer = lambda v: 10 * np.log10(np.sum(np.abs(sent) ** 2) / np.sum(np.abs(v - sent) ** 2))
+        hit_csi = np.mean([out[i][6] for i in sel])
+        clean = [i for i, r in enumerate(rows) if r["count"] in late and not r["hit"] and r["kind"] == KIND_DATA]
+        clean_csi = np.mean([out[i][6] for i in clean])
+        print(f"hit carriers, last symbols: MER {mer(rtl):.2f} dB against {mer(plain):.2f} dB for plain MRC, "
+              f"mean CSI {hit_csi:.1f} against {clean_csi:.1f} on clean carriers")
+        if weighting and mer(rtl) < mer(plain) + HIT_GAIN_DB:
+            print(f"FAIL: weighting gains less than {HIT_GAIN_DB} dB on the interfered carriers")
+            fails += 1
+        if hit_csi >= 0.5 * clean_csi:
+            print("FAIL: CSI of the interfered carriers did not fall below half of the clean ones")
+            fails += 1
 
     # Monitor beats are the cells in order with holes, each hole flagged on the next beat
     index = {(o[0], o[1]): k for k, o in enumerate(out)}

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Random two-branch channels for the equalizer testbench and the MRC reference."""
+"""Two-branch channels with a narrowband interferer for the equalizer testbench, and the reference."""
 import argparse
 
 import numpy as np
@@ -9,82 +9,215 @@ EQ_FRAC = 9
 EQ_MAX = 2047
 CSI_MAX = 255
 KIND_DATA, KIND_SP, KIND_CP, KIND_TPS = 0, 1, 2, 3
+QPSK, QAM16, QAM64 = 0, 1, 2
+ALPHA_VALUE = {0: 1, 1: 1, 2: 2, 3: 4}
+ABS_FRAC = 2
+GAIN_FRAC = 8
+NOISE_FRAC = 7
+STATE_MAX = 4095
 
 
-def qam64(rng, n):
-    levels = np.array([-7, -5, -3, -1, 1, 3, 5, 7])
-    pts = rng.choice(levels, n) + 1j * rng.choice(levels, n)
-    return pts / np.sqrt(42.0)
+def levels(constel, alpha_field):
+    alpha = 1 if constel == QPSK else ALPHA_VALUE[alpha_field]
+    top = {QPSK: 0, QAM16: 1, QAM64: 3}[constel]
+    return alpha, [alpha + 2 * j for j in range(top + 1)]
 
 
-def make_symbols(rng, symbols, cells, carriers_max=6817):
+def mean_power(constel, alpha_field):
+    _, lv = levels(constel, alpha_field)
+    return 2 * np.mean(np.square(lv))
+
+
+def constellation(rng, n, constel, alpha_field):
+    _, lv = levels(constel, alpha_field)
+    pick = lambda: rng.choice(lv, n) * rng.choice([-1, 1], n)
+    return (pick() + 1j * pick()) / np.sqrt(mean_power(constel, alpha_field))
+
+
+def make_symbols(rng, symbols, cells, carriers_max, constel, alpha, hit_share):
+    """Every symbol carries the same carriers; branch 0 has a CW interferer on a few of them."""
     rows = []
+    carriers = np.sort(rng.choice(np.arange(carriers_max), cells, replace=False))
+    level = rng.choice([60.0, 250.0, 600.0], cells)
+    hit = rng.random(cells) < hit_share
+    h_base = level * (rng.standard_normal((2, cells)) + 1j * rng.standard_normal((2, cells))) / np.sqrt(2)
+    sigma = np.array([[0.04], [0.06]])
+    mode = int(rng.integers(2))
     for s in range(symbols):
-        carriers = np.sort(rng.choice(np.arange(carriers_max), cells, replace=False))
         kinds = rng.choice([KIND_DATA] * 8 + [KIND_SP, KIND_CP, KIND_TPS], cells)
-        level = rng.choice([60.0, 250.0, 600.0])
-        h = level * (rng.standard_normal((2, cells)) + 1j * rng.standard_normal((2, cells))) / np.sqrt(2)
+        h = h_base * (1 + 0.05 * (rng.standard_normal((2, cells)) + 1j * rng.standard_normal((2, cells))))
         # Deep fades on one branch, a lost branch and a cell with no channel at all
-        fade = rng.random(cells) < 0.05
-        h[0, fade] *= 0.01
-        h[1, rng.random(cells) < 0.03] = 0
+        h[0, rng.random(cells) < 0.03] *= 0.01
+        h[1, rng.random(cells) < 0.02] = 0
         h[:, rng.integers(cells)] = 0
-        x = qam64(rng, cells)
-        x[kinds != KIND_DATA] = rng.choice([4 / 3, -4 / 3, 1, -1], (kinds != KIND_DATA).sum())
-        noise = 0.05 * level * (rng.standard_normal((2, cells)) + 1j * rng.standard_normal((2, cells)))
+        x = constellation(rng, cells, constel, alpha)
+        ref = rng.integers(0, 2, cells)
+        pilots = (kinds == KIND_SP) | (kinds == KIND_CP)
+        x[pilots] = 4 / 3 * (1 - 2 * ref[pilots])
+        tps = kinds == KIND_TPS
+        x[tps] = rng.choice([1, -1], tps.sum())
+        noise = sigma * level * (rng.standard_normal((2, cells)) + 1j * rng.standard_normal((2, cells)))
+        noise[0, hit] += 0.5 * level[hit] * np.exp(2j * np.pi * rng.random(hit.sum()))
         y = h * x + noise
         hq = np.clip(np.round(h.real), -CELL_MAX, CELL_MAX) + 1j * np.clip(np.round(h.imag), -CELL_MAX, CELL_MAX)
         yq = np.clip(np.round(y.real), -CELL_MAX, CELL_MAX) + 1j * np.clip(np.round(y.imag), -CELL_MAX, CELL_MAX)
         restart = 1 if s == 3 else 0
-        mode = int(rng.integers(2))
         for i in range(cells):
             rows.append(dict(count=100 + s, carrier=int(carriers[i]), kind=int(kinds[i]),
                              first=int(i == 0), last=int(i == cells - 1), restart=restart, mode=mode,
-                             y=yq[:, i], h=hq[:, i]))
+                             constel=constel, alpha=alpha, ref=int(ref[i]), hit=int(hit[i]),
+                             y=yq[:, i], h=hq[:, i], x=x[i]))
     return rows
 
 
-def reference(rows):
-    """Float MRC, then CSI scaled by the previous symbol's data-cell mean."""
+# Noise tracking, exactly as doc/interface.rst states it
+
+def grid_scale(kind, constel, alpha_field):
+    """Grid scale K = round(256 k) and C = round(128 log2 k^2) of a cell."""
+    if kind in (KIND_SP, KIND_CP):
+        k2 = 9.0
+    elif kind == KIND_TPS:
+        k2 = 1.0
+    else:
+        k2 = mean_power(constel, alpha_field)
+    return int(round(256 * np.sqrt(k2))), int(round(128 * np.log2(k2)))
+
+
+def nearest(coord, constel, alpha_field):
+    alpha, lv = levels(constel, alpha_field)
+    step = (abs(coord) - ((alpha - 1) << 17)) >> 18
+    ring = min(max(step, 0), len(lv) - 1)
+    level = alpha + 2 * ring
+    return -level if coord < 0 else level
+
+
+def log_table():
+    return [round(128 * np.log2(1 + (i + 0.5) / 128)) for i in range(128)]
+
+
+LOG2 = log_table()
+GAIN = [round(256 * 2.0 ** (-i / 128)) for i in range(128)]
+
+
+def residual_level(y, h, point, scale, scale_log):
+    """128 log2 |Y - H d|^2 from integers, clamped to the state range."""
+    yr = (int(y.real) * scale + 128) >> 8
+    yi = (int(y.imag) * scale + 128) >> 8
+    hr, hi = int(h.real), int(h.imag)
+    pr, pi = point
+    er = yr - (hr * pr - hi * pi)
+    ei = yi - (hr * pi + hi * pr)
+    power = er * er + ei * ei
+    if power == 0:
+        return 0
+    top = power.bit_length() - 1
+    index = ((power << 7) >> top) & 127
+    level = 128 * top + LOG2[index] - scale_log
+    return min(max(level, 0), STATE_MAX)
+
+
+def decide(row, x_out):
+    """Point d in grid units, from the pilot value or the equalized cell that left eq."""
+    kind = row["kind"]
+    scale, scale_log = grid_scale(kind, row["constel"], row["alpha"])
+    if kind in (KIND_SP, KIND_CP):
+        return (-4 if row["ref"] else 4, 0), scale, scale_log
+    if kind == KIND_TPS:
+        return (-1 if x_out.real < 0 else 1, 0), scale, scale_log
+    ur, ui = int(x_out.real) * scale, int(x_out.imag) * scale
+    return (nearest(ur, row["constel"], row["alpha"]), nearest(ui, row["constel"], row["alpha"])), scale, scale_log
+
+
+def weights(state, init):
+    """Gain, relative and absolute shifts per branch, and the common whole part."""
+    if init:
+        return [256, 256], [0, 0], [0, 0], 0
+    whole = [s >> NOISE_FRAC for s in state]
+    least = min(whole)
+    return [GAIN[s & 127] for s in state], [w - least for w in whole], whole, least
+
+
+def reference(rows, x_out, noise_shift):
+    """MRC with tracked noise weights, CSI against the previous symbol's mean, and the states.
+
+    Decisions use x_out, the cells that left eq, or the model's own cells when x_out is None.
+    """
     out = []
+    state = {}
+    ready = False
     prev = None
-    run_sum = run_cnt = 0.0
+    run_sum = run_cnt = 0
     running = True
-    for r in rows:
-        h, y = r["h"], r["y"]
-        den = float(np.sum(np.abs(h) ** 2))
-        num = np.sum(np.conj(h) * y)
-        if den == 0:
-            x = 0j
-        else:
-            x = num / den
+    init = True
+    for n, r in enumerate(rows):
         if r["first"]:
-            running = bool(r["restart"]) or prev is None
-            run_sum = run_cnt = 0.0
+            init = bool(r["restart"]) or not ready
+            if init:
+                ready = False
+        st = state.get(r["carrier"], [0, 0])
+        gain, rel, absolute, least = weights(st, init)
+        num = 0
+        den = 0
+        den_abs = 0
+        for b in range(2):
+            hr, hi = int(r["h"][b].real), int(r["h"][b].imag)
+            yr, yi = int(r["y"][b].real), int(r["y"][b].imag)
+            nr, ni, pw = hr * yr + hi * yi, hr * yi - hi * yr, hr * hr + hi * hi
+            num += complex((nr * gain[b]) >> (GAIN_FRAC + rel[b]), (ni * gain[b]) >> (GAIN_FRAC + rel[b]))
+            den += (pw * gain[b]) >> (GAIN_FRAC + rel[b])
+            den_abs += (pw * gain[b]) >> (GAIN_FRAC - ABS_FRAC + absolute[b])
+        x = 0j if den == 0 else num / den
+        if r["first"]:
+            running = init or prev is None
+            run_sum = run_cnt = 0
         if running:
-            mean = (run_sum + den) / (run_cnt + 1)
+            mean = (run_sum + den_abs) / (run_cnt + 1)
         else:
             mean = prev[0] / prev[1]
-        csi = 0.0 if den == 0 else 64.0 * den / mean
+        csi = 0.0 if den == 0 or mean == 0 else 64.0 * den * 2.0 ** (ABS_FRAC - least) / mean
         if r["kind"] == KIND_DATA:
-            run_sum += den
+            run_sum += den_abs
             run_cnt += 1
-        if r["last"] and run_cnt > 0 and run_sum > 0:
-            prev = (run_sum, run_cnt)
-        out.append((x, csi))
+        if r["last"]:
+            if init:
+                prev = None
+            elif run_cnt > 0 and run_sum > 0:
+                prev = (run_sum, run_cnt)
+        if x_out is None:
+            xq = x * (1 << EQ_FRAC)
+            xo = complex(np.clip(np.round(xq.real), -EQ_MAX, EQ_MAX), np.clip(np.round(xq.imag), -EQ_MAX, EQ_MAX))
+        else:
+            xo = x_out[n]
+        point, scale, scale_log = decide(r, xo)
+        new = []
+        for b in range(2):
+            level = residual_level(r["y"][b], r["h"][b], point, scale, scale_log)
+            if init:
+                new.append(level)
+            else:
+                delta = level - st[b]
+                step = delta if noise_shift == 0 else (delta + (1 << (noise_shift - 1))) >> noise_shift
+                new.append(st[b] + step)
+        state[r["carrier"]] = new
+        if r["last"]:
+            ready = True
+        out.append((x, csi, new))
     return out
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--symbols", type=int, default=6)
+    parser.add_argument("--symbols", type=int, default=12)
     parser.add_argument("--cells", type=int, default=400)
     parser.add_argument("--carriers", type=int, default=6817)
+    parser.add_argument("--constel", type=int, default=QAM64)
+    parser.add_argument("--alpha", type=int, default=0)
+    parser.add_argument("--hit", type=float, default=0.05)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    rows = make_symbols(rng, args.symbols, args.cells, args.carriers)
+    rows = make_symbols(rng, args.symbols, args.cells, args.carriers, args.constel, args.alpha, args.hit)
     with open(args.out, "w") as f:
         f.write(f"{len(rows)}\n")
         for r in rows:
@@ -93,6 +226,8 @@ def main():
                 vals += [int(r["y"][b].real), int(r["y"][b].imag)]
             for b in range(2):
                 vals += [int(r["h"][b].real), int(r["h"][b].imag)]
+            vals += [r["constel"], r["alpha"], r["ref"], r["hit"],
+                     int(round(r["x"].real * 4096)), int(round(r["x"].imag * 4096))]
             f.write(" ".join(str(v) for v in vals) + "\n")
 
 

@@ -32,13 +32,13 @@ package tb_eq_pkg;
     function void load(string path);
       int fd;
       int n;
-      int v  [15];
+      int v  [21];
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "cannot open %s", path);
       void'($fscanf(fd, "%d", n));
       for (int i = 0; i < n; i++) begin
         scv_chcell_t c;
-        for (int k = 0; k < 15; k++) void'($fscanf(fd, "%d", v[k]));
+        for (int k = 0; k < 21; k++) void'($fscanf(fd, "%d", v[k]));
         c = '0;
         c.hdr.tag.count = SYM_CNT_W'(v[0]);
         c.hdr.carrier = CARRIER_W'(v[1]);
@@ -47,6 +47,9 @@ package tb_eq_pkg;
         c.hdr.last = v[4][0];
         c.hdr.tag.flags.restart = v[5][0];
         c.hdr.tag.cfg.mode = scv_mode_e'(v[6][0]);
+        c.hdr.tag.cfg.constel = scv_const_e'(v[15][1:0]);
+        c.hdr.tag.cfg.alpha = scv_alpha_e'(v[16][1:0]);
+        c.hdr.ref_bit = v[17][0];
         for (int b = 0; b < 2; b++) begin
           c.y[b].re = CELL_W'(v[7+2*b]);
           c.y[b].im = CELL_W'(v[8+2*b]);
@@ -112,7 +115,7 @@ package tb_eq_pkg;
         if (flush || cells_out < split) begin
           vif.mon_ready = 1'b1;
         end else begin
-          vif.mon_ready = ($urandom_range(0, 99) < 20);
+          vif.mon_ready = ($urandom_range(0, 99) < 10);
         end
         // Both sides are settled at the falling edge, so a handshake seen
         // here completes on the next rising edge
@@ -144,15 +147,18 @@ module tb_eq;
   import scv_pkg::*;
   import tb_eq_pkg::*;
 
-  localparam int unsigned WATCHDOG = 200000;
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
+  scv_cfg_t        cfg;
 
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  scv_tb_harness #(
+      .WATCHDOG_DEFAULT(200_000)
+  ) u_harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   eq_if vif (.clk(clk));
 
@@ -171,7 +177,8 @@ module tb_eq;
       .m_axis_mon_tuser (vif.mon_user),
       .m_axis_mon_tlast (vif.mon_last),
       .mon_drop         (vif.mon_drop),
-      .busy_modes       (vif.busy_modes)
+      .busy_modes       (vif.busy_modes),
+      .cfg              (cfg)
   );
 
   // A symbol inside the equalizer keeps its mode busy
@@ -179,9 +186,11 @@ module tb_eq;
   assert property (@(posedge clk) disable iff (!rst_n)
     vif.out_valid |-> vif.busy_modes[vif.out_cell.hdr.tag.cfg.mode]);
 
-  // No port accepts or presents anything in reset
+  // No port accepts or presents anything in reset, once the first edge has
+  // cleared the random start state
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !vif.out_valid && !vif.mon_valid);
+  assert property (@(posedge clk) disable iff (cycle == 0)
+    !rst_n |-> !vif.out_valid && !vif.mon_valid);
 
   initial begin
     eq_driver driver;
@@ -192,10 +201,13 @@ module tb_eq;
     string    summary;
     int       split;
     int       fd;
-    int       cycles;
     int       reset_at;
+    int       noise_shift;
 
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("noise_shift=%d", noise_shift)) noise_shift = 3;
+    cfg = '0;
+    cfg.noise_shift = 4'(noise_shift);
     if (!$value$plusargs("stim=%s", stim)) $fatal(1, "missing +stim");
     if (!$value$plusargs("out=%s", out_path)) $fatal(1, "missing +out");
     if (!$value$plusargs("mon=%s", mon_path)) $fatal(1, "missing +mon");
@@ -210,11 +222,7 @@ module tb_eq;
     vif.in_cell = '0;
     vif.out_ready = 1'b0;
     vif.mon_ready = 1'b0;
-    // Give the reset an edge, because the flops start from random values
-    rst_n = 1'b1;
-    #0.5 rst_n = 1'b0;
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    @(posedge rst_n);
 
     fork
       sink.run();
@@ -225,10 +233,8 @@ module tb_eq;
     if (reset_at > 0) begin
       driver.run(reset_at);
       repeat ($urandom_range(0, 20)) @(negedge clk);
-      #0.2 rst_n = 1'b0;
       vif.in_valid = 1'b0;
-      repeat (5) @(negedge clk);
-      rst_n = 1'b1;
+      u_harness.apply_reset(5);
     end
 
     sink.recording = 1'b1;
@@ -236,13 +242,7 @@ module tb_eq;
       driver.run();
     join_none
 
-    cycles = 0;
-    while (sink.cells_out < driver.cells.size()) begin
-      @(negedge clk);
-      cycles++;
-      if (cycles > WATCHDOG)
-        $fatal(1, "watchdog: %0d of %0d cells out", sink.cells_out, driver.cells.size());
-    end
+    while (sink.cells_out < driver.cells.size()) @(negedge clk);
     sink.flush = 1'b1;
     repeat (64) @(negedge clk);
     if (vif.mon_valid) $fatal(1, "monitor still holds beats after the flush");
@@ -253,7 +253,7 @@ module tb_eq;
     $fdisplay(fd, "%0d %0d %0d", sink.cells_out, sink.mon_beats, sink.drop_pulses);
     $fclose(fd);
     $display("tb_eq: %0d cells, %0d monitor beats, %0d drops, %0d cycles", sink.cells_out,
-             sink.mon_beats, sink.drop_pulses, cycles);
+             sink.mon_beats, sink.drop_pulses, cycle);
     $finish;
   end
 

@@ -241,7 +241,8 @@ module tb_eq_order;
       .m_axis_mon_tuser (mon_user),
       .m_axis_mon_tlast (mon_last),
       .mon_drop         (mon_drop),
-      .busy_modes       (eq_busy)
+      .busy_modes       (eq_busy),
+      .cfg              (scv_cfg_t'(0))
   );
 
   // Order checkers, one per watched symbol
@@ -336,15 +337,22 @@ module tb_eq_order;
     join_none
 
     // The last planned symbol is only the successor of the last watched one
+    // The inner fork keeps the disable away from the sink and the flusher
     fork
-      driver.run(plan);
       begin
-        repeat (WATCHDOG) @(posedge clk);
-        $fatal(1, "watchdog: input stalled after %0d cells out", cells_out);
+        fork
+          driver.run(plan);
+          begin
+            repeat (WATCHDOG) @(posedge clk);
+            $fatal(1, "watchdog: input stalled after %0d cells out", cells_out);
+          end
+        join_any
+        disable fork;
       end
-    join_any
-    disable fork;
-    repeat (200) @(posedge clk);
+    join
+    // Room for the last symbols to leave, eq holding each first cell until
+    // the previous symbol's noise states are written
+    repeat (1000) @(posedge clk);
 
     // Every watched symbol that three later symbols pushed out must be whole or flushed
     whole = 0;
