@@ -714,3 +714,17 @@ Interrupts
 bits are set by the event and cleared by writing 1. A write of 1 in the same
 cycle as a new event leaves the bit set. ``LOCK`` is set on each transition to
 lock and ``LOSS`` on each loss of lock.
+
+Test channels
+-------------
+
+The mobile test of use case 1 runs 64-QAM in 8K at guard 1/4 on both
+branches, with 28 dB SNR per branch, a clock offset of 12 ppm and two paths of
+equal mean power 1638.4 samples apart (80 % of the guard). Every path of every
+branch fades on its own. Its gain is a sum of 16 complex sinusoids of equal
+power, each with a random phase and a Doppler shift of 40 Hz times the cosine
+of a random arrival angle (the Jakes model), which gives a Rayleigh amplitude
+with a maximum Doppler frequency of 40 Hz. The equalized-cell MER must come
+within 0.3 dB of the floating-point model on the same samples. The FFT window
+must start inside the span that is free of intersymbol interference for both
+paths, so the receiver must not lock on the second path.

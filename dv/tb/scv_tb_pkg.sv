@@ -468,9 +468,11 @@ package scv_tb_pkg;
     virtual scv_axis_if vif;
     scv_rng             rng;
     int unsigned        stall_pct;
+    bit                 hold;
 
     function new(virtual scv_axis_if vif, scv_rng rng, int unsigned stall_pct);
       this.vif       = vif;
+      hold           = 0;
       this.rng       = rng;
       this.stall_pct = (stall_pct > 95) ? 95 : stall_pct;
     endfunction
@@ -483,6 +485,10 @@ package scv_tb_pkg;
       if (stall_pct == 0) return;
       ready_mean = 16 * (100 - stall_pct) / stall_pct + 1;
       forever begin
+        while (hold) begin
+          vif.tready = 1'b0;
+          #(CLK_PERIOD);
+        end
         vif.tready = 1'b1;
         #((1 + rng.below(2 * ready_mean)) * CLK_PERIOD);
         vif.tready = 1'b0;
@@ -806,6 +812,8 @@ package scv_tb_pkg;
     else apb_target.post(op);
   endfunction
 
+  `include "scv_tb_chan.svh"
+
   class scv_env;
     virtual scv_adc_if  adc_vif;
     virtual scv_apb_if  apb_vif;
@@ -943,6 +951,7 @@ package scv_tb_pkg;
       if (lp_check != null) lp_check.close();
       if (mon_check != null) mon_check.close();
       if (tps_fd != 0) $fclose(tps_fd);
+      scv_chan_hooks::close();
       if (apb.regs_fd != 0) $fclose(apb.regs_fd);
       $display("%s: %0d cycles, %0.1f s wall, %0.0f cycles/s, %0d APB transfers", test_name, now(),
                wall, rate, apb.transfers);
@@ -1174,6 +1183,7 @@ package scv_tb_pkg;
           $display("%0t symbol %0d: MER %0.2f dB, %0d cycles (%0.1f%% of the symbol period%s)",
                    $time, value & 32'hFFFF, real'(mer) / 16.0, cycles, share,
                    (cycles_limit_pct > 0) ? $sformatf(", limit %0d%%", cycles_limit_pct) : "");
+          scv_chan_hooks::symbol_read(this, value, mer, cycles, status);
         end
         watchdog();
       end
@@ -1335,6 +1345,7 @@ package scv_tb_pkg;
       end
       load_carrier_map({dir, "/tables.txt"});
       tps_fd = $fopen({dir, "/tps.txt"}, "w");
+      scv_chan_hooks::open(dir);
       adc.open(dir, samples, settings.get("input_zif") != 0);
       if (error_count != 0) abort("case files incomplete");
 
@@ -1360,6 +1371,10 @@ package scv_tb_pkg;
           start_acquisition();
         end
         if (formats.size() > 1) run_commits(formats);
+        if (run_info.get_or("tps_hold_to", -1) >= 0)
+          scv_chan_hooks::tps_overflow(this, run_info.get("tps_hold_from"), run_info.get("tps_hold_to"));
+        if (run_info.get_or("fec_hold_from", -1) >= 0)
+          scv_chan_hooks::hold_fec(this, run_info.get("fec_hold_from"), run_info.get("fec_hold_to"));
       join
 
       adc.wait_done();

@@ -150,3 +150,8 @@ def get(name):
     if name not in CASES:
         raise KeyError(f"unknown case {name}; known: {', '.join(sorted(CASES))}")
     return copy.deepcopy(CASES[name])
+
+
+from .cases_channel import CASES as CHANNEL_CASES  # noqa: E402
+
+CASES.update(CHANNEL_CASES)

@@ -21,6 +21,26 @@ def jakes(length, doppler_hz, rng, sinusoids=16):
     return out / np.sqrt(sinusoids)
 
 
+def envelope(length, fades, path, branch):
+    """Amplitude of one path over the transmit grid: 1, and 0 inside each of its fades.
+
+    A fade is {"path", "start", "stop", "ramp"} in samples of the 2x transmit
+    grid, with an optional "branch". The edges are raised-cosine ramps.
+    """
+    out = np.ones(length)
+    n = np.arange(length)
+    for fade in fades:
+        if fade["path"] != path or fade.get("branch", branch) != branch:
+            continue
+        ramp = max(int(fade.get("ramp", 1)), 1)
+        start, stop = fade["start"], fade["stop"]
+        down = np.clip((n - start) / ramp, 0, 1)
+        up = np.clip((stop - n) / ramp, 0, 1)
+        gain = 0.5 * (1 + np.cos(np.pi * np.minimum(down, up)))
+        out *= np.where((n >= start) & (n <= stop), gain, 1.0)
+    return out
+
+
 def band_noise(length, rng, half_width_hz):
     noise = (rng.standard_normal(length) + 1j * rng.standard_normal(length)) / np.sqrt(2)
     shaped = dsp.fft_mask(noise, FS2, half_width_hz - 50e3, half_width_hz)
@@ -49,6 +69,7 @@ def apply(tx, spec, rng, branches=2):
     gains = np.array([10 ** (g / 10) for _, g in paths])
     gains = gains / gains.sum()
     doppler = spec.get("doppler_hz", 0.0)
+    fades = spec.get("fades", [])
     snr = spec.get("snr_db")
     branch_gain = spec.get("branch_gain_db", [0.0] * branches)
     n = np.arange(samples)
@@ -64,11 +85,13 @@ def apply(tx, spec, rng, branches=2):
 
     for b in range(branches):
         faded = np.zeros(len(tx), dtype=complex)
-        for (tau, _), power in zip(paths, gains):
+        for index, ((tau, _), power) in enumerate(zip(paths, gains)):
             if doppler > 0:
                 amplitude = jakes(len(tx), doppler, rng)
             else:
                 amplitude = np.exp(2j * np.pi * rng.uniform()) if len(paths) > 1 else 1.0
+            if fades:
+                amplitude = amplitude * envelope(len(tx), fades, index, b)
             faded += np.sqrt(power) * amplitude * dsp.delay(tx, 2 * tau)
         y = dsp.interpolate(faded, positions) if (eps or d0 != int(d0)) else dsp.delay(faded, 2 * d0)[:samples]
         if len(y) < samples:
@@ -76,7 +99,7 @@ def apply(tx, spec, rng, branches=2):
         y = y * np.exp(2j * np.pi * f_off / FS2 * n) * 10 ** (branch_gain[b] / 20)
 
         cw = spec.get("cw")
-        if cw:
+        if cw and b in cw.get("branches", range(branches)):
             y += ref * 10 ** (cw["level_db"] / 20) * np.exp(2j * np.pi * (cw["freq_hz"] / FS2 * n + rng.uniform()))
         adjacent = spec.get("adjacent")
         if adjacent:

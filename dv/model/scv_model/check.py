@@ -6,7 +6,7 @@ import sys
 
 import numpy as np
 
-from . import fileio, tuner
+from . import check_channel, fileio, tuner
 from . import params as P
 from .expect import Expected
 from .mapping import mer_against, mer_db
@@ -470,6 +470,7 @@ class Checker:
         self.check_tuner()
         self.model.receive(self.driven)
         self.align_monitor()
+        check_channel.prepare(self)
 
         whole = self.check_stream("HP", self.hp, 0)
         self.compare_soft("HP", whole, 0)
@@ -493,6 +494,7 @@ class Checker:
         pairs.sort(key=lambda p: p[1])
         self.check_registers(pairs, len(whole))
         self.check_tps(pairs)
+        check_channel.finish(self)
         minimum = self.model.run["min_symbols"]
         self.report.add("symbols delivered", len(whole) >= minimum, f"{len(whole)}, at least {minimum}")
         return self.report

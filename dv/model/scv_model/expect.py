@@ -40,7 +40,8 @@ class Expected:
         pre = tuner.undo(adc_i, adc_q, rows[:, 4:6], rows[:, 6], self.zero_if)
         fi_set = None if self.config.get("fi_auto", 0) else self.config.get("fi_set", 3)
         self.receiver = rx.Receiver(pre, self.genie, self.segments, self.starts, self.tables,
-                                    [t["cells"] for t in self.tx], fi_set=fi_set)
+                                    [t["cells"] for t in self.tx], fi_set=fi_set,
+                                    notch_cw=bool(self.config.get("notch_enable", 1)))
         self.offsets = [np.zeros(seg.symbols) for seg in self.segments]
         self.results = self.receiver.run(self.offsets)
 
@@ -150,3 +151,29 @@ class Expected:
     def period_cycles(self):
         seg = self.segments[0]
         return P.symbol_len(seg.mode, seg.guard) * P.CYCLES_PER_SAMPLE
+
+    def match_sets(self, symbols, restarts=()):
+        """Per-symbol frequency-interpolator sets at which the model's cells agree best with the block's.
+
+        symbols holds (tx, carriers, cells) of aligned monitor symbols. Symbols
+        without monitor cells take the set of the nearest one.
+        """
+        starts = self.restart_lists(restarts)
+        chosen = []
+        for index, seg in enumerate(self.segments):
+            mine = [(s, carriers, cells) for tx, carriers, cells in symbols
+                    for i, s in [self.symbols[tx]] if i == index]
+            if not mine:
+                continue
+            errors = np.empty((len(rx.FI_BANDWIDTH), len(mine)))
+            for fi in range(len(rx.FI_BANDWIDTH)):
+                self.receiver.fi_choice[index] = np.full(seg.symbols, fi)
+                result = self.receiver.run(self.offsets, starts, only=index)[index]
+                errors[fi] = [np.sum(np.abs(result.x[s, c] - x) ** 2) for s, c, x in mine]
+            best = np.argmin(errors, axis=0)
+            known = np.array([s for s, _, _ in mine])
+            choice = np.array([best[np.argmin(np.abs(known - s))] for s in range(seg.symbols)])
+            self.receiver.fi_choice[index] = choice
+            chosen += [(s, int(choice[s])) for s in known]
+        self.results = self.receiver.run(self.offsets, starts)
+        return chosen

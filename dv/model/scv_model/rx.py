@@ -121,12 +121,13 @@ class Receiver:
     checker uses this to place the model's windows where the block put its.
     """
 
-    def __init__(self, pre, genie, segments, starts, tables, tx_cells, fi_set=3, genie_channel=False):
+    def __init__(self, pre, genie, segments, starts, tables, tx_cells, fi_set=3, genie_channel=False,
+                 notch_cw=True):
         samples, self.branches = pre.shape
         n = np.arange(samples)
         y = pre / genie["scale"]
         cw_hz = genie.get("cw_hz", np.nan)
-        if np.isfinite(cw_hz):
+        if np.isfinite(cw_hz) and notch_cw:
             for b in range(self.branches):
                 y[:, b] = notch(y[:, b], cw_hz)
         y = y * np.exp(-2j * np.pi * genie["freq_offset_hz"] / P.ADC_RATE * n)[:, None]
@@ -147,6 +148,8 @@ class Receiver:
         self.streams = {}
         self.spectra = {}
         self.centre_shift = [0.0] * len(segments)
+        # per-symbol interpolator sets of a segment, found from the block's cells
+        self.fi_choice = {}
 
     def base(self, index):
         """Start of the centred window of symbol 0, in OFDM samples from the segment start."""
@@ -220,7 +223,13 @@ class Receiver:
                     beta = next((w for w in FI_BANDWIDTH if w >= need), 1.0)
                 else:
                     beta = FI_BANDWIDTH[self.fi_set]
-                H[b] = frequency_interpolate(grid, K, N, centre, beta)
+                choice = self.fi_choice.get(index)
+                if choice is None:
+                    H[b] = frequency_interpolate(grid, K, N, centre, beta)
+                else:
+                    for chosen in np.unique(choice):
+                        rows = choice == chosen
+                        H[b][rows] = frequency_interpolate(grid[rows], K, N, centre, FI_BANDWIDTH[chosen])
             residual = np.abs(Y[b] - H[b] * cells) ** 2
             residual = np.where(data_mask, residual, 0.0)
             per_carrier = residual.sum(axis=0) / np.maximum(data_mask.sum(axis=0), 1)

@@ -1,0 +1,96 @@
+"""Cases for channels, equalization, hierarchy, monitoring and reconfiguration."""
+
+from . import params as P
+from .cases import ALPHA2, ALPHA4, QAM16, QAM64, QPSK, case, segment
+
+LEAD = 2000
+
+# Use case 1 channel: every path of every branch fades on its own
+MOBILE_DOPPLER_HZ = 40.0
+
+# Delay-spread thresholds at the edges of the model's four interpolator passbands
+SPREAD_2K = {"spread_thr0": 68, "spread_thr1": 136, "spread_thr2": 273}
+SPREAD_8K = {"spread_thr0": 273, "spread_thr1": 546, "spread_thr2": 1092}
+
+
+def start_2x(mode, guard, symbol, lead=LEAD):
+    """First sample of a symbol of the first segment on the 2x transmit grid."""
+    return lead + 2 * symbol * P.symbol_len(P.MODE_BY_NAME[mode], P.GUARD_BY_NAME[guard])
+
+
+def fade(path, mode, guard, first, last):
+    """Path off from the start of symbol first to the end of symbol last, half-symbol ramps."""
+    length = 2 * P.symbol_len(P.MODE_BY_NAME[mode], P.GUARD_BY_NAME[guard])
+    return {"path": path, "start": start_2x(mode, guard, first) - length // 2,
+            "stop": start_2x(mode, guard, last + 1) + length // 2, "ramp": length // 2}
+
+
+def adc_sample(mode, guard, symbol, lead=LEAD):
+    """ADC sample at which a symbol of the first segment arrives, without delay or clock offset."""
+    return start_2x(mode, guard, symbol, lead)
+
+
+# A CW carrier on branch 0 only, half-way between two carriers after the 0.23-carrier offset
+CW_CARRIER_HZ = (276.5 + 0.23) * P.OFDM_RATE / 2048
+
+CASES = {
+    # use case 1, also the cold acquisition of review R5 (0 dB paths 1638 samples apart)
+    "mobile_8k_g4": case([segment("8k", "g4", QAM64, 12)],
+                         {"snr_db": 28.0, "paths": [[0.0, 0.0], [1638.4, 0.0]],
+                          "doppler_hz": MOBILE_DOPPLER_HZ, "sco_ppm": 12.0},
+                         run={"window_isi_free": 1}, min_symbols=3),
+    "two_paths_8k_g4": case([segment("8k", "g4", QAM16, 12)],
+                            {"paths": [[0.0, 0.0], [1638.4, 0.0]]},
+                            run={"window_isi_free": 1}, min_symbols=3),
+
+    # per-carrier noise tracking: CW on branch 0, notches off
+    "cw_branch0_2k": case([segment("2k", "g32", QAM16, 22)],
+                          {"cw": {"freq_hz": CW_CARRIER_HZ, "level_db": -10.0, "branches": [0]}},
+                          run={"cw_settle": 4}),
+
+    # echo beyond the guard: 96 samples against a 64-sample guard
+    "echo_long_2k_g32": case([segment("2k", "g32", QAM16, 20)],
+                             {"paths": [[0.0, 0.0], [96.0, -6.0]]}),
+
+    # review R4: a 0 dB echo at 80 % of the guard vanishes for eight symbols and returns
+    "echo_fade_2k_g4": case([segment("2k", "g4", QAM16, 30)],
+                            {"paths": [[0.0, 0.0], [409.6, 0.0]],
+                             "fades": [fade(1, "2k", "g4", 13, 20)]},
+                            config=dict(SPREAD_2K, fi_auto=1),
+                            run={"fade_first": 13, "fade_last": 20, "recover": 4}),
+
+    # review S1: the first path fades and the path 1,500 samples later takes over
+    "path_move_8k_g4": case([segment("8k", "g4", QAM16, 20)],
+                            {"paths": [[0.0, 0.0], [1500.0, -3.0]],
+                             "fades": [fade(0, "8k", "g4", 13, 40)]},
+                            config=dict(SPREAD_8K, fi_auto=1), min_symbols=4),
+
+    # review S5: a -10 dB pre-echo 200 samples ahead of the main path
+    "preecho_8k_g4": case([segment("8k", "g4", QAM16, 12)],
+                          {"paths": [[0.0, -10.0], [200.0, 0.0]]},
+                          run={"window_isi_free": 1}, min_symbols=3),
+
+    # hierarchical streams with their own random backpressure
+    "hier_2k_16qam_a2": case([segment("2k", "g32", QAM16, 14, alpha=ALPHA2)],
+                             run={"hp_stall_pct": 50, "lp_stall_pct": 60, "mon_stall_pct": 20}),
+    "hier_2k_64qam_a4": case([segment("2k", "g32", QAM64, 14, alpha=ALPHA4)], {"snr_db": 24.0},
+                             run={"hp_stall_pct": 60, "lp_stall_pct": 50, "mon_stall_pct": 20}),
+
+    # use case 5: a TPS frame of 68 symbols read in order, then the FIFO left
+    # unread until it overflows, with the monitor sink stalled into drops
+    "monitor_2k_g32": case([segment("2k", "g32", QPSK, 84)],
+                           run={"mon_stall_pct": 90, "tps_hold_from": adc_sample("2k", "g32", 62),
+                                "tps_hold_to": adc_sample("2k", "g32", 82),
+                                "tps_frame": 68, "mer_every_symbol": 1},
+                           min_symbols=40),
+
+    # use case 4: constellation and alpha change, then 2K to 8K at guard 1/32, with
+    # both streams stalled at random and held across the mode change
+    "reconfig_load": case([segment("2k", "g32", QAM16, 12, alpha=ALPHA2),
+                           segment("2k", "g32", QAM64, 6, alpha=ALPHA4),
+                           segment("8k", "g32", QAM64, 12, alpha=ALPHA2)],
+                          run={"commit": 1, "hp_stall_pct": 40, "lp_stall_pct": 50, "mon_stall_pct": 20,
+                               "fec_hold_from": adc_sample("2k", "g32", 15),
+                               "fec_hold_to": adc_sample("2k", "g32", 20), "cycles_8k_pct": 85},
+                          min_symbols=4),
+}

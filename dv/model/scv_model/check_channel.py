@@ -1,0 +1,258 @@
+"""Checks of the channel, monitoring and reconfiguration cases, switched on by keys in run.txt."""
+
+import os
+
+import numpy as np
+
+from . import fileio
+from . import params as P
+from .mapping import mer_db
+
+CELL_MER_DB = 0.3
+MER_REG_DB = 0.5
+# hit carriers: within this many carriers of the CW frequency
+CW_REACH = 2
+# CSI of the hit carriers against the mean of every data cell once tracking has settled
+CW_CSI_RATIO = 0.6
+CW_MER_DB = 1.0
+WIDEST_SET = 3
+IRQ_OUTBUF_DROP = 1 << 5
+IRQ_MON_DROP = 1 << 6
+
+
+def aligned_cells(checker):
+    """(tx, carriers, data cells) of every aligned monitor symbol."""
+    out = []
+    for occ, tx in checker.mon_aligned:
+        result, s = checker.model.result_of(tx)
+        carriers = occ[:, 1]
+        data = result.cmap.data[result.segment.phase(s)][carriers]
+        out.append((tx, carriers[data], (occ[data, 5] + 1j * occ[data, 6]) / 512.0))
+    return out
+
+
+def prepare(checker):
+    """Let the model follow the block's interpolator set symbol by symbol when the set is automatic."""
+    checker.fitted_sets = []
+    if not checker.model.config.get("fi_auto", 0) or not checker.mon_aligned:
+        return
+    checker.fitted_sets = checker.model.match_sets(aligned_cells(checker), checker.restarts)
+
+
+def count_to_tx(checker):
+    """Map a symbol count to a transmitted symbol through the nearest aligned monitor symbol."""
+    pairs = sorted((int(occ[0, 0]), tx) for occ, tx in checker.mon_aligned)
+    if not pairs:
+        return lambda count: None
+    counts = np.array([c for c, _ in pairs])
+    offsets = np.array([(c - tx) % 65536 for c, tx in pairs])
+
+    def lookup(count):
+        tx = (int(count) - int(offsets[np.argmin(np.abs(counts - int(count)))])) % 65536
+        return tx if tx < len(checker.model.symbols) else None
+    return lookup
+
+
+def symbol_log(checker):
+    """Per-symbol register reads: cycle, count, MER, CYCLES, SPREAD, STATUS, torn."""
+    path = checker.path("symbols.txt")
+    if not os.path.exists(path):
+        return None
+    rows = fileio.read_table(path, 7)
+    return rows[(rows[:, 6] == 0) & (rows[:, 2] > 0)] if len(rows) else rows
+
+
+def check_windows(checker):
+    worst, limit = 0.0, None
+    for tx, offset in checker.windows.items():
+        seg, _ = checker.model.segment_of(tx)
+        delays = checker.model.genie["path_delays"]
+        half = (seg.Ng - (delays.max() - delays.min())) / 2
+        limit = half if limit is None else min(limit, half)
+        worst = max(worst, abs(offset))
+    ok = limit is not None and worst <= limit
+    checker.report.add("window on the first path", ok,
+                       f"largest window offset {worst:.1f} samples from the centre of the ISI-free span, "
+                       f"limit {limit if limit is not None else 0:.1f}, {len(checker.windows)} symbols")
+
+
+def check_cw(checker):
+    model = checker.model
+    seg = model.segments[0]
+    spacing = P.OFDM_RATE / seg.N
+    centre = (model.genie["cw_hz"] - model.genie["freq_offset_hz"]) / spacing + (seg.K - 1) // 2
+    settle = model.run.get("cw_settle", 0)
+    first = min((tx for _, tx in checker.mon_aligned), default=None)
+    csi_hit, csi_all, csi_model, rtl, ref = [], [], [], [], []
+    for occ, tx in checker.mon_aligned:
+        if tx < first + settle:
+            continue
+        result, s = model.result_of(tx)
+        carriers = occ[:, 1]
+        data = result.cmap.data[result.segment.phase(s)][carriers]
+        hit = data & (np.abs(carriers - centre) <= CW_REACH)
+        csi_all.append(occ[data, 7])
+        csi_hit.append(occ[hit, 7])
+        csi_model.append(result.csi[s, carriers[hit]])
+        rtl.append((occ[hit, 5] + 1j * occ[hit, 6]) / 512.0)
+        ref.append(result.x[s, carriers[hit]])
+    if not rtl or not np.concatenate(rtl).size:
+        return checker.report.add("CW carriers", False, "no data cell on a hit carrier after settling")
+    hit_mean = np.concatenate(csi_hit).mean()
+    all_mean = np.concatenate(csi_all).mean()
+    checker.report.add("CW carriers CSI", hit_mean <= CW_CSI_RATIO * all_mean,
+                       f"mean CSI {hit_mean:.1f} on {np.concatenate(csi_hit).size} hit data cells (model "
+                       f"{np.concatenate(csi_model).mean():.1f}), every data cell {all_mean:.1f}, "
+                       f"limit {CW_CSI_RATIO} of it")
+    rtl_mer = mer_db(np.concatenate(rtl), seg.constel, seg.alpha)
+    model_mer = mer_db(np.concatenate(ref), seg.constel, seg.alpha)
+    checker.report.add("CW carriers cells", rtl_mer >= model_mer - CW_MER_DB,
+                       f"MER on hit carriers RTL {rtl_mer:.2f} dB, model {model_mer:.2f} dB, "
+                       f"limit model - {CW_MER_DB} dB")
+
+
+def check_fade(checker, log, lookup):
+    run = checker.model.run
+    first, last, recover = run["fade_first"], run["fade_last"], run.get("recover", 4)
+    sets = [((int(row[4]) >> 12) & 3, lookup(row[1])) for row in log] if log is not None else []
+    sets = [(fi, tx) for fi, tx in sets if tx is not None]
+    wide_before = any(fi == WIDEST_SET and tx < first for fi, tx in sets)
+    narrow = [tx for fi, tx in sets if fi < WIDEST_SET and tx >= first]
+    wide_after = len(sets) >= 2 and all(fi == WIDEST_SET for fi, _ in sets[-2:])
+    fitted = " ".join(f"{tx}:{fi}" for tx, fi in checker.fitted_sets)
+    checker.report.add("interpolator set follows the echo",
+                       wide_before and bool(narrow) and wide_after,
+                       f"SPREAD sets {' '.join(f'{tx}:{fi}' for fi, tx in sets)}; model fit {fitted}")
+    after = [row for row in checker.symbol_rows if row[1] > last + recover]
+    if not after:
+        return checker.report.add("MER after the echo returns", False, "no monitor symbol after the return")
+    rtl = np.mean([row[2] for row in after])
+    model = np.mean([row[3] for row in after])
+    checker.report.add("MER after the echo returns", abs(rtl - model) <= CELL_MER_DB,
+                       f"RTL {rtl:.2f} dB, model {model:.2f} dB over {len(after)} symbols, "
+                       f"limit {CELL_MER_DB} dB")
+
+
+def check_mer_every_symbol(checker, log, lookup):
+    worst, seen, bad = 0.0, 0, []
+    for row in log if log is not None else []:
+        tx = lookup(row[1])
+        if tx is None or tx >= checker.model.counted:
+            continue
+        difference = row[2] / 16.0 - checker.model.mer(tx)
+        seen += 1
+        worst = max(worst, abs(difference))
+        if abs(difference) > MER_REG_DB:
+            bad.append(f"count {int(row[1])}: {row[2] / 16.0:.2f} against {checker.model.mer(tx):.2f}")
+    checker.report.add("MER register every symbol", seen > 0 and not bad,
+                       f"{seen} symbols read, worst difference {worst:.2f} dB, limit {MER_REG_DB} dB"
+                       + (f", first miss {bad[0]}" if bad else ""))
+
+
+def check_tps_frame(checker):
+    need = checker.model.run["tps_frame"]
+    longest = length = 0
+    previous = None
+    for count, bit in checker.tps:
+        count = int(count)
+        if previous is not None and (count - previous[0]) % 256 == 1:
+            tx = previous[1] + 1
+        else:
+            tx = nearest_tx(checker, count, previous)
+            length = 0
+        if tx is None or tx >= checker.model.counted:
+            previous, length = None, 0
+            continue
+        sent, first = checker.model.tps_sent(tx)
+        length = length + 1 if bit == sent and not first else 0
+        longest = max(longest, length)
+        previous = (count, tx)
+    checker.report.add("TPS frame", longest >= need,
+                       f"longest run of consecutive raw bits equal to the sent bits {longest}, "
+                       f"at least {need}, {len(checker.tps)} read")
+
+
+def nearest_tx(checker, count8, previous):
+    """Transmitted symbol of an 8-bit count: the first one not before the previous entry."""
+    floor = previous[1] if previous else 0
+    for tx in range(floor, checker.model.counted):
+        full = lookup_count(checker, tx)
+        if full is not None and full % 256 == count8:
+            return tx
+    return None
+
+
+def lookup_count(checker, tx):
+    pairs = [(int(occ[0, 0]), t) for occ, t in checker.mon_aligned]
+    if not pairs:
+        return None
+    count, known = min(pairs, key=lambda p: abs(p[1] - tx))
+    return (count + tx - known) % 65536
+
+
+def check_cycles(checker, log):
+    limit = checker.model.run["cycles_8k_pct"]
+    period = P.symbol_len(1, 0) * P.CYCLES_PER_SAMPLE
+    rows = [] if log is None else [row for row in log if (row[5] >> 5) & 1 and (row[5] >> 6) & 3 == 0
+                                   and row[3] > 0]
+    worst = max((row[3] for row in rows), default=0)
+    checker.report.add("cycle use 8K guard 1/32", bool(rows) and worst <= limit / 100.0 * period,
+                       f"largest CYCLES {worst} of {period} ({worst / period:.1%}, limit {limit}%) "
+                       f"over {len(rows)} 8K symbols")
+
+
+def check_fec_hold(checker):
+    regs = checker.regs
+    drops = regs.get("OUTBUF_DROPS", 0)
+    status = regs.get("IRQ_STATUS", 0)
+    flagged = int(np.sum((checker.hp[:, 1] == 1) & np.r_[True, checker.hp[1:, 0] != checker.hp[:-1, 0]])) \
+        if len(checker.hp) else 0
+    checker.report.add("output buffer overflow", drops > 0 and bool(status & IRQ_OUTBUF_DROP) and flagged > 0,
+                       f"OUTBUF_DROPS {drops}, IRQ_STATUS.OUTBUF_DROP {int(bool(status & IRQ_OUTBUF_DROP))}, "
+                       f"{flagged} HP symbols with the drop flag")
+    last = checker.model.segments[-1]
+    on_mon = sorted(tx for _, tx in checker.mon_aligned if checker.model.segment_of(tx)[0] is last)
+    beats = P.beats_per_symbol(last.mode, last.constel, last.alpha)[0]
+    lookup = count_to_tx(checker)
+    delivered = []
+    for start in np.nonzero(np.r_[True, checker.hp[1:, 0] != checker.hp[:-1, 0]])[0] if len(checker.hp) else []:
+        count = checker.hp[start, 0]
+        length = int(np.sum(checker.hp[:, 0] == count))
+        tx = lookup(count)
+        if tx is not None and checker.model.segment_of(tx)[0] is last and length == beats:
+            delivered.append(tx)
+    ok = bool(on_mon) and bool(delivered) and min(delivered) == on_mon[0]
+    checker.report.add("first symbol of the new mode", ok,
+                       f"first new-mode symbol at the equalizer {on_mon[0] if on_mon else '-'}, "
+                       f"first delivered whole {min(delivered) if delivered else '-'}")
+
+
+def check_monitor_drops(checker):
+    drops = checker.regs.get("MON_DROPS", 0)
+    status = checker.regs.get("IRQ_STATUS", 0)
+    flagged = int(checker.mon[:, 3].sum()) if len(checker.mon) else 0
+    checker.report.add("monitor drop interrupt", drops > 0 and flagged > 0 and bool(status & IRQ_MON_DROP),
+                       f"MON_DROPS {drops}, {flagged} gap flags, IRQ_STATUS.MON_DROP "
+                       f"{int(bool(status & IRQ_MON_DROP))}")
+
+
+def finish(checker):
+    run = checker.model.run
+    log = symbol_log(checker)
+    lookup = count_to_tx(checker)
+    if run.get("window_isi_free", 0):
+        check_windows(checker)
+    if checker.model.case["channel"].get("cw", {}).get("branches"):
+        check_cw(checker)
+    if "fade_first" in run:
+        check_fade(checker, log, lookup)
+    if run.get("mer_every_symbol", 0):
+        check_mer_every_symbol(checker, log, lookup)
+    if run.get("tps_frame", 0):
+        check_tps_frame(checker)
+    if run.get("cycles_8k_pct", 0):
+        check_cycles(checker, log)
+    if run.get("fec_hold_from", -1) >= 0:
+        check_fec_hold(checker)
+    if run.get("mon_stall_pct", 0) >= 50:
+        check_monitor_drops(checker)

@@ -1,0 +1,126 @@
+// Per-symbol register log, TPS FIFO overflow and FEC hold phases of the top-level bench
+
+typedef class scv_env;
+
+class scv_chan_hooks;
+  localparam int unsigned IRQ_MON_DROP     = 32'h40;
+  localparam int unsigned IRQ_TPS_OVERFLOW = 32'h80;
+
+  static int symbols_fd = 0;
+
+  static function void open(string dir);
+    symbols_fd = $fopen({dir, "/symbols.txt"}, "w");
+    if (symbols_fd == 0) fail("chan", $sformatf("cannot write %s/symbols.txt", dir));
+  endfunction
+
+  static function void close();
+    if (symbols_fd != 0) $fclose(symbols_fd);
+    symbols_fd = 0;
+  endfunction
+
+  // MER and MER_SYMBOL are two reads, so a symbol that ends between them would
+  // pair one symbol's count with the next one's MER. Such a line is marked torn.
+  static task symbol_read(scv_env env, int unsigned count, int unsigned mer, int unsigned cycles,
+                          int unsigned status);
+    int unsigned spread;
+    int unsigned again;
+    if (symbols_fd == 0) return;
+    env.apb.read("SPREAD", spread);
+    env.apb.read("MER_SYMBOL", again);
+    $fdisplay(symbols_fd, "%0d %0d %0d %0d %0d %0d %0d", env.now(), count & 16'hFFFF, mer, cycles,
+              spread, status, (again & 16'hFFFF) != (count & 16'hFFFF));
+  endtask
+
+  // TPS FIFO left unread between two samples: the overflow flag and its
+  // interrupt must be up, the 16 oldest bits must be kept in order, and the
+  // first bit pushed after the read-out must follow a gap in the counts.
+  static task tps_overflow(scv_env env, longint from_sample, longint until_sample);
+    int unsigned value;
+    int unsigned kept[$];
+    int unsigned last_count;
+    int unsigned status;
+    int          tries;
+
+    env.adc.wait_sample(from_sample);
+    env.tps_poll = 0;
+    env.adc.wait_sample(until_sample);
+    env.apb.read("IRQ_STATUS", value);
+    if (!fw_field("IRQ_STATUS.TPS_OVERFLOW", value))
+      fail("tps", $sformatf("IRQ_STATUS 0x%03h has no TPS_OVERFLOW after the FIFO was left unread",
+                            value));
+    env.apb.write("IRQ_ENABLE", IRQ_TPS_OVERFLOW);
+    env.check_irq_pin(1, "with only TPS_OVERFLOW enabled after an overflow");
+
+    for (int i = 0; i < 17; i++) begin
+      env.apb.read("TPS_FIFO", value);
+      if (!fw_field("TPS_FIFO.VALID", value)) break;
+      kept.push_back(value);
+      $fdisplay(env.tps_fd, "%0d %0d", fw_field("TPS_FIFO.COUNT", value),
+                fw_field("TPS_FIFO.BIT", value));
+    end
+    $display("%0t TPS FIFO after overflow: %0d entries", $time, kept.size());
+    if (kept.size() != 16) fail("tps", $sformatf("%0d entries read after overflow, expected 16",
+                                                 kept.size()));
+    for (int i = 1; i < kept.size(); i++) begin
+      if (((fw_field("TPS_FIFO.COUNT", kept[i]) - fw_field("TPS_FIFO.COUNT", kept[i - 1])) & 8'hFF)
+          != 1)
+        fail("tps", $sformatf("entry %0d after overflow has count %0d after %0d", i,
+                              fw_field("TPS_FIFO.COUNT", kept[i]),
+                              fw_field("TPS_FIFO.COUNT", kept[i - 1])));
+    end
+
+    // Sticky until cleared
+    env.apb.read("IRQ_STATUS", value);
+    if (!fw_field("IRQ_STATUS.TPS_OVERFLOW", value))
+      fail("tps", "TPS_OVERFLOW cleared by reading the FIFO");
+    env.apb.write("IRQ_STATUS", IRQ_TPS_OVERFLOW);
+    env.apb.read("IRQ_STATUS", value);
+    if (fw_field("IRQ_STATUS.TPS_OVERFLOW", value))
+      fail("tps", "TPS_OVERFLOW still set after a write of 1");
+    env.check_irq_pin(0, "after TPS_OVERFLOW was cleared");
+
+    // Monitor drops of this run, with their interrupt
+    env.apb.read("MON_DROPS", value);
+    if (value > 0) begin
+      env.apb.write("IRQ_ENABLE", IRQ_MON_DROP);
+      env.check_irq_pin(1, $sformatf("with only MON_DROP enabled after %0d monitor drops", value));
+    end
+    env.apb.write("IRQ_ENABLE", 32'h1FF);
+
+    // The next bit that enters must come after the dropped ones
+    if (kept.size() > 0) begin
+      last_count = fw_field("TPS_FIFO.COUNT", kept[$]);
+      tries = 0;
+      do begin
+        #(4096 * CLK_PERIOD);
+        env.apb.read("STATUS", status);
+        tries++;
+      end while (fw_field("STATUS.TPS_EMPTY", status) && tries < 256);
+      env.apb.read("TPS_FIFO", value);
+      if (!fw_field("TPS_FIFO.VALID", value)) begin
+        fail("tps", "no TPS bit entered the FIFO after the read-out");
+      end else begin
+        $display("%0t TPS FIFO: last kept count %0d, next count %0d", $time, last_count,
+                 fw_field("TPS_FIFO.COUNT", value));
+        if (((fw_field("TPS_FIFO.COUNT", value) - last_count) & 8'hFF) <= 1)
+          fail("tps", $sformatf("count %0d follows the kept count %0d directly, so the oldest bits were dropped",
+                                fw_field("TPS_FIFO.COUNT", value), last_count));
+        $fdisplay(env.tps_fd, "%0d %0d", fw_field("TPS_FIFO.COUNT", value),
+                  fw_field("TPS_FIFO.BIT", value));
+      end
+    end
+    env.tps_poll = 1;
+  endtask
+
+  // Both soft-bit sinks hold tready low between two samples
+  static task hold_fec(scv_env env, longint from_sample, longint to_sample);
+    env.adc.wait_sample(from_sample);
+    env.hp_sink.hold = 1;
+    env.lp_sink.hold = 1;
+    $display("%0t FEC side holds tready low", $time);
+    env.adc.wait_sample(to_sample);
+    env.hp_sink.hold = 0;
+    env.lp_sink.hold = 0;
+    $display("%0t FEC side releases tready", $time);
+  endtask
+endclass
