@@ -13,7 +13,7 @@ INTERP_HALF = 12
 BLANK_MARGIN = 2
 
 # carriers whose own noise estimate exceeds the mean by this factor keep their own
-NOISY_CARRIER = 10.0
+NOISY_CARRIER = 3.0
 
 # passband of frequency set 0..3 as a fraction of the pilot grid's delay span
 FI_BANDWIDTH = (0.125, 0.25, 0.5, 1.0)
@@ -233,7 +233,12 @@ class Receiver:
             residual = np.abs(Y[b] - H[b] * cells) ** 2
             residual = np.where(data_mask, residual, 0.0)
             per_carrier = residual.sum(axis=0) / np.maximum(data_mask.sum(axis=0), 1)
-            mean = residual.sum() / data_mask.sum()
+            # the branch mean leaves out carriers far above the median, so that
+            # one interferer does not raise the noise of every carrier
+            counted = data_mask.sum(axis=0) > 0
+            typical = per_carrier <= NOISY_CARRIER * np.median(per_carrier[counted])
+            keep = counted & typical
+            mean = residual[:, keep].sum() / data_mask[:, keep].sum()
             noise[b] = np.where(per_carrier > NOISY_CARRIER * mean, per_carrier, mean)
 
         x, combined = combine(Y, H, noise)
