@@ -25,11 +25,11 @@ DUT_DEPS    := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv $
 
 # A failed build leaves no binary behind, so no test can run a stale one.
 # The .f lists are relative to the repository root.
-$(SIM_BIN): $(TB_SOURCES) $(TB_DIR)/fw.c $(ROOT)/sw/scv_regs.h $(DUT_DEPS)
+$(SIM_BIN): $(TB_SOURCES) $(TB_DIR)/scv_tb_sync.svh $(TB_DIR)/fw.c $(ROOT)/sw/scv_regs.h $(DUT_DEPS)
 	@mkdir -p $(OBJ_DIR)
 	@rm -f $@
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --timescale 1ps/1ps -Mdir $(OBJ_DIR) \
-	  -CFLAGS -I$(ROOT)/sw $(DUT_SOURCES) $(TB_SOURCES) $(TB_DIR)/fw.c
+	  -CFLAGS -I$(ROOT)/sw -I$(TB_DIR) $(DUT_SOURCES) $(TB_SOURCES) $(TB_DIR)/fw.c
 
 build: $(SIM_BIN)
 
@@ -87,3 +87,5 @@ result-%:
 
 clean:
 	rm -rf $(TOP_BUILD)
+
+include $(TB_DIR)/sync.mk

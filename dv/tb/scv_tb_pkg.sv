@@ -1385,8 +1385,13 @@ package scv_tb_pkg;
     task run();
       if (test_name == "regs_basic") run_regs_basic();
       else if (dir == "") abort("no +case_dir given");
+      else if (is_timed_case()) run_sync_case();
       else run_model_case();
     endtask
+
+    // Timed cases, in scv_tb_sync.svh
+    extern function bit is_timed_case();
+    extern task run_sync_case();
 
     task check_irq_pin(bit expected, string when);
       #(4 * CLK_PERIOD);
@@ -1508,5 +1513,7 @@ package scv_tb_pkg;
       finish();
     endtask
   endclass
+
+`include "scv_tb_sync.svh"
 
 endpackage

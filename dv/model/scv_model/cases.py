@@ -150,3 +150,6 @@ def get(name):
     if name not in CASES:
         raise KeyError(f"unknown case {name}; known: {', '.join(sorted(CASES))}")
     return copy.deepcopy(CASES[name])
+
+from .cases_sync import SYNC_CASES  # noqa: E402
+CASES.update(SYNC_CASES)

@@ -1,0 +1,288 @@
+"""Timed cases: python3 -m scv_model.acq --case NAME --sim BINARY --out DIR."""
+
+import argparse
+import concurrent.futures
+import contextlib
+import io
+import os
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+from . import cases, cases_sync, fileio
+from . import params as P
+from .check import Checker, occurrences
+
+ADC_CYCLES = 23
+STATE_MASK = 0xF
+LOCKED = 1 << 4
+AGC_SATURATED = 3 << 12
+NOTCH_SHIFT = (14, 17)
+IRQ_LOSS = 1 << 1
+IRQ_LOCK = 1 << 0
+
+
+class Trial:
+    """One simulated seed of a timed case and what it measured."""
+
+    def __init__(self, folder, checks):
+        self.folder = folder
+        self.checks = checks
+        self.problems = []
+        self.notes = []
+        self.first = None
+
+    def problem(self, text):
+        self.problems.append(text)
+
+    def load(self):
+        self.checker = Checker(self.folder)
+        buffer = io.StringIO()
+        with contextlib.redirect_stdout(buffer):
+            self.report = self.checker.run()
+            self.report.print(self.folder)
+        with open(os.path.join(self.folder, "check.log"), "w") as handle:
+            handle.write(buffer.getvalue())
+        self.model = self.checker.model
+        self.regs = self.checker.regs if hasattr(self.checker, "regs") else {}
+        self.first_sample = None
+        self.trace = []
+        path = os.path.join(self.folder, "trace.txt")
+        if not os.path.isfile(path):
+            raise fileio.FileError("trace.txt: missing")
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if fields and fields[0] == "first_sample":
+                    self.first_sample = int(fields[1])
+                elif len(fields) == 3:
+                    self.trace.append(tuple(int(f) for f in fields))
+        if self.first_sample is None:
+            raise fileio.FileError("trace.txt: no first sample")
+        self.times = fileio.read_table(os.path.join(self.folder, "hp_times.txt"), 4)
+
+    def period(self, index):
+        seg = self.model.segments[index]
+        return P.symbol_len(seg.mode, seg.guard) * P.CYCLES_PER_SAMPLE
+
+    def sample_cycle(self, sample):
+        return self.first_sample + sample * ADC_CYCLES
+
+    def segment_sample(self, index, end=False):
+        """ADC sample at which segment index begins (or ends) at the receiver."""
+        genie = self.model.genie
+        seg = self.model.segments[index]
+        position = self.model.starts[index] + (seg.symbols * 2 * (seg.N + seg.Ng) if end else 0)
+        return int((position + 2 * genie["delay"]) * (1 + genie["eps"]))
+
+    def symbols(self):
+        """HP symbols with the transmitted symbol they match and the cycle of their first beat."""
+        out = []
+        closed = [occ for occ in occurrences(self.checker.hp, 0, 2) if occ[-1, 2] == 1]
+        if len(closed) != len(self.times):
+            self.problem(f"{len(closed)} HP symbols with tlast but {len(self.times)} timed")
+            return out
+        for occ, times in zip(closed, self.times):
+            if occ[0, 0] != times[0] or len(occ) != times[3]:
+                self.problem(f"HP symbol {occ[0, 0]} does not match its time record {times.tolist()}")
+                return out
+            tx, score = self.checker.align_soft(occ, 0)
+            whole = tx is not None and len(occ) == self.model.beats(tx)[0]
+            out.append((int(occ[0, 0]), tx if whole else None, int(times[1]), score))
+        return out
+
+    def state_trace(self, since=0, period=1):
+        steps = []
+        for cycle, status, irq in self.trace:
+            if cycle < since:
+                continue
+            mark = f"{status & STATE_MASK}{'L' if status & LOCKED else ''}"
+            if not steps or steps[-1][1] != mark:
+                steps.append((cycle, mark))
+        return " ".join(f"{mark}@{(cycle - since) / period:.1f}" for cycle, mark in steps)
+
+    def judge(self):
+        for name in self.checks["rows"]:
+            rows = [r for r in self.report.rows if r[0] == name]
+            if not rows:
+                self.problem(f"checker row '{name}' missing")
+            elif not rows[0][1]:
+                self.problem(f"{name}: {rows[0][2]}")
+        delivered = self.symbols()
+        valid = [d for d in delivered if d[1] is not None]
+        period = self.period(0)
+        if valid:
+            self.first = (valid[0][2] - self.first_sample) / period
+            self.first_tx = valid[0][1]
+        limit = self.checks.get("acq_limit")
+        if limit:
+            if self.first is None:
+                self.problem("no valid symbol on the HP port")
+            elif self.first > limit:
+                self.problem(f"first valid symbol after {self.first:.2f} symbol periods, limit {limit}")
+        if self.checks.get("no_slip"):
+            self.check_slip(valid)
+        if self.checks.get("clip"):
+            self.check_clip()
+        if self.checks.get("notch"):
+            self.check_notch()
+        if self.checks.get("loss"):
+            self.check_loss(valid)
+        return not self.problems
+
+    def check_slip(self, valid):
+        txs = [tx for _, tx, _, _ in valid]
+        steps = np.diff(txs) if len(txs) > 1 else np.array([])
+        run = 1 + int(np.sum(steps == 1)) if len(txs) else 0
+        self.notes.append(f"{len(txs)} valid symbols, {run} in unbroken sequence")
+        if len(txs) < self.model.run["min_symbols"] or np.any(steps != 1):
+            self.problem(f"transmitted symbols {txs} are not an unbroken run of at least "
+                         f"{self.model.run['min_symbols']}")
+
+    def check_clip(self):
+        driven = self.checker.driven
+        final = driven[self.model.run["samples"] - 1, 4:6]
+        clips = [self.regs.get("CLIP0", 0), self.regs.get("CLIP1", 0)]
+        saturated = [any(status & (1 << (12 + b)) for _, status, _ in self.trace) for b in range(2)]
+        self.notes.append(f"agc words {final.tolist()} (limit 0), CLIP0 {clips[0]}, CLIP1 {clips[1]}, "
+                          f"AGC saturated seen {saturated}")
+        if np.any(final != 0):
+            self.problem(f"gain words {final.tolist()} not at their limit 0")
+        if min(clips) == 0:
+            self.problem(f"clip counters {clips}")
+        if not all(saturated):
+            self.problem(f"STATUS AGC saturated per branch never set: {saturated}")
+
+    def check_notch(self):
+        locked = [max(((status >> NOTCH_SHIFT[b]) & 7).bit_count() for _, status, _ in self.trace)
+                  if self.trace else 0 for b in range(2)]
+        self.notes.append(f"notches locked per branch {locked}")
+        if min(locked) == 0:
+            self.problem(f"no notch locked in STATUS, per branch {locked}")
+
+    def check_loss(self, valid):
+        end = self.sample_cycle(self.segment_sample(0, end=True))
+        back = self.sample_cycle(self.segment_sample(1))
+        window = self.model.config.get("loss", 4)
+        lost = self.period(0)
+        loss_bound = (window + 1) * lost
+        relock_bound = 2 * cases_sync.ACQ_LIMIT * self.period(1) + window * lost
+        if not any(index == 0 for index, _ in [self.model.symbols[tx] for _, tx, _, _ in valid]):
+            self.problem("no valid symbol before the signal was lost")
+        raised = [cycle for cycle, _, irq in self.trace if irq & IRQ_LOSS]
+        early = [cycle for cycle in raised if cycle < end]
+        if early:
+            self.problem(f"IRQ_STATUS.LOSS set {(end - early[0]) / lost:.2f} symbols before the signal ended")
+        late = [cycle for cycle in raised if cycle >= end]
+        if not late:
+            self.problem("IRQ_STATUS.LOSS never set after the signal ended")
+        else:
+            took = late[0] - end
+            self.notes.append(f"loss interrupt {took / lost:.2f} symbols after the signal ended "
+                              f"(bound {loss_bound / lost:.0f})")
+            if took > loss_bound:
+                self.problem(f"loss after {took / lost:.2f} symbols, bound {loss_bound / lost:.0f}")
+        after = [cycle for _, tx, cycle, _ in valid if self.model.symbols[tx][0] == 1]
+        if not after:
+            self.problem(f"no valid symbol of the returning signal (bound {relock_bound / self.period(1):.1f} "
+                         f"symbols of the returning mode)")
+        else:
+            took = after[0] - back
+            self.notes.append(f"relock {took / self.period(1):.2f} symbols of the returning mode after it "
+                              f"returned (bound {relock_bound / self.period(1):.1f})")
+            if took > relock_bound:
+                self.problem(f"relock after {took / self.period(1):.2f} symbols, bound "
+                             f"{relock_bound / self.period(1):.1f}")
+
+    def line(self, seed):
+        chan = self.model.case["channel"]
+        seg = self.model.segments[0]
+        first = f"{self.first:6.2f}" if self.first is not None else "  none"
+        text = (f"seed {seed:3d}  {P.REGION[seg.mode]} guard 1/{P.GUARD_DIVISOR[seg.guard]:<2d}  "
+                f"offset {chan.get('freq_offset', 0.0):+8.3f}  clock {chan.get('sco_ppm', 0.0):+7.2f} ppm  "
+                f"first valid symbol {first}  ACQ {self.regs.get('ACQ', 0) & 0xFF:3d}  "
+                f"{'ok' if not self.problems else 'miss'}")
+        for note in self.notes:
+            text += f"\n    {note}"
+        if self.problems:
+            text += "\n    " + "\n    ".join(self.problems)
+            text += f"\n    state trace (state@symbol, L locked): {self.state_trace(self.first_sample, self.period(0))}"
+        return text
+
+
+def run_one(name, seed, out, sim, sim_args, timeout):
+    folder = os.path.join(out, f"seed{seed}")
+    os.makedirs(folder, exist_ok=True)
+    started = time.time()
+    env = dict(os.environ)
+    steps = [
+        ("generator", [sys.executable, "-m", "scv_model.gen", "--case", name, "--out", folder,
+                       "--seed", str(seed)]),
+        ("simulation", [sim, f"+test={name}", f"+case_dir={folder}", f"+seed={seed}"] + sim_args),
+    ]
+    for label, command in steps:
+        log = os.path.join(folder, "gen.log" if label == "generator" else "sim.log")
+        try:
+            with open(log, "w") as handle:
+                code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, env=env,
+                                      timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return seed, False, f"seed {seed:3d}  {label} timed out after {timeout} s", time.time() - started
+        if code != 0:
+            with open(log) as handle:
+                lines = [line.strip() for line in handle if "ERROR" in line or "Error" in line]
+            detail = lines[0] if lines else f"exit code {code}"
+            trial = Trial(folder, cases.get(name)["checks"])
+            trace = ""
+            try:
+                trial.load()
+                trace = f"\n    state trace: {trial.state_trace(trial.first_sample, trial.period(0))}"
+            except Exception:
+                pass
+            return seed, False, f"seed {seed:3d}  {label} failed: {detail}{trace}", time.time() - started
+    trial = Trial(folder, cases.get(name)["checks"])
+    try:
+        trial.load()
+        ok = trial.judge()
+        text = trial.line(seed)
+    except Exception as err:  # a trial that cannot be judged fails
+        ok, text = False, f"seed {seed:3d}  not judged: {type(err).__name__}: {err}"
+    return seed, ok, text, time.time() - started
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="scv_model.acq")
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--sim-args", default="")
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--seeds", help="first-last, overriding the case's trials")
+    args = parser.parse_args(argv)
+    checks = cases.get(args.case)["checks"]
+    trials = checks.get("trials", 1)
+    seeds = list(range(1, trials + 1))
+    if args.seeds:
+        first, last = (int(v) for v in args.seeds.split("-"))
+        seeds = list(range(first, last + 1))
+    need = checks.get("need", len(seeds)) if not args.seeds else len(seeds)
+    sim_args = args.sim_args.split()
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, args.case, seed, args.out, args.sim, sim_args, args.timeout)
+                   for seed in seeds]
+        results = sorted(f.result() for f in futures)
+    passed = 0
+    for seed, ok, text, wall in results:
+        passed += ok
+        print(f"{text}\n    {wall:.0f} s")
+    limit = checks.get("acq_limit")
+    print(f"{args.case}: {passed} of {len(seeds)} trials pass, at least {need} needed"
+          + (f", first valid soft bits within {limit} symbol periods of enable" if limit else ""))
+    return 0 if passed >= need else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,69 @@
+"""Acquisition, synchronization and bad-input cases with their timing checks."""
+
+import copy
+
+from .cases import CASES, QAM16, case, segment
+
+# Symbol periods within which the first valid soft bits must leave (2K blind)
+ACQ_LIMIT = 14
+
+# Rows of the model checker that make up "valid soft bits"
+SOFT_ROWS = ("files", "tuner", "HP whole symbols", "HP order", "HP soft values", "HP BER", "LP idle",
+             "drop flags")
+CLEAN_ROWS = ("files", "tuner", "HP whole symbols", "HP order", "HP BER against clean", "LP idle")
+
+
+def timed(base, checks, **run):
+    """A case run through the timed flow, with the checks that judge it."""
+    out = copy.deepcopy(base)
+    out["run"].update({"timed": 1}, **run)
+    out["checks"] = checks
+    return out
+
+
+def from_model(name, checks, **run):
+    return timed(CASES[name], checks, **run)
+
+
+SYNC_CASES = {
+    # use case 2: the signal is on air at enable, so the stream starts at a
+    # random point of the first symbol; each trial ends a few symbols after
+    # the limit, which leaves two or three delivered symbols to check
+    "sync_blind_2k": timed(
+        case([segment("2k", "g16", QAM16, 17)], {"snr_db": 15.0}, config={"blind": 1}, min_symbols=1,
+             lead=0, tail=0,
+             draw={"guard": 1, "freq_offset": 64.0, "sco_ppm": 100.0, "delay": -2560.0}),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15}),
+
+    # integer offset at the edge of the widened search and half a carrier past
+    # it, which only the retry can find; the limit is the relock bound
+    "sync_int_p128_2k": timed(
+        case([segment("2k", "g8", QAM16, 30)], {"freq_offset": 128.0, "sco_ppm": 20.0}, min_symbols=1),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT}),
+    "sync_int_m128_2k": timed(
+        case([segment("2k", "g8", QAM16, 30)], {"freq_offset": -128.0, "sco_ppm": -20.0}, min_symbols=1),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT}),
+    "sync_int_edge_2k": timed(
+        case([segment("2k", "g8", QAM16, 30)], {"freq_offset": 128.5, "sco_ppm": 20.0}, min_symbols=1),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT}),
+
+    # 8K timing range: tracking at the resampler limit, and review R6
+    "sync_8k_200ppm": timed(
+        case([segment("8k", "g32", QAM16, 34)], {"freq_offset": 3.3, "sco_ppm": 200.0}, min_symbols=20),
+        {"rows": SOFT_ROWS, "no_slip": 1}),
+    "sync_8k_g4_117ppm": timed(
+        case([segment("8k", "g4", QAM16, 16)], {"freq_offset": 64.2, "sco_ppm": 117.0}, min_symbols=2),
+        {"rows": SOFT_ROWS}),
+
+    # use case 3, bad input: BER within twice the clean figure of the same seed
+    "bad_impulse_2k": from_model("impulse_2k", {"rows": SOFT_ROWS + ("HP BER against clean",),
+                                                "blanked": 1}),
+    "bad_cw_2k": from_model("cw_2k", {"rows": SOFT_ROWS + ("HP BER against clean",), "notch": 1}),
+    "bad_adjacent_zif_2k": from_model("adjacent_2k_zif", {"rows": SOFT_ROWS + ("HP BER against clean",)}),
+    "bad_adjacent_lowif_2k": from_model("adjacent_2k_lowif",
+                                        {"rows": SOFT_ROWS + ("HP BER against clean",)}),
+    "bad_clip_2k": from_model("clip_2k", {"rows": SOFT_ROWS + ("HP BER against clean",), "clip": 1}),
+    "bad_loss_2k_8k": from_model("loss_2k_to_8k", {"rows": ("files", "tuner", "HP whole symbols", "HP order",
+                                                            "HP soft values", "HP BER", "LP idle"),
+                                                   "loss": 1}),
+}

@@ -1,0 +1,78 @@
+// Timed model cases: symbol times on the HP port and the sequencer trace
+
+// Passes every beat on and writes one line per HP symbol when its last beat
+// leaves: symbol count, cycle of the first and of the last beat, beats.
+class scv_timed_listener extends scv_beat_listener;
+  scv_beat_listener inner;
+  int               fd;
+  bit               open_packet;
+  longint           first_cycle;
+  int               beats;
+
+  function new(scv_beat_listener inner, string path);
+    this.inner  = inner;
+    open_packet = 0;
+    beats       = 0;
+    fd          = $fopen(path, "w");
+    if (fd == 0) fail("timed", $sformatf("cannot write %s", path));
+  endfunction
+
+  virtual function void beat(axis_beat_t item);
+    inner.beat(item);
+    if (!open_packet) begin
+      open_packet = 1;
+      first_cycle = item.cycle;
+      beats       = 0;
+    end
+    beats++;
+    if (item.tlast) begin
+      $fdisplay(fd, "%0d %0d %0d %0d", item.tuser[15:0], first_cycle, item.cycle, beats);
+      $fflush(fd);
+      open_packet = 0;
+    end
+  endfunction
+endclass
+
+function bit scv_env::is_timed_case();
+  scv_keyval run_file;
+  if (dir == "") return 0;
+  run_file = new({dir, "/run.txt"});
+  return run_file.get_or("timed", 0) != 0;
+endfunction
+
+// The model case as usual, with the HP listener wrapped and STATUS and
+// IRQ_STATUS logged with their cycle whenever they change. The TPS-empty bit
+// is left out of the comparison because it follows every symbol.
+task scv_env::run_sync_case();
+  int trace_fd = $fopen({dir, "/trace.txt"}, "w");
+  if (trace_fd == 0) abort($sformatf("cannot write %s/trace.txt", dir));
+  fork
+    begin
+      scv_timed_listener timed;
+      int unsigned       status;
+      int unsigned       irq_status;
+      int unsigned       last_status = 32'hFFFF_FFFF;
+      int unsigned       last_irq    = 32'hFFFF_FFFF;
+      while (hp_mon == null) #(CLK_PERIOD);
+      timed = new(hp_check, {dir, "/hp_times.txt"});
+      hp_mon.listener = timed;
+      while (!adc.playing) #(CLK_PERIOD);
+      $fdisplay(trace_fd, "first_sample %0d", now());
+      forever begin
+        #(1024 * CLK_PERIOD);
+        if (!poll_enable) continue;
+        apb.read("STATUS", status);
+        apb.read("IRQ_STATUS", irq_status);
+        status &= ~32'h800;
+        irq_status &= 32'hFF;
+        if (status != last_status || irq_status != last_irq) begin
+          $fdisplay(trace_fd, "%0d %0d %0d", now(), status, irq_status);
+          $fflush(trace_fd);
+          last_status = status;
+          last_irq    = irq_status;
+        end
+      end
+    end
+  join_none
+  run_model_case();
+endtask

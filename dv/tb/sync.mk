@@ -1,0 +1,28 @@
+# Timed cases of scv_model.cases_sync, judged by scv_model.acq
+
+# ROOT in common.mk is taken from the last makefile read, which is this one
+ROOT       := $(abspath $(TB_DIR)/../..)
+TRIAL_JOBS ?= 2
+
+define timed_result
+	@name=$(@:result-%=%); dir=$(TOP_BUILD)/$$name; mkdir -p $(RESULTS); rm -rf $$dir; \
+	start=$$(date +%s.%N); \
+	if [ ! -x $(SIM_BIN) ]; then \
+	  echo "testbench did not build" > $(TOP_BUILD)/$$name.log; rc=1; \
+	else \
+	  cd $(ROOT) && $(MODEL_ENV) $(PYTHON) -m scv_model.acq --case $$name --sim $(SIM_BIN) --out $$dir \
+	    --jobs $(TRIAL_JOBS) --timeout $(SIM_TIMEOUT) --sim-args "$(SIM_ARGS_COMMON)" \
+	    > $(TOP_BUILD)/$$name.log 2>&1; rc=$$?; \
+	fi; \
+	wall=$$(awk -v a=$$start -v b=$$(date +%s.%N) 'BEGIN {print b - a}'); \
+	if [ $$rc = 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+	printf '%-22s %s %7.1f s  %s\n' $$name $$verdict $$wall "$$(tail -n 1 $(TOP_BUILD)/$$name.log)" \
+	  > $(RESULTS)/$$name; \
+	sed -e '$$d' -e 's/^/  /' $(TOP_BUILD)/$$name.log >> $(RESULTS)/$$name
+endef
+
+result-sync_%:
+	$(timed_result)
+
+result-bad_%:
+	$(timed_result)
