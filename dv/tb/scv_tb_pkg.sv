@@ -251,6 +251,10 @@ package scv_tb_pkg;
     bit                playing;
     bit                done;
     int                edge_offset;
+    int                afc_settle;
+    int                afc_requested;
+    int                afc_applied;
+    longint            afc_since;
 
     function new(virtual scv_adc_if vif, int edge_offset);
       this.vif         = vif;
@@ -258,6 +262,10 @@ package scv_tb_pkg;
       index    = 0;
       playing  = 0;
       done     = 0;
+      afc_settle    = 0;
+      afc_requested = 0;
+      afc_applied   = 0;
+      afc_since     = 0;
     endfunction
 
     function void open(string dir, longint samples, bit zero_if);
@@ -294,7 +302,7 @@ package scv_tb_pkg;
           continue;
         end
         for (int b = 0; b < 2; b++) agc[b] = vif.agc_word[b];
-        afc = signed_field(32'(vif.afc_word), 0, NCO_W);
+        afc = settled_afc(signed_field(32'(vif.afc_word), 0, NCO_W));
         tuner.apply(re, im, agc, afc, adc_i, adc_q);
         for (int b = 0; b < 2; b++) begin
           vif.adc_i[b] = adc_i[b][11:0];
@@ -310,6 +318,18 @@ package scv_tb_pkg;
         end
       end
     endtask
+
+    // A retuning tuner takes a new afc_word only after it has been asked for
+    // it for afc_settle samples. With afc_settle at 0 the word acts at once.
+    function int settled_afc(int word);
+      if (afc_settle == 0) return word;
+      if (word != afc_requested) begin
+        afc_requested = word;
+        afc_since     = index;
+      end
+      if (index - afc_since >= afc_settle) afc_applied = afc_requested;
+      return afc_applied;
+    endfunction
 
     task wait_sample(longint target);
       while (index < target && !done) #(ADC_PERIOD);

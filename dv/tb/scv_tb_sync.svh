@@ -44,8 +44,10 @@ endfunction
 // IRQ_STATUS logged with their cycle whenever they change. The TPS-empty bit
 // is left out of the comparison because it follows every symbol.
 task scv_env::run_sync_case();
-  int trace_fd = $fopen({dir, "/trace.txt"}, "w");
+  scv_keyval run_file = new({dir, "/run.txt"});
+  int        trace_fd = $fopen({dir, "/trace.txt"}, "w");
   if (trace_fd == 0) abort($sformatf("cannot write %s/trace.txt", dir));
+  adc.afc_settle = run_file.get_or("afc_settle", 0);
   fork
     begin
       scv_timed_listener timed;

@@ -55,14 +55,32 @@ SYNC_CASES = {
         case([segment("8k", "g4", QAM16, 16)], {"freq_offset": 64.2, "sco_ppm": 117.0}, min_symbols=2),
         {"rows": SOFT_ROWS}),
 
+    # tuner AFC: the testbench tuner retunes 20,000 samples after a new word,
+    # inside TUNER_SETTLE (460 x 1024 cycles, about four symbols), which the
+    # sequencer bound adds to the acquisition limit
+    "sync_afc_tuner_2k": timed(
+        case([segment("2k", "g4", QAM16, 30)], {"freq_offset": 37.4, "sco_ppm": 30.0},
+             config={"afc_tuner": 1, "tuner_settle": 460}, min_symbols=1),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT + 4}, afc_settle=20000),
+
+    # impulses in every symbol during acquisition with the blanker off; the
+    # blanker-on run is bad_impulse_2k. One retry is allowed (relock bound)
+    "sync_impulse_noblank_2k": timed(
+        case([segment("2k", "g4", QAM16, 20)], {"impulse": {"length": 20, "level_db": 20.0, "period": 5120}},
+             min_symbols=1),
+        {"rows": ("files", "tuner", "HP whole symbols", "HP order", "LP idle"), "acq_limit": 2 * ACQ_LIMIT}),
+
     # use case 3, bad input: BER within twice the clean figure of the same seed
     "bad_impulse_2k": from_model("impulse_2k", {"rows": SOFT_ROWS + ("HP BER against clean",),
-                                                "blanked": 1}),
+                                                "acq_limit": 2 * ACQ_LIMIT}),
     "bad_cw_2k": from_model("cw_2k", {"rows": SOFT_ROWS + ("HP BER against clean",), "notch": 1}),
     "bad_adjacent_zif_2k": from_model("adjacent_2k_zif", {"rows": SOFT_ROWS + ("HP BER against clean",)}),
     "bad_adjacent_lowif_2k": from_model("adjacent_2k_lowif",
                                         {"rows": SOFT_ROWS + ("HP BER against clean",)}),
     "bad_clip_2k": from_model("clip_2k", {"rows": SOFT_ROWS + ("HP BER against clean",), "clip": 1}),
+    "bad_iq_2k": timed(
+        case([segment("2k", "g4", QAM16, 20)], {"iq": [[1.0, 5.0], [-0.8, -4.0]]}, config={"iq_enable": 1}),
+        {"rows": CLEAN_ROWS}),
     "bad_loss_2k_8k": from_model("loss_2k_to_8k", {"rows": ("files", "tuner", "HP whole symbols", "HP order",
                                                             "HP soft values", "HP BER", "LP idle"),
                                                    "loss": 1}),

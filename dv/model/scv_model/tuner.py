@@ -44,3 +44,21 @@ def undo(adc_i, adc_q, agc, afc, zero_if):
         z = np.sqrt(2.0) * adc_i * ((-1j) ** (n % 4))[:, None]
     rotation = np.exp(2j * np.pi * nco_phase(afc))
     return z / gain_linear(agc) * rotation[:, None]
+
+
+def iq_imbalance(rf, iq):
+    """Quadrature error of a zero-IF tuner, per branch.
+
+    iq lists (gain_db, phase_deg) per branch: Q comes out with that gain and
+    rotated by that phase against I. The AGC gain is real and digital AFC
+    leaves afc_word at 0, so applying it before the tuner law is the same.
+    """
+    if not iq:
+        return rf
+    out = rf.copy()
+    for b, (gain_db, phase_deg) in enumerate(iq):
+        gain = 10.0 ** (gain_db / 20.0)
+        phase = np.deg2rad(phase_deg)
+        i, q = rf[:, b].real, rf[:, b].imag
+        out[:, b] = i + 1j * gain * (q * np.cos(phase) - i * np.sin(phase))
+    return out
