@@ -387,7 +387,8 @@ module scv_demod
       .m_axis_mon_tuser (m_axis_mon_tuser),
       .m_axis_mon_tlast (m_axis_mon_tlast),
       .mon_drop         (mon_drop),
-      .busy_modes       (eq_busy_modes)
+      .busy_modes       (eq_busy_modes),
+      .cfg              (cfg)
   );
 
   // Soft decisions and MER
