@@ -724,6 +724,12 @@ cells. An interfered carrier of one branch therefore reads a large state there,
 that branch's weight falls by 2\ :sup:`-(N_0 - N_1)/128` against the other
 and the carrier's CSI falls.
 
+Blanked samples lower a symbol's CSI. With B the blank count in the symbol's
+tag and N the FFT size of its mode (2048 or 8192), the cell count that divides
+the mean becomes floor(n (N - 4 B) / N), or 0 when 4 B is N or more, so every
+CSI value of the symbol is scaled by about 1 - 4 B / N. For example, 64 blanked
+samples in a 2K symbol take CSI down by 12.5 %.
+
 ``NOISE_SHIFT`` is read from the active configuration, so a change takes effect
 within one symbol. With S above 4 the average moves in steps coarser than 0.2 dB
 and stalls within 2\ :sup:`S`/128 of the level.

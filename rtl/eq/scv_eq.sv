@@ -337,35 +337,50 @@ module scv_eq
   // CSI normalization sum
   // A symbol without a usable previous mean is scaled by its own running mean
   // over the data cells up to this cell.
-  logic               data_7;
-  logic               first_7;
-  logic               last_7;
-  logic               running_now;
-  logic               running_sym;
-  logic [  SUM_W-1:0] sum_acc;
-  logic [COUNT_W-1:0] cnt_acc;
-  logic [  SUM_W-1:0] sum_prev;
-  logic [COUNT_W-1:0] cnt_prev;
-  logic               prev_valid;
-  logic [  SUM_W-1:0] base_sum;
-  logic [COUNT_W-1:0] base_cnt;
-  logic [  SUM_W-1:0] run_sum;
-  logic [COUNT_W-1:0] run_cnt;
-  logic [  SUM_W-1:0] total_sum;
-  logic [COUNT_W-1:0] total_cnt;
-  logic [  SUM_W-1:0] sel_sum_8;
-  logic [COUNT_W-1:0] sel_cnt_8;
+  logic                        data_7;
+  logic                        first_7;
+  logic                        last_7;
+  logic                        running_now;
+  logic                        running_sym;
+  logic      [      SUM_W-1:0] sum_acc;
+  logic      [    COUNT_W-1:0] cnt_acc;
+  logic      [      SUM_W-1:0] sum_prev;
+  logic      [    COUNT_W-1:0] cnt_prev;
+  logic                        prev_valid;
+  logic      [      SUM_W-1:0] base_sum;
+  logic      [    COUNT_W-1:0] base_cnt;
+  logic      [      SUM_W-1:0] run_sum;
+  logic      [    COUNT_W-1:0] run_cnt;
+  logic      [      SUM_W-1:0] total_sum;
+  logic      [    COUNT_W-1:0] total_cnt;
+  logic      [      SUM_W-1:0] sel_sum_8;
+  logic      [    COUNT_W-1:0] sel_cnt_8;
+  logic      [BLANK_CNT_W-1:0] blank_8;
+  scv_mode_e                   mode_8;
+  logic      [    COUNT_W-1:0] blank_cnt_8;
+  logic      [    COUNT_W-1:0] blank_keep;
+  logic      [  2*COUNT_W-1:0] blank_prod;
 
-  assign data_7      = valid_q[7] && (hdr_q[7].kind == CELL_DATA);
-  assign first_7     = valid_q[7] && hdr_q[7].first;
-  assign last_7      = valid_q[7] && hdr_q[7].last;
+  // Blanked samples lower the symbol's CSI by 4/N each, taken on the count
+  // that divides the mean so that CSI keeps one multiply
+  assign blank_keep = (32'(blank_8) * 4 >= 32'(fft_size(
+      mode_8
+  ))) ? '0 : COUNT_W'(32'(fft_size(
+      mode_8
+  )) - 32'(blank_8) * 4);
+  assign blank_prod = sel_cnt_8 * blank_keep;
+  assign blank_cnt_8 = COUNT_W'(blank_prod >> fft_log2(mode_8));
+
+  assign data_7 = valid_q[7] && (hdr_q[7].kind == CELL_DATA);
+  assign first_7 = valid_q[7] && hdr_q[7].first;
+  assign last_7 = valid_q[7] && hdr_q[7].last;
   assign running_now = first_7 ? (init_q[7] || !prev_valid) : running_sym;
-  assign base_sum    = first_7 ? '0 : sum_acc;
-  assign base_cnt    = first_7 ? '0 : cnt_acc;
-  assign run_sum     = base_sum + SUM_W'(den_abs_7);
-  assign run_cnt     = base_cnt + 1'b1;
-  assign total_sum   = data_7 ? run_sum : base_sum;
-  assign total_cnt   = data_7 ? run_cnt : base_cnt;
+  assign base_sum = first_7 ? '0 : sum_acc;
+  assign base_cnt = first_7 ? '0 : cnt_acc;
+  assign run_sum = base_sum + SUM_W'(den_abs_7);
+  assign run_cnt = base_cnt + 1'b1;
+  assign total_sum = data_7 ? run_sum : base_sum;
+  assign total_cnt = data_7 ? run_cnt : base_cnt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -394,7 +409,17 @@ module scv_eq
   always_ff @(posedge clk) begin
     sel_sum_8 <= running_now ? run_sum : sum_prev;
     sel_cnt_8 <= running_now ? run_cnt : cnt_prev;
+    blank_8   <= hdr_q[7].tag.blank_count;
+    mode_8    <= hdr_q[7].tag.cfg.mode;
   end
+
+  function automatic logic [COUNT_W-1:0] fft_size(input scv_mode_e mode);
+    return (mode == MODE_8K) ? COUNT_W'(1 << FFT_LOG2_8K) : COUNT_W'(1 << FFT_LOG2_2K);
+  endfunction
+
+  function automatic int unsigned fft_log2(input scv_mode_e mode);
+    return (mode == MODE_8K) ? FFT_LOG2_8K : FFT_LOG2_2K;
+  endfunction
 
   // Reciprocals of the cell power and of the symbol sum
   logic                den_zero_16;
@@ -444,7 +469,7 @@ module scv_eq
       num_re_dly[s] <= num_re_dly[s-1];
       num_im_dly[s] <= num_im_dly[s-1];
     end
-    cnt_dly   <= {cnt_dly[RECIP_LATENCY-2:0], sel_cnt_8};
+    cnt_dly   <= {cnt_dly[RECIP_LATENCY-2:0], blank_cnt_8};
     floor_dly <= {floor_dly[RECIP_LATENCY-1:0], floor_7};
   end
 

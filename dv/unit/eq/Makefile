@@ -47,7 +47,7 @@ test_small: $(SMALL_BUILD)/obj/V$(TB_TOP)
 	$(SMALL_BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +stim=$(SMALL_BUILD)/stim.txt \
 	  +out=$(SMALL_BUILD)/out.txt +mon=$(SMALL_BUILD)/mon.txt +summary=$(SMALL_BUILD)/summary.txt +split=200
 	$(PYTHON) check_eq.py $(SMALL_BUILD)/stim.txt $(SMALL_BUILD)/out.txt $(SMALL_BUILD)/mon.txt 200 \
-	  $(SMALL_BUILD)/summary.txt
+	  $(SMALL_BUILD)/summary.txt --small
 
 LINT_SRCS := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/eq/eq.f))
 

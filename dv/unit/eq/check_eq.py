@@ -21,7 +21,8 @@ def read_stim(path):
             rows.append(dict(count=v[0], carrier=v[1], kind=v[2], first=v[3], last=v[4], restart=v[5],
                              mode=v[6], y=np.array([v[7] + 1j * v[8], v[9] + 1j * v[10]]),
                              h=np.array([v[11] + 1j * v[12], v[13] + 1j * v[14]]),
-                             constel=v[15], alpha=v[16], ref=v[17], hit=v[18], x=(v[19] + 1j * v[20]) / 4096))
+                             constel=v[15], alpha=v[16], ref=v[17], hit=v[18], blank=v[19],
+                             x=(v[20] + 1j * v[21]) / 4096))
     return rows
 
 
@@ -36,6 +37,7 @@ def main():
     noise_shift = int(args[5]) if len(args) > 5 else 3
     # The gain on the interfered carriers is its own test, unit-eq-cw
     weighting = "--weighting" in sys.argv
+    small = "--small" in sys.argv
     rows = read_stim(stim)
     out = read_table(outs)
     mon = read_table(mons)
@@ -45,7 +47,7 @@ def main():
         print(f"FAIL: {len(out)} cells out, {len(rows)} in")
         return 1
     # The decision of each cell is taken from the cell that left eq, which is itself checked below
-    ref = reference(rows, [complex(o[4], o[5]) for o in out], noise_shift)
+    ref = reference(rows, [complex(o[4], o[5]) for o in out], noise_shift, small)
 
     errs = []
     csi_errs = []

@@ -15,6 +15,7 @@ ABS_FRAC = 2
 GAIN_FRAC = 8
 NOISE_FRAC = 7
 STATE_MAX = 4095
+FFT_LOG2 = {0: 11, 1: 13}
 
 
 def levels(constel, alpha_field):
@@ -62,10 +63,12 @@ def make_symbols(rng, symbols, cells, carriers_max, constel, alpha, hit_share):
         hq = np.clip(np.round(h.real), -CELL_MAX, CELL_MAX) + 1j * np.clip(np.round(h.imag), -CELL_MAX, CELL_MAX)
         yq = np.clip(np.round(y.real), -CELL_MAX, CELL_MAX) + 1j * np.clip(np.round(y.imag), -CELL_MAX, CELL_MAX)
         restart = 1 if s == 3 else 0
+        # Impulses blanked in a few symbols, one of them past the point where CSI reaches 0
+        blank = int(rng.choice([0, 0, 0, 40, 300, 1023]))
         for i in range(cells):
             rows.append(dict(count=100 + s, carrier=int(carriers[i]), kind=int(kinds[i]),
                              first=int(i == 0), last=int(i == cells - 1), restart=restart, mode=mode,
-                             constel=constel, alpha=alpha, ref=int(ref[i]), hit=int(hit[i]),
+                             constel=constel, alpha=alpha, ref=int(ref[i]), hit=int(hit[i]), blank=blank,
                              y=yq[:, i], h=hq[:, i], x=x[i]))
     return rows
 
@@ -137,7 +140,14 @@ def weights(state, init):
     return [GAIN[s & 127] for s in state], [w - least for w in whole], whole, least
 
 
-def reference(rows, x_out, noise_shift):
+def blank_count(count, blank, mode, small=False):
+    """Cell count after the blank reduction, 4/N less CSI per blanked sample."""
+    log2 = {0: 4, 1: 6}[mode] if small else FFT_LOG2[mode]
+    keep = max(0, (1 << log2) - 4 * blank)
+    return (count * keep) >> log2
+
+
+def reference(rows, x_out, noise_shift, small=False):
     """MRC with tracked noise weights, CSI against the previous symbol's mean, and the states.
 
     Decisions use x_out, the cells that left eq, or the model's own cells when x_out is None.
@@ -171,10 +181,11 @@ def reference(rows, x_out, noise_shift):
             running = init or prev is None
             run_sum = run_cnt = 0
         if running:
-            mean = (run_sum + den_abs) / (run_cnt + 1)
+            total, cells = run_sum + den_abs, run_cnt + 1
         else:
-            mean = prev[0] / prev[1]
-        csi = 0.0 if den == 0 or mean == 0 else 64.0 * den * 2.0 ** (ABS_FRAC - least) / mean
+            total, cells = prev
+        kept = blank_count(cells, r.get("blank", 0), r.get("mode", 0), small)
+        csi = 0.0 if den == 0 or total == 0 else 64.0 * den * 2.0 ** (ABS_FRAC - least) * kept / total
         if r["kind"] == KIND_DATA:
             run_sum += den_abs
             run_cnt += 1
@@ -214,6 +225,7 @@ def main():
     parser.add_argument("--constel", type=int, default=QAM64)
     parser.add_argument("--alpha", type=int, default=0)
     parser.add_argument("--hit", type=float, default=0.05)
+    parser.add_argument("--small", action="store_true", help="build with 16-carrier maps")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -226,7 +238,7 @@ def main():
                 vals += [int(r["y"][b].real), int(r["y"][b].imag)]
             for b in range(2):
                 vals += [int(r["h"][b].real), int(r["h"][b].imag)]
-            vals += [r["constel"], r["alpha"], r["ref"], r["hit"],
+            vals += [r["constel"], r["alpha"], r["ref"], r["hit"], r["blank"],
                      int(round(r["x"].real * 4096)), int(round(r["x"].imag * 4096))]
             f.write(" ".join(str(v) for v in vals) + "\n")
 

@@ -32,13 +32,13 @@ package tb_eq_pkg;
     function void load(string path);
       int fd;
       int n;
-      int v  [21];
+      int v  [22];
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "cannot open %s", path);
       void'($fscanf(fd, "%d", n));
       for (int i = 0; i < n; i++) begin
         scv_chcell_t c;
-        for (int k = 0; k < 21; k++) void'($fscanf(fd, "%d", v[k]));
+        for (int k = 0; k < 22; k++) void'($fscanf(fd, "%d", v[k]));
         c = '0;
         c.hdr.tag.count = SYM_CNT_W'(v[0]);
         c.hdr.carrier = CARRIER_W'(v[1]);
@@ -50,6 +50,7 @@ package tb_eq_pkg;
         c.hdr.tag.cfg.constel = scv_const_e'(v[15][1:0]);
         c.hdr.tag.cfg.alpha = scv_alpha_e'(v[16][1:0]);
         c.hdr.ref_bit = v[17][0];
+        c.hdr.tag.blank_count = BLANK_CNT_W'(v[19]);
         for (int b = 0; b < 2; b++) begin
           c.y[b].re = CELL_W'(v[7+2*b]);
           c.y[b].im = CELL_W'(v[8+2*b]);
