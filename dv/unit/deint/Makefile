@@ -6,7 +6,8 @@ include ../../common.mk
 export PYTHONDONTWRITEBYTECODE := 1
 
 BUILD := $(BUILD_ROOT)/deint
-SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/deint/deint.f)) tb_deint.sv
+SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/deint/deint.f)) \
+         $(ROOT)/dv/unit/common/scv_tb_harness.sv tb_deint.sv
 SEED  ?= 5
 
 .PHONY: test test_unit test_chain lint clean

@@ -89,6 +89,7 @@ def main():
         f.write(f"{sum(len(s['kinds']) for s in symbols)}\n")
         for s in symbols:
             n = len(s["kinds"])
+            last_data = int(np.nonzero(s["kinds"] == 0)[0][-1])
             for i in range(n):
                 vals = [s["count"], i, int(s["kinds"][i]), int(i == 0), int(i == n - 1), s["constel"], s["alpha"],
                         s["soft4"], s["odd"], CELLS[0]]
@@ -96,6 +97,7 @@ def main():
                     vals += [int(s["y"][b, i].real), int(s["y"][b, i].imag)]
                 for b in range(2):
                     vals += [int(s["h"][b, i].real), int(s["h"][b, i].imag)]
+                vals.append(int(i == last_data))
                 f.write(" ".join(str(v) for v in vals) + "\n")
     np.save(args.prefix + "chain_seed.npy", np.array([args.seed]))
 

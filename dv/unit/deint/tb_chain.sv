@@ -158,7 +158,7 @@ module tb_chain;
     int    fd;
     int    n;
     int    value;
-    int    v       [18];
+    int    v       [19];
     int    symbols;
     int    cycles;
     int    start;
@@ -199,7 +199,7 @@ module tb_chain;
     start   = 0;
     cycles  = 0;
     for (int i = 0; i < n; i++) begin
-      for (int k = 0; k < 18; k++) void'($fscanf(fd, "%d", v[k]));
+      for (int k = 0; k < 19; k++) void'($fscanf(fd, "%d", v[k]));
       if (v[3] != 0) begin
         while (cycles - start < int'(SYMBOL_PERIOD) && symbols > 0) begin
           @(negedge clk);
@@ -214,6 +214,7 @@ module tb_chain;
       in_cell.hdr.kind = scv_cell_type_e'(v[2]);
       in_cell.hdr.first = v[3][0];
       in_cell.hdr.last = v[4][0];
+      in_cell.hdr.last_data = v[18][0];
       in_cell.hdr.tag.cfg.constel = scv_const_e'(v[5]);
       in_cell.hdr.tag.cfg.alpha = scv_alpha_e'(v[6]);
       in_cell.hdr.tag.cfg.soft4 = v[7][0];

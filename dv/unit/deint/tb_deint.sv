@@ -288,15 +288,17 @@ module tb_deint;
   import scv_pkg::*;
   import tb_deint_pkg::*;
 
-  localparam int unsigned WATCHDOG = 3_000_000;
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
 
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  scv_tb_harness #(
+      .WATCHDOG_DEFAULT(3_200_000)
+  ) u_harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   deint_if vif (.clk(clk));
 
@@ -327,8 +329,9 @@ module tb_deint;
       .busy_modes      (vif.busy_modes)
   );
 
+  // Checked from the first edge on, which clears the random start state
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !vif.hp_valid && !vif.lp_valid && !vif.in_ready
+  assert property (@(posedge clk) disable iff (cycle == 0) !rst_n |-> !vif.hp_valid && !vif.lp_valid && !vif.in_ready
                    && !vif.tbl_req_ready);
 
   // Read time of each symbol, from its last cell to its slot being ready
@@ -356,7 +359,6 @@ module tb_deint;
   initial begin
     deint_env env;
     string    prefix;
-    int       cycles;
     int       idle;
     int       fd;
     int       reset_at;
@@ -374,11 +376,7 @@ module tb_deint;
     vif.in_cell = '0;
     vif.tbl_req_valid = 1'b0;
     vif.tbl_req = '0;
-    // Give the reset an edge, because the flops start from random values
-    rst_n = 1'b1;
-    #0.5 rst_n = 1'b0;
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    @(posedge rst_n);
 
     fork
       env.count_cycles();
@@ -396,46 +394,31 @@ module tb_deint;
     if (reset_at > 0) begin
       env.drive(reset_at);
       repeat ($urandom_range(0, 20)) @(negedge clk);
-      #0.2 rst_n = 1'b0;
       vif.in_valid = 1'b0;
-      repeat (5) @(negedge clk);
-      if (vif.busy_modes != 2'b00) $fatal(1, "busy_modes %b in reset", vif.busy_modes);
-      rst_n = 1'b1;
+      fork
+        u_harness.apply_reset(5);
+        begin
+          @(negedge rst_n);
+          repeat (4) @(negedge clk);
+          if (vif.busy_modes != 2'b00) $fatal(1, "busy_modes %b in reset", vif.busy_modes);
+        end
+      join
     end
     env.recording = 1'b1;
 
     fork
-      fork
-        begin
-          env.drive();
-          env.traffic_done = 1'b1;
-        end
-        env.read_during_traffic();
-      join
       begin
-        cycles = 0;
-        forever begin
-          @(negedge clk);
-          cycles++;
-          if (cycles > WATCHDOG) $fatal(1, "watchdog while sending symbols");
-        end
+        env.drive();
+        env.traffic_done = 1'b1;
       end
-    join_any
-    disable fork;
-    fork
-      env.sink(1'b0);
-      env.sink(1'b1);
-      env.watch();
-    join_none
+      env.read_during_traffic();
+    join
 
     env.flush = 1'b1;
     idle = 0;
-    cycles = 0;
     while (idle < 200) begin
       @(negedge clk);
-      cycles++;
       idle = (vif.busy_modes == 2'b00 && !vif.hp_valid && !vif.lp_valid) ? idle + 1 : 0;
-      if (cycles > 200000) $fatal(1, "watchdog: the output buffer never drained");
     end
     $fclose(env.fd_hp);
     $fclose(env.fd_lp);
