@@ -691,12 +691,15 @@ sit in one 24-bit word of a single-port RAM of 6817 words (``scv_ram_sp``, four
 and written back when its residual is known, and only the relative values of
 the states matter, because CSI is normalized per symbol.
 
-Every active cell is measured on every branch. The reference d is the pilot
-value for scattered and continual pilots, +-1 by the sign of Re x for TPS cells,
-and for data cells the constellation point nearest to the equalized cell x on
-each axis (levels alpha + 2j of the symbol's constellation and alpha, as the
-demapper uses them). With the grid scale k (the square root of the mean power,
-3 for pilots, 1 for TPS) and K = round(256 k), the residual per axis is
+Data and TPS cells are measured on every branch. The reference d is +-1 by the
+sign of Re x for TPS cells, and for data cells the constellation point nearest
+to the equalized cell x on each axis (levels alpha + 2j of the symbol's
+constellation and alpha, as the demapper uses them). Pilot cells are not
+measured, because the channel estimate at a pilot is built from that pilot.
+They keep their state, and in a symbol that starts afresh they take the level
+last measured on the same branch (the data or TPS carrier just below them, or
+0 after a reset). With the grid scale k (the square root of the mean power, 1
+for TPS) and K = round(256 k), the residual per axis is
 e = floor((Y K + 128) / 256) - (H a), where a is d on the unnormalized grid, and
 the measured level is l = 128 p + T(f) - round(128 log2 k\ :sup:`2`). Here p is
 the position of the leading one of P = e\ :sub:`re`\ :sup:`2` +
@@ -712,8 +715,17 @@ own running mean, because the scale of the sum changes. Note that the first
 cell of a symbol is taken only after every state of the previous symbol has
 been written, about 30 cycles.
 
-For a carrier with states N\ :sub:`0` and N\ :sub:`1`, let i\ :sub:`b` = N\
-:sub:`b` / 128 (whole part), f\ :sub:`b` the seven fraction bits, m =
+The weights do not use a state below a floor per branch, because a single
+measurement in plain noise scatters by several dB and would move CSI with it.
+The floor is the branch mean plus 384 (9 dB), taken when a symbol's first cell
+enters. The branch mean M\ :sub:`b` (in 1/256 of a state unit) moves with
+every measured cell as M = M + l - floor(M / 256), and the first measured cell
+of a symbol that starts afresh sets M = 256 l. In plain noise every carrier
+therefore weighs by its branch mean, and a carrier more than 9 dB above it is
+down-weighted by its own state.
+
+For a carrier with states N\ :sub:`0` and N\ :sub:`1` raised to their floors,
+let i\ :sub:`b` = N\ :sub:`b` / 128 (whole part), f\ :sub:`b` the seven fraction bits, m =
 min(i\ :sub:`b`) and G(f) = round(256 x 2\ :sup:`-f/128`). The weighted
 terms are floor(v G(f\ :sub:`b`) / 2\ :sup:`8 + i_b - m`) for each of the
 products Re and Im of conj(H\ :sub:`b`) Y\ :sub:`b` and for abs(H\

@@ -197,6 +197,7 @@ module scv_eq
   // Noise state of the cell's carrier
   scv_eq_val_t                                         x_19;
   logic          [NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] noise_state;
+  logic          [NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] noise_floor;
   scv_cell_val_t [NUM_BRANCHES-1:0]                    y_2;
   scv_chan_val_t [NUM_BRANCHES-1:0]                    h_2;
   scv_cell_val_t [NUM_BRANCHES-1:0]                    y_3;
@@ -227,7 +228,9 @@ module scv_eq
       .decide_x      (x_19),
       .ready         (noise_ready),
       .busy          (noise_busy),
-      .write_next    (noise_write_next)
+      .write_next    (noise_write_next),
+      .symbol_start  (in_fire && in_cell.hdr.first),
+      .floor_level   (noise_floor)
   );
 
   // Branch weights 2^-(state / 128) relative to the smaller whole part
@@ -240,11 +243,13 @@ module scv_eq
   logic        [       DEN_W-1:0]                   pow_4       [NUM_BRANCHES];
 
   always_ff @(posedge clk) begin
-    logic [NOISE_INT_W-1:0] whole [NUM_BRANCHES];
-    logic [NOISE_INT_W-1:0] least;
+    logic [  NOISE_INT_W-1:0] whole [NUM_BRANCHES];
+    logic [  NOISE_INT_W-1:0] least;
+    logic [NOISE_STATE_W-1:0] level [NUM_BRANCHES];
     least = '1;
     for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      whole[b] = noise_state[b][NOISE_STATE_W-1:NOISE_FRAC];
+      level[b] = (noise_state[b] > noise_floor[b]) ? noise_state[b] : noise_floor[b];
+      whole[b] = level[b][NOISE_STATE_W-1:NOISE_FRAC];
       if (whole[b] < least) begin
         least = whole[b];
       end
@@ -255,7 +260,7 @@ module scv_eq
         rel_shift_4[b] <= '0;
         abs_shift_4[b] <= '0;
       end else begin
-        gain_4[b]      <= NOISE_GAIN[noise_state[b][NOISE_FRAC-1:0]];
+        gain_4[b]      <= NOISE_GAIN[level[b][NOISE_FRAC-1:0]];
         rel_shift_4[b] <= whole[b] - least;
         abs_shift_4[b] <= whole[b];
       end

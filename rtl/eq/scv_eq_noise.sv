@@ -35,7 +35,10 @@ module scv_eq_noise
     input  scv_eq_val_t                                   decide_x,
     output logic                                          ready,
     output logic                                          busy,
-    output logic                                          write_next
+    output logic                                          write_next,
+    // Lower bound of the states used for weights, frozen at each symbol start
+    input  logic                                          symbol_start,
+    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] floor_level
 );
 
   localparam int unsigned SCALE_W = 12;
@@ -52,6 +55,12 @@ module scv_eq_noise
   localparam int unsigned STAGES = 10;
   localparam int unsigned PENDING_DEPTH = 8;
   localparam int signed STATE_MAX = (1 << STATE_W) - 1;
+  // The branch mean moves by 2^-8 per measured cell, and states less than
+  // FLOOR_MARGIN (9 dB) above it weigh like the mean, so the scatter of single
+  // measurements in plain noise does not reach the weights
+  localparam int unsigned MEAN_SHIFT = 8;
+  localparam int unsigned MEAN_W = STATE_W + MEAN_SHIFT;
+  localparam int unsigned FLOOR_MARGIN = 3 << NOISE_FRAC;
 
   typedef struct packed {
     scv_cell_val_t [NUM_BRANCHES-1:0]     y;
@@ -63,6 +72,7 @@ module scv_eq_noise
     scv_const_e                           constel;
     scv_alpha_e                           alpha;
     logic                                 init;
+    logic                                 first;
     logic                                 last;
   } pending_t;
 
@@ -196,6 +206,7 @@ module scv_eq_noise
     pending_in.constel = capture_hdr.tag.cfg.constel;
     pending_in.alpha   = capture_hdr.tag.cfg.alpha;
     pending_in.init    = capture_init;
+    pending_in.first   = capture_hdr.first;
     pending_in.last    = capture_hdr.last;
   end
 
@@ -381,26 +392,95 @@ module scv_eq_noise
   end
 
   // Log2 of the residual in cell units
-  logic signed [LEVEL_W-1:0] level_9[NUM_BRANCHES];
+  // A pilot's channel estimate is built from the pilot itself, so its residual
+  // says nothing about the noise. Pilot cells keep their state, and when the
+  // states start afresh they take the level last measured on a data or TPS
+  // cell of the branch, the carrier just below in the symbol.
+  logic signed [LEVEL_W-1:0] level_9 [NUM_BRANCHES];
+  logic signed [LEVEL_W-1:0] level_8 [NUM_BRANCHES];
+  logic signed [LEVEL_W-1:0] recent  [NUM_BRANCHES];
+  logic                      pilot_8;
+  logic                      pilot_9;
   // The cell values are spent by now, only state, carrier and flags go on
   /* verilator lint_off UNUSEDSIGNAL */
   pending_t                  cell_9;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk) begin
+  assign pilot_8 = (cell_8.kind == CELL_SP) || (cell_8.kind == CELL_CP);
+
+  always_comb begin
     for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
       logic signed [LEVEL_W-1:0] level;
       level = (LEVEL_W'(position_8[b]) <<< NOISE_FRAC) + LEVEL_W'(NOISE_LOG2[index_8[b]])
           - LEVEL_W'(scale_log_8);
       if (zero_8[b] || level < 0) begin
-        level_9[b] <= '0;
+        level_8[b] = '0;
       end else if (level > LEVEL_W'(STATE_MAX)) begin
-        level_9[b] <= LEVEL_W'(STATE_MAX);
+        level_8[b] = LEVEL_W'(STATE_MAX);
       end else begin
-        level_9[b] <= level;
+        level_8[b] = level;
       end
     end
-    cell_9 <= cell_8;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+        recent[b] <= '0;
+      end
+    end else if (valid_q[8] && !pilot_8) begin
+      for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+        recent[b] <= level_8[b];
+      end
+    end
+  end
+
+  // Mean level of each branch over the measured cells, restarted by the first
+  // measured cell of a symbol that starts afresh
+  logic [NUM_BRANCHES-1:0][MEAN_W-1:0] mean_acc;
+  logic                                mean_fresh;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mean_acc   <= '0;
+      mean_fresh <= 1'b0;
+    end else if (valid_q[8]) begin
+      if (pilot_8) begin
+        if (cell_8.first && cell_8.init) begin
+          mean_fresh <= 1'b1;
+        end
+      end else begin
+        mean_fresh <= 1'b0;
+        for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+          if (mean_fresh || (cell_8.first && cell_8.init)) begin
+            mean_acc[b] <= MEAN_W'(level_8[b]) << MEAN_SHIFT;
+          end else begin
+            mean_acc[b] <= mean_acc[b] + MEAN_W'(level_8[b]) - (mean_acc[b] >> MEAN_SHIFT);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_level <= '0;
+    end else if (symbol_start) begin
+      for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+        logic [MEAN_W-MEAN_SHIFT:0] raised;
+        raised = (MEAN_W - MEAN_SHIFT + 1)'(mean_acc[b] >> MEAN_SHIFT)
+            + (MEAN_W - MEAN_SHIFT + 1)'(FLOOR_MARGIN);
+        floor_level[b] <= (32'(raised) > STATE_MAX) ? STATE_W'(STATE_MAX) : STATE_W'(raised);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+      level_9[b] <= pilot_8 ? recent[b] : level_8[b];
+    end
+    cell_9  <= cell_8;
+    pilot_9 <= pilot_8;
   end
 
   // Move the average, or start it
@@ -420,6 +500,8 @@ module scv_eq_noise
       end
       if (cell_9.init) begin
         state_10[b] <= STATE_W'(level_9[b]);
+      end else if (pilot_9) begin
+        state_10[b] <= cell_9.state[b];
       end else begin
         state_10[b] <= STATE_W'((LEVEL_W + 1)'({1'b0, cell_9.state[b]}) + step);
       end

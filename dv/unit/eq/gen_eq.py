@@ -15,6 +15,8 @@ ABS_FRAC = 2
 GAIN_FRAC = 8
 NOISE_FRAC = 7
 STATE_MAX = 4095
+MEAN_SHIFT = 8
+FLOOR_MARGIN = 3 << NOISE_FRAC
 FFT_LOG2 = {0: 11, 1: 13}
 
 
@@ -131,13 +133,14 @@ def decide(row, x_out):
     return (nearest(ur, row["constel"], row["alpha"]), nearest(ui, row["constel"], row["alpha"])), scale, scale_log
 
 
-def weights(state, init):
+def weights(state, floor, init):
     """Gain, relative and absolute shifts per branch, and the common whole part."""
     if init:
         return [256, 256], [0, 0], [0, 0], 0
-    whole = [s >> NOISE_FRAC for s in state]
+    level = [max(s, f) for s, f in zip(state, floor)]
+    whole = [v >> NOISE_FRAC for v in level]
     least = min(whole)
-    return [GAIN[s & 127] for s in state], [w - least for w in whole], whole, least
+    return [GAIN[v & 127] for v in level], [w - least for w in whole], whole, least
 
 
 def blank_count(count, blank, mode, small=False):
@@ -159,13 +162,18 @@ def reference(rows, x_out, noise_shift, small=False):
     run_sum = run_cnt = 0
     running = True
     init = True
+    recent = [0, 0]
+    mean_acc = [0, 0]
+    fresh = False
+    floor = [0, 0]
     for n, r in enumerate(rows):
         if r["first"]:
             init = bool(r["restart"]) or not ready
             if init:
                 ready = False
+            floor = [min(STATE_MAX, (a >> MEAN_SHIFT) + FLOOR_MARGIN) for a in mean_acc]
         st = state.get(r["carrier"], [0, 0])
-        gain, rel, absolute, least = weights(st, init)
+        gain, rel, absolute, least = weights(st, floor, init)
         num = 0
         den = 0
         den_abs = 0
@@ -201,14 +209,33 @@ def reference(rows, x_out, noise_shift, small=False):
             xo = x_out[n]
         point, scale, scale_log = decide(r, xo)
         new = []
+        levels_now = []
         for b in range(2):
-            level = residual_level(r["y"][b], r["h"][b], point, scale, scale_log)
+            # Pilots are not measured; starting afresh they take the last data or TPS level of the branch
+            if r["kind"] in (KIND_SP, KIND_CP):
+                level = recent[b]
+            else:
+                level = residual_level(r["y"][b], r["h"][b], point, scale, scale_log)
+                recent[b] = level
+            levels_now.append(level)
             if init:
                 new.append(level)
+            elif r["kind"] in (KIND_SP, KIND_CP):
+                new.append(st[b])
             else:
                 delta = level - st[b]
                 step = delta if noise_shift == 0 else (delta + (1 << (noise_shift - 1))) >> noise_shift
                 new.append(st[b] + step)
+        pilot = r["kind"] in (KIND_SP, KIND_CP)
+        if pilot:
+            fresh = fresh or bool(r["first"] and init)
+        else:
+            for b in range(2):
+                if fresh or (r["first"] and init):
+                    mean_acc[b] = levels_now[b] << MEAN_SHIFT
+                else:
+                    mean_acc[b] = mean_acc[b] + levels_now[b] - (mean_acc[b] >> MEAN_SHIFT)
+            fresh = False
         state[r["carrier"]] = new
         if r["last"]:
             ready = True
