@@ -3,15 +3,13 @@
 // Each coordinate is scaled to the unnormalized grid (spacing 2) of the
 // symbol's constellation and alpha, where the bit metrics are formed, weighted
 // by CSI/64 and rounded to 3- or 4-bit soft values. Only data cells leave,
-// numbered in carrier order. The last data cell of a symbol is held back until
-// a later cell shows that it is the last, because the final carrier is
-// normally a pilot.
+// numbered in carrier order, and the cell that chest marks as the symbol's
+// last data cell closes the symbol and its MER.
 module scv_demap
   import scv_pkg::*;
 #(
-    parameter type eqcell_t = scv_eqcell_t,
-    parameter type softcell_t = scv_softcell_t,
-    parameter int unsigned HOLD_TIMEOUT_LOG2 = 19
+    parameter type eqcell_t   = scv_eqcell_t,
+    parameter type softcell_t = scv_softcell_t
 ) (
     input  logic                  clk,
     // The reset also disables the concurrent assertions, which Verilator sees
@@ -384,16 +382,16 @@ module scv_demap
   logic               end_valid;
   logic               end_data;
   logic               end_first;
-  logic               end_last;
+  logic               end_last_data;
   logic [INDEX_W-1:0] data_count;
   logic [INDEX_W-1:0] base_index;
 
-  assign end_valid  = valid_q[LATENCY];
-  assign end_data   = end_valid && (hdr_q[LATENCY].kind == CELL_DATA);
-  assign end_first  = end_valid && hdr_q[LATENCY].first;
-  assign end_last   = end_valid && hdr_q[LATENCY].last;
+  assign end_valid = valid_q[LATENCY];
+  assign end_data = end_valid && (hdr_q[LATENCY].kind == CELL_DATA);
+  assign end_first = end_valid && hdr_q[LATENCY].first;
+  assign end_last_data = end_data && hdr_q[LATENCY].last_data;
   assign base_index = end_first ? '0 : data_count;
-  assign consumed   = end_valid && !end_data;
+  assign consumed = end_valid && !end_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -403,73 +401,19 @@ module scv_demap
     end
   end
 
-  // Hold the newest data cell until its successor shows whether it is last
-  // A flush upstream can end a symbol without its last cell. A held cell that
-  // sees no successor for 2^HOLD_TIMEOUT_LOG2 cycles, longer than any symbol
-  // period, is sent as the last one, so the deinterleaver closes the symbol
-  // and no mode stays busy.
-  softcell_t                         hold_cell;
-  logic                              hold_valid;
-  logic                              hold_sealed;
-  logic      [HOLD_TIMEOUT_LOG2-1:0] hold_age;
-  logic                              hold_stale;
-  logic                              push;
-  logic                              push_last;
-  softcell_t                         push_cell;
-  softcell_t                         end_cell;
+  // Soft cell
+  logic      push;
+  softcell_t push_cell;
+
+  assign push = end_data;
 
   always_comb begin
-    end_cell           = '0;
-    end_cell.tag       = hdr_q[LATENCY].tag;
-    end_cell.index     = base_index;
-    end_cell.soft_bits = soft_11;
-    end_cell.first     = (base_index == '0);
-    end_cell.last      = end_last;
-  end
-
-  always_comb begin
-    push      = 1'b0;
-    push_last = 1'b0;
-    if (hold_valid && (hold_sealed || hold_stale)) begin
-      push      = 1'b1;
-      push_last = 1'b1;
-    end else if (hold_valid && (end_data || end_last || end_first)) begin
-      push      = 1'b1;
-      push_last = end_first || (end_last && !end_data);
-    end
-    push_cell      = hold_cell;
-    push_cell.last = push_last;
-  end
-
-  assign hold_stale = (&hold_age) && !end_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_age <= '0;
-    end else if (end_valid || !hold_valid) begin
-      hold_age <= '0;
-    end else begin
-      hold_age <= hold_age + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid  <= 1'b0;
-      hold_sealed <= 1'b0;
-    end else if (end_data) begin
-      hold_valid  <= 1'b1;
-      hold_sealed <= end_last;
-    end else if (push) begin
-      hold_valid  <= 1'b0;
-      hold_sealed <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (end_data) begin
-      hold_cell <= end_cell;
-    end
+    push_cell           = '0;
+    push_cell.tag       = hdr_q[LATENCY].tag;
+    push_cell.index     = base_index;
+    push_cell.soft_bits = soft_11;
+    push_cell.first     = (base_index == '0);
+    push_cell.last      = end_last_data;
   end
 
   // Output FIFO
@@ -508,7 +452,6 @@ module scv_demap
   logic [SYM_CNT_W-1:0] mer_count;
   logic [ SIGNAL_W-1:0] mer_signal;
   logic [  ERROR_W-1:0] mer_error;
-  logic                 symbol_has_data;
 
   assign signal_base  = end_first ? '0 : signal_acc;
   assign error_base   = end_first ? '0 : error_acc;
@@ -529,7 +472,7 @@ module scv_demap
         signal_acc <= signal_total;
         error_acc  <= error_total;
       end
-      if (end_last && symbol_has_data) begin
+      if (end_last_data) begin
         mer_start  <= 1'b1;
         mer_count  <= hdr_q[LATENCY].tag.count;
         mer_signal <= signal_total;
@@ -538,7 +481,6 @@ module scv_demap
     end
   end
 
-  assign symbol_has_data = end_data || (!end_first && data_count != '0);
 
   scv_demap_mer #(
       .SIGNAL_W  (SIGNAL_W),
@@ -602,9 +544,9 @@ module scv_demap
   assert property (@(posedge clk) disable iff (!rst_n)
     out_valid |-> (out_cell.soft_bits[0] != 4'b1000) && (out_cell.soft_bits[1] != 4'b1000));
 
-  a_index_order :
+  a_last_on_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-    push && !hold_cell.first |-> hold_cell.index != '0);
+    end_valid && hdr_q[LATENCY].last_data |-> hdr_q[LATENCY].kind == CELL_DATA);
 `endif
 
 endmodule

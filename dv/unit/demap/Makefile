@@ -6,7 +6,8 @@ include ../../common.mk
 export PYTHONDONTWRITEBYTECODE := 1
 
 BUILD := $(BUILD_ROOT)/demap
-SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/demap/demap.f)) tb_demap.sv
+SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/demap/demap.f)) \
+         $(ROOT)/dv/unit/common/scv_tb_harness.sv tb_demap.sv
 SEED  ?= 11
 
 .PHONY: test lint clean

@@ -5,7 +5,7 @@ import sys
 from gen_demap import reference
 
 KEYS = ["count", "carrier", "kind", "first", "last", "constel", "alpha", "soft4", "mode", "x_re", "x_im", "csi",
-        "pause"]
+        "pause", "last_data"]
 TIE_MARGIN = 0.05
 MER_TOLERANCE = 2
 

@@ -9,7 +9,7 @@ EQ_FRAC = 9
 KIND_DATA = 0
 NORM = {(0, 1): 2, (1, 1): 10, (1, 2): 20, (1, 4): 52, (2, 1): 42, (2, 2): 60, (2, 4): 108}
 LEVELS = {0: 1, 1: 2, 2: 4}
-# Idle cycles after a symbol cut short, beyond the hold timeout of the testbench
+# Idle cycles after a symbol cut short
 PAUSE = 3000
 BITS = {0: 2, 1: 4, 2: 6}
 
@@ -84,11 +84,14 @@ def make_cells(rng, cells_per_symbol):
         cut = k in truncated
         if cut:
             kinds[n // 2] = KIND_DATA
+        # Chest marks the last data cell, which a symbol cut short never reaches
+        last_data = int(np.nonzero(kinds == KIND_DATA)[0][-1])
         for i in range(n // 2 + 1 if cut else n):
             pause = truncated[k - 1] if (k - 1 in truncated and i == 0) else 0
             rows.append(dict(count=count, carrier=int(carriers[i]), kind=int(kinds[i]), first=int(i == 0),
                              last=int(i == n - 1), constel=constel, alpha=alpha_code, soft4=soft4, mode=mode,
-                             x_re=int(xq_re[i]), x_im=int(xq_im[i]), csi=int(csi[i]), pause=pause))
+                             x_re=int(xq_re[i]), x_im=int(xq_im[i]), csi=int(csi[i]), pause=pause,
+                             last_data=int(i == last_data and not cut)))
         count += 1
     return rows
 
@@ -114,18 +117,16 @@ def reference(rows):
                     soft.append(soft_value(m[e], r["csi"], r["soft4"]))
                 else:
                     soft.append((0, 0.0))
-            cells.append(dict(count=r["count"], index=index, soft=soft))
+            cells.append(dict(count=r["count"], index=index, soft=soft, last=r["last_data"]))
             index += 1
             for u in (u_re, u_im):
                 p, e = nearest(u, r["constel"], alpha)
                 sig += p * p
                 err += e * e
-        if r["last"] and index > 0:
+        if r["last_data"]:
             mers.append((r["count"], 160.0 * math.log10(sig / err) if err > 0 else float("inf"), sig, err))
-    # First and last flags follow from the indices
-    for k, c in enumerate(cells):
+    for c in cells:
         c["first"] = int(c["index"] == 0)
-        c["last"] = int(k == len(cells) - 1 or cells[k + 1]["count"] != c["count"])
     return cells, mers
 
 
@@ -138,7 +139,7 @@ def main():
     rng = np.random.default_rng(args.seed)
     rows = make_cells(rng, args.cells)
     keys = ["count", "carrier", "kind", "first", "last", "constel", "alpha", "soft4", "mode", "x_re", "x_im", "csi",
-            "pause"]
+            "pause", "last_data"]
     with open(args.out, "w") as f:
         f.write(f"{len(rows)}\n")
         for r in rows:

@@ -28,19 +28,20 @@ package tb_demap_pkg;
     function void load(string path);
       int fd;
       int n;
-      int v  [13];
+      int v  [14];
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "cannot open %s", path);
       void'($fscanf(fd, "%d", n));
       for (int i = 0; i < n; i++) begin
         scv_eqcell_t c;
-        for (int k = 0; k < 13; k++) void'($fscanf(fd, "%d", v[k]));
+        for (int k = 0; k < 14; k++) void'($fscanf(fd, "%d", v[k]));
         c = '0;
         c.hdr.tag.count = SYM_CNT_W'(v[0]);
         c.hdr.carrier = CARRIER_W'(v[1]);
         c.hdr.kind = scv_cell_type_e'(v[2]);
         c.hdr.first = v[3][0];
         c.hdr.last = v[4][0];
+        c.hdr.last_data = v[13][0];
         c.hdr.tag.cfg.constel = scv_const_e'(v[5]);
         c.hdr.tag.cfg.alpha = scv_alpha_e'(v[6]);
         c.hdr.tag.cfg.soft4 = v[7][0];
@@ -61,7 +62,7 @@ package tb_demap_pkg;
         if (i == stop_after) break;
         gap = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 8) : 0;
         repeat (gap) @(negedge vif.clk);
-        // After a long pause the held cell of a symbol cut short has left
+        // After a long pause a symbol cut short holds nothing in the demapper
         if (pauses[i] > 0) begin
           repeat (pauses[i]) @(negedge vif.clk);
           if (vif.busy_modes != 2'b00)
@@ -145,22 +146,21 @@ module tb_demap;
   import scv_pkg::*;
   import tb_demap_pkg::*;
 
-  localparam int unsigned WATCHDOG = 200000;
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
 
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  scv_tb_harness #(
+      .WATCHDOG_DEFAULT(200_000)
+  ) u_harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   demap_if vif (.clk(clk));
 
-  // A short hold timeout, so that the pause after a symbol cut short is brief
-  scv_demap #(
-      .HOLD_TIMEOUT_LOG2(10)
-  ) u_dut (
+  scv_demap u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (vif.in_valid),
@@ -178,8 +178,10 @@ module tb_demap;
   assert property (@(posedge clk) disable iff (!rst_n)
     vif.out_valid |-> vif.busy_modes[vif.out_cell.tag.cfg.mode]);
 
+  // Checked from the first edge on, which clears the random start state
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !vif.out_valid && !vif.in_ready && !vif.mer.valid);
+  assert property (@(posedge clk) disable iff (cycle == 0)
+    !rst_n |-> !vif.out_valid && !vif.in_ready && !vif.mer.valid);
 
   initial begin
     demap_driver driver;
@@ -187,7 +189,6 @@ module tb_demap;
     string       stim;
     string       cells_path;
     string       mer_path;
-    int          cycles;
     int          expected;
     int          reset_at;
 
@@ -207,11 +208,7 @@ module tb_demap;
     vif.in_valid = 1'b0;
     vif.in_cell = '0;
     vif.out_ready = 1'b0;
-    // Give the reset an edge, because the flops start from random values
-    rst_n = 1'b1;
-    #0.5 rst_n = 1'b0;
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    @(posedge rst_n);
 
     fork
       sink.run();
@@ -222,10 +219,8 @@ module tb_demap;
     if (reset_at > 0) begin
       driver.run(reset_at);
       repeat ($urandom_range(0, 20)) @(negedge clk);
-      #0.2 rst_n = 1'b0;
       vif.in_valid = 1'b0;
-      repeat (5) @(negedge clk);
-      rst_n = 1'b1;
+      u_harness.apply_reset(5);
     end
 
     sink.recording = 1'b1;
@@ -233,18 +228,12 @@ module tb_demap;
       driver.run();
     join_none
 
-    cycles = 0;
-    while (sink.cells_out < expected) begin
-      @(negedge clk);
-      cycles++;
-      if (cycles > WATCHDOG)
-        $fatal(1, "watchdog: %0d of %0d soft cells out", sink.cells_out, expected);
-    end
+    while (sink.cells_out < expected) @(negedge clk);
     repeat (32) @(negedge clk);
     if (vif.busy_modes != 2'b00) $fatal(1, "busy_modes %b with the demapper empty", vif.busy_modes);
     sink.close();
     $display("tb_demap: %0d soft cells, %0d MER results, %0d cycles", sink.cells_out, sink.mer_out,
-             cycles);
+             cycle);
     $finish;
   end
 
