@@ -198,8 +198,19 @@ step per symbol.
 
 ``scv_eq`` combines the branches as sum(conj(H_b) Y_b / s_b) / sum(abs(H_b)^2 /
 s_b) with reciprocals from a seed table and Newton iterations, and passes each
-equalized cell with its CSI to the demapper and to the monitor FIFO.
-``scv_demap`` produces the soft bits and accumulates MER, and ``scv_deint``
+equalized cell with its CSI to the demapper and to the monitor FIFO. The noise
+s_b of every carrier and branch is tracked across symbols in the log domain, in
+one RAM word per carrier that is read when the cell enters and written back
+about 30 cycles later. We measure it on data cells against the decision of the
+combined cell and on TPS cells, never on pilots, whose channel estimate is
+built from the pilot itself. The weights never go below the branch's mean level
+plus 12 dB, so plain noise leaves every carrier at its branch mean and only a
+carrier hit by an interferer is down-weighted. Because the word is read before
+the previous symbol's update of the same carrier may have landed, eq takes no
+new symbol until the last one's states are written, and it takes no cell in
+the cycle before a write-back, since the RAM is single-port.
+``scv_demap`` produces the soft bits and accumulates MER, closing each symbol on
+the last-data flag that chest sets, and ``scv_deint``
 undoes the symbol and bit interleaving from firmware tables, splits HP and LP
 bits and holds a two-symbol output buffer. A symbol enters that buffer only if a
 whole slot is free, otherwise it is dropped whole.

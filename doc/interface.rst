@@ -717,12 +717,14 @@ been written, about 30 cycles.
 
 The weights do not use a state below a floor per branch, because a single
 measurement in plain noise scatters by several dB and would move CSI with it.
-The floor is the branch mean plus 384 (9 dB), taken when a symbol's first cell
+The floor is the branch mean M\ :sub:`b` / 256 plus 512 (12 dB), taken when a symbol's first cell
 enters. The branch mean M\ :sub:`b` (in 1/256 of a state unit) moves with
 every measured cell as M = M + l - floor(M / 256), and the first measured cell
 of a symbol that starts afresh sets M = 256 l. In plain noise every carrier
-therefore weighs by its branch mean, and a carrier more than 9 dB above it is
-down-weighted by its own state.
+therefore weighs by its branch mean, and a carrier more than 12 dB above it is
+down-weighted by its own state. Because the mean of the logs lies 0.83 (in log2) below the log of the mean
+power, a single measurement in plain noise crosses the floor only when it
+exceeds 9 times the mean power, in about one cell of 8,000.
 
 For a carrier with states N\ :sub:`0` and N\ :sub:`1` raised to their floors,
 let i\ :sub:`b` = N\ :sub:`b` / 128 (whole part), f\ :sub:`b` the seven fraction bits, m =

@@ -56,11 +56,11 @@ module scv_eq_noise
   localparam int unsigned PENDING_DEPTH = 8;
   localparam int signed STATE_MAX = (1 << STATE_W) - 1;
   // The branch mean moves by 2^-8 per measured cell, and states less than
-  // FLOOR_MARGIN (9 dB) above it weigh like the mean, so the scatter of single
+  // FLOOR_MARGIN (12 dB) above it weigh like the mean, so the scatter of single
   // measurements in plain noise does not reach the weights
   localparam int unsigned MEAN_SHIFT = 8;
   localparam int unsigned MEAN_W = STATE_W + MEAN_SHIFT;
-  localparam int unsigned FLOOR_MARGIN = 3 << NOISE_FRAC;
+  localparam int unsigned FLOOR_MARGIN = 4 << NOISE_FRAC;
 
   typedef struct packed {
     scv_cell_val_t [NUM_BRANCHES-1:0]     y;
