@@ -203,9 +203,9 @@ s_b of every carrier and branch is tracked across symbols in the log domain, in
 one RAM word per carrier that is read when the cell enters and written back
 about 30 cycles later. We measure it on data cells against the decision of the
 combined cell and on TPS cells, never on pilots, whose channel estimate is
-built from the pilot itself. The weights never go below the branch's mean level
-plus 12 dB, so plain noise leaves every carrier at its branch mean and only a
-carrier hit by an interferer is down-weighted. Because the word is read before
+built from the pilot itself. A state weighs 1 unless it lies more than 12 dB
+above the higher of the two branch means, so plain noise leaves every weight at
+1 and only a carrier hit by an interferer is down-weighted. Because the word is read before
 the previous symbol's update of the same carrier may have landed, eq takes no
 new symbol until the last one's states are written, and it takes no cell in
 the cycle before a write-back, since the RAM is single-port.

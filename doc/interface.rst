@@ -668,8 +668,8 @@ datapath.
 CSI is sum\ :sub:`b` abs(H\ :sub:`b`)\ :sup:`2` / s\ :sub:`b` for the cell's
 carrier, where H is the channel estimate and s the tracked noise power of
 branch b (see noise tracking below), scaled so that the mean over the previous
-symbol's data cells reads 64, and saturated at 255. The first two symbols after
-acquisition use their own running mean. A top-level test requires at least 95 % of the data cells' CSI
+symbol's data cells reads 64, and saturated at 255. The first symbol after
+acquisition uses its own running mean. A top-level test requires at least 95 % of the data cells' CSI
 values to be within 8 or 15 % of the model's, whichever is larger.
 
 Equalized cells are x = sum\ :sub:`b` conj(H\ :sub:`b`) Y\ :sub:`b` /
@@ -710,43 +710,42 @@ The state moves by N = N + floor((l - N + 2\ :sup:`S-1`) / 2\ :sup:`S`) per
 symbol, with S = ``CFG_CHEST.NOISE_SHIFT`` (S = 0 takes l). A symbol starts the
 states afresh (N = l) when its tag has the restart flag, and also after a reset
 or after a symbol that started afresh was cut short. Such a symbol is combined
-with equal weights (w = 1), and it and the symbol after it take CSI from their
-own running mean, because the scale of the sum changes. Note that the first
-cell of a symbol is taken only after every state of the previous symbol has
-been written, about 30 cycles.
+with weight 1 on every branch. Note that the first cell of a symbol is taken
+only after every state of the previous symbol has been written, about 30
+cycles.
 
-The weights do not use a state below a floor per branch, because a single
-measurement in plain noise scatters by several dB and would move CSI with it.
-The floor is the branch mean M\ :sub:`b` / 256 plus 512 (12 dB), taken when a symbol's first cell
-enters. The branch mean M\ :sub:`b` (in 1/256 of a state unit) moves with
-every measured cell as M = M + l - floor(M / 256), and the first measured cell
-of a symbol that starts afresh sets M = 256 l. In plain noise every carrier
-therefore weighs by its branch mean, and a carrier more than 12 dB above it is
-down-weighted by its own state. Because the mean of the logs lies 0.83 (in log2) below the log of the mean
-power, a single measurement in plain noise crosses the floor only when it
-exceeds 9 times the mean power, in about one cell of 8,000.
+The weights are taken against a floor F common to both branches, because a
+single measurement in plain noise scatters by several dB and would otherwise
+move the weights and CSI with it. Each branch keeps a mean level M\ :sub:`b`
+(in 1/256 of a state unit) that moves with every measured cell as M = M + l -
+floor(M / 256), and the first measured cell of a symbol that starts afresh sets
+M = 256 l. When a symbol's first cell enters, F = max\ :sub:`b`\ (M\
+:sub:`b` / 256) + 512 (12 dB), clamped to 4095. Because the mean of the logs
+lies 0.83 (in log2) below the log of the mean power, a single measurement in
+plain noise exceeds F only when it is 9 times the mean power, in about one cell
+of 8,000.
 
-For a carrier with states N\ :sub:`0` and N\ :sub:`1` raised to their floors,
-let i\ :sub:`b` = N\ :sub:`b` / 128 (whole part), f\ :sub:`b` the seven fraction bits, m =
-min(i\ :sub:`b`) and G(f) = round(256 x 2\ :sup:`-f/128`). The weighted
-terms are floor(v G(f\ :sub:`b`) / 2\ :sup:`8 + i_b - m`) for each of the
-products Re and Im of conj(H\ :sub:`b`) Y\ :sub:`b` and for abs(H\
-:sub:`b`)\ :sup:`2`, and their sums over the branches give x. CSI uses the
-power sum times 2\ :sup:`2 - m`. The symbol mean sums floor(abs(H\
-:sub:`b`)\ :sup:`2` G(f\ :sub:`b`) / 2\ :sup:`6 + i_b`) over branches and data
-cells. An interfered carrier of one branch therefore reads a large state there,
-that branch's weight falls by 2\ :sup:`-(N_0 - N_1)/128` against the other
-and the carrier's CSI falls.
+A carrier's excess on branch b is r\ :sub:`b` = max(N\ :sub:`b` - F, 0), and
+its weight is w\ :sub:`b` = G(r\ :sub:`b` mod 128) / 256 / 2\ :sup:`floor(r_b
+/ 128)`, with G(f) = round(256 x 2\ :sup:`-f/128`). Each weighted term is
+floor(v G / 2\ :sup:`8 + floor(r_b / 128)`) for v the real and imaginary parts
+of conj(H\ :sub:`b`) Y\ :sub:`b` and for abs(H\ :sub:`b`)\ :sup:`2`, and the
+sums over the branches give x and the CSI power. In plain noise every weight is
+therefore exactly 1, and a carrier whose state lies more than 12 dB above the
+branch means is down-weighted on that branch by 2\ :sup:`-r/128`, which also
+lowers its CSI. For example, a CW interferer 30 dB above the noise on carrier k
+of branch 0 raises that state by about 1276 (30 dB in 1/128 of log2), so r is
+about 1276 - 512 = 764 and branch 0 weighs about 2\ :sup:`-6` on carrier k.
+
+``NOISE_SHIFT`` is read from the active configuration, so a change takes effect
+within one symbol. With S above 4 the average moves in steps coarser than 0.2 dB
+and stalls within 2\ :sup:`S`/128 of the level.
 
 Blanked samples lower a symbol's CSI. With B the blank count in the symbol's
 tag and N the FFT size of its mode (2048 or 8192), the cell count that divides
 the mean becomes floor(n (N - 4 B) / N), or 0 when 4 B is N or more, so every
 CSI value of the symbol is scaled by about 1 - 4 B / N. For example, 64 blanked
 samples in a 2K symbol take CSI down by 12.5 %.
-
-``NOISE_SHIFT`` is read from the active configuration, so a change takes effect
-within one symbol. With S above 4 the average moves in steps coarser than 0.2 dB
-and stalls within 2\ :sup:`S`/128 of the level.
 
 MER
 ~~~

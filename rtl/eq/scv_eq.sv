@@ -46,9 +46,7 @@ module scv_eq
   localparam int unsigned NOISE_INT_W = NOISE_STATE_W - NOISE_FRAC;
   localparam int unsigned WNUM_W = NUM_W + NOISE_GAIN_W;
   localparam int unsigned WPOW_W = DEN_W + NOISE_GAIN_W;
-  localparam int unsigned ABS_FRAC = 2;
-  localparam int unsigned ABS_W = DEN_W + ABS_FRAC;
-  localparam int unsigned SUM_W = ABS_W + CARRIER_W + 1;
+  localparam int unsigned SUM_W = DEN_W + CARRIER_W + 1;
   localparam int unsigned DEN_LZ_W = $clog2(DEN_W + 1);
   localparam int unsigned SUM_LZ_W = $clog2(SUM_W + 1);
   localparam int unsigned MANT_W = 17;
@@ -61,7 +59,7 @@ module scv_eq
   localparam int unsigned CSI_PROD_W = MANT_W + RECIP_W;
   localparam int unsigned RATIO_W = 18;
   localparam int unsigned SCALED_W = RATIO_W + COUNT_W;
-  localparam int CSI_SHIFT_BIAS = int'(SUM_W) - int'(DEN_W) + 10 - int'(ABS_FRAC);
+  localparam int CSI_SHIFT_BIAS = int'(SUM_W) - int'(DEN_W) + 10;
   localparam int unsigned LATENCY = 21;
   localparam int unsigned DECIDE_STAGE = 19;
   localparam int unsigned OUT_DEPTH = 8;
@@ -116,7 +114,7 @@ module scv_eq
   // Header and valid pipeline
   scv_cell_hdr_t             hdr_q    [1:LATENCY];
   logic          [LATENCY:1] valid_q;
-  logic          [      7:1] init_q;
+  logic          [      3:1] init_q;
   logic                      init_sym;
   logic                      init_now;
 
@@ -135,7 +133,7 @@ module scv_eq
   end
 
   always_ff @(posedge clk) begin
-    init_q <= {init_q[6:1], init_now};
+    init_q <= {init_q[2:1], init_now};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -195,13 +193,13 @@ module scv_eq
   end
 
   // Noise state of the cell's carrier
-  scv_eq_val_t                                         x_19;
-  logic          [NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] noise_state;
-  logic          [NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] noise_floor;
-  scv_cell_val_t [NUM_BRANCHES-1:0]                    y_2;
-  scv_chan_val_t [NUM_BRANCHES-1:0]                    h_2;
-  scv_cell_val_t [NUM_BRANCHES-1:0]                    y_3;
-  scv_chan_val_t [NUM_BRANCHES-1:0]                    h_3;
+  scv_eq_val_t                                          x_19;
+  logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] noise_state;
+  logic          [NOISE_STATE_W-1:0]                    noise_floor;
+  scv_cell_val_t [ NUM_BRANCHES-1:0]                    y_2;
+  scv_chan_val_t [ NUM_BRANCHES-1:0]                    h_2;
+  scv_cell_val_t [ NUM_BRANCHES-1:0]                    y_3;
+  scv_chan_val_t [ NUM_BRANCHES-1:0]                    h_3;
 
   always_ff @(posedge clk) begin
     y_2 <= y_1;
@@ -233,51 +231,35 @@ module scv_eq
       .floor_level   (noise_floor)
   );
 
-  // Branch weights 2^-(state / 128) relative to the smaller whole part
+  // Branch weights 2^-(r / 128), r being the state's excess over the floor
   logic        [NUM_BRANCHES-1:0][NOISE_GAIN_W-1:0] gain_4;
-  logic        [NUM_BRANCHES-1:0][ NOISE_INT_W-1:0] rel_shift_4;
-  logic        [NUM_BRANCHES-1:0][ NOISE_INT_W-1:0] abs_shift_4;
-  logic        [ NOISE_INT_W-1:0]                   floor_4;
-  logic signed [       NUM_W-1:0]                   num_re_4    [NUM_BRANCHES];
-  logic signed [       NUM_W-1:0]                   num_im_4    [NUM_BRANCHES];
-  logic        [       DEN_W-1:0]                   pow_4       [NUM_BRANCHES];
+  logic        [NUM_BRANCHES-1:0][ NOISE_INT_W-1:0] shift_4;
+  logic signed [       NUM_W-1:0]                   num_re_4[NUM_BRANCHES];
+  logic signed [       NUM_W-1:0]                   num_im_4[NUM_BRANCHES];
+  logic        [       DEN_W-1:0]                   pow_4   [NUM_BRANCHES];
 
   always_ff @(posedge clk) begin
-    logic [  NOISE_INT_W-1:0] whole [NUM_BRANCHES];
-    logic [  NOISE_INT_W-1:0] least;
-    logic [NOISE_STATE_W-1:0] level [NUM_BRANCHES];
-    least = '1;
     for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      level[b] = (noise_state[b] > noise_floor[b]) ? noise_state[b] : noise_floor[b];
-      whole[b] = level[b][NOISE_STATE_W-1:NOISE_FRAC];
-      if (whole[b] < least) begin
-        least = whole[b];
-      end
-    end
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+      logic [NOISE_STATE_W-1:0] excess;
+      excess = (noise_state[b] > noise_floor) ? noise_state[b] - noise_floor : '0;
       if (init_q[3]) begin
-        gain_4[b]      <= NOISE_GAIN_W'(1 << NOISE_GAIN_FRAC);
-        rel_shift_4[b] <= '0;
-        abs_shift_4[b] <= '0;
+        gain_4[b]  <= NOISE_GAIN_W'(1 << NOISE_GAIN_FRAC);
+        shift_4[b] <= '0;
       end else begin
-        gain_4[b]      <= NOISE_GAIN[level[b][NOISE_FRAC-1:0]];
-        rel_shift_4[b] <= whole[b] - least;
-        abs_shift_4[b] <= whole[b];
+        gain_4[b]  <= NOISE_GAIN[excess[NOISE_FRAC-1:0]];
+        shift_4[b] <= excess[NOISE_STATE_W-1:NOISE_FRAC];
       end
       num_re_4[b] <= num_re_3[b];
       num_im_4[b] <= num_im_3[b];
       pow_4[b]    <= pow_3[b];
     end
-    floor_4 <= init_q[3] ? '0 : least;
   end
 
   // Weighted terms
-  logic signed [      WNUM_W-1:0]                  wnum_re_5   [NUM_BRANCHES];
-  logic signed [      WNUM_W-1:0]                  wnum_im_5   [NUM_BRANCHES];
-  logic        [      WPOW_W-1:0]                  wpow_5      [NUM_BRANCHES];
-  logic        [NUM_BRANCHES-1:0][NOISE_INT_W-1:0] rel_shift_5;
-  logic        [NUM_BRANCHES-1:0][NOISE_INT_W-1:0] abs_shift_5;
-  logic        [ NOISE_INT_W-1:0]                  floor_5;
+  logic signed [      WNUM_W-1:0]                  wnum_re_5[NUM_BRANCHES];
+  logic signed [      WNUM_W-1:0]                  wnum_im_5[NUM_BRANCHES];
+  logic        [      WPOW_W-1:0]                  wpow_5   [NUM_BRANCHES];
+  logic        [NUM_BRANCHES-1:0][NOISE_INT_W-1:0] shift_5;
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
@@ -285,58 +267,45 @@ module scv_eq
       wnum_im_5[b] <= WNUM_W'(num_im_4[b]) * WNUM_W'($signed({1'b0, gain_4[b]}));
       wpow_5[b]    <= WPOW_W'(pow_4[b]) * WPOW_W'(gain_4[b]);
     end
-    rel_shift_5 <= rel_shift_4;
-    abs_shift_5 <= abs_shift_4;
-    floor_5     <= floor_4;
+    shift_5 <= shift_4;
   end
 
-  // Align the branches; the absolute power feeds the CSI mean
-  logic signed [      NUM_W-1:0] num_re_6 [NUM_BRANCHES];
-  logic signed [      NUM_W-1:0] num_im_6 [NUM_BRANCHES];
-  logic        [      DEN_W-1:0] pow_6    [NUM_BRANCHES];
-  logic        [      ABS_W-1:0] pow_abs_6[NUM_BRANCHES];
-  logic        [NOISE_INT_W-1:0] floor_6;
+  // Weight shifts
+  logic signed [NUM_W-1:0] num_re_6[NUM_BRANCHES];
+  logic signed [NUM_W-1:0] num_im_6[NUM_BRANCHES];
+  logic        [DEN_W-1:0] pow_6   [NUM_BRANCHES];
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      num_re_6[b]  <= NUM_W'(wnum_re_5[b] >>> (NOISE_GAIN_FRAC + 32'(rel_shift_5[b])));
-      num_im_6[b]  <= NUM_W'(wnum_im_5[b] >>> (NOISE_GAIN_FRAC + 32'(rel_shift_5[b])));
-      pow_6[b]     <= DEN_W'(wpow_5[b] >> (NOISE_GAIN_FRAC + 32'(rel_shift_5[b])));
-      pow_abs_6[b] <= ABS_W'(wpow_5[b] >> (NOISE_GAIN_FRAC - ABS_FRAC + 32'(abs_shift_5[b])));
+      num_re_6[b] <= NUM_W'(wnum_re_5[b] >>> (NOISE_GAIN_FRAC + 32'(shift_5[b])));
+      num_im_6[b] <= NUM_W'(wnum_im_5[b] >>> (NOISE_GAIN_FRAC + 32'(shift_5[b])));
+      pow_6[b]    <= DEN_W'(wpow_5[b] >> (NOISE_GAIN_FRAC + 32'(shift_5[b])));
     end
-    floor_6 <= floor_5;
   end
 
   // Branch sums
-  logic signed [      NUM_W-1:0] num_re_7;
-  logic signed [      NUM_W-1:0] num_im_7;
-  logic        [      DEN_W-1:0] den_7;
-  logic        [      ABS_W-1:0] den_abs_7;
-  logic        [NOISE_INT_W-1:0] floor_7;
-  logic signed [      NUM_W-1:0] num_re_sum;
-  logic signed [      NUM_W-1:0] num_im_sum;
-  logic        [      DEN_W-1:0] den_sum;
-  logic        [      ABS_W-1:0] den_abs_sum;
+  logic signed [NUM_W-1:0] num_re_7;
+  logic signed [NUM_W-1:0] num_im_7;
+  logic        [DEN_W-1:0] den_7;
+  logic signed [NUM_W-1:0] num_re_sum;
+  logic signed [NUM_W-1:0] num_im_sum;
+  logic        [DEN_W-1:0] den_sum;
 
   always_comb begin
-    num_re_sum  = '0;
-    num_im_sum  = '0;
-    den_sum     = '0;
-    den_abs_sum = '0;
+    num_re_sum = '0;
+    num_im_sum = '0;
+    den_sum    = '0;
     for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      num_re_sum  = num_re_sum + num_re_6[b];
-      num_im_sum  = num_im_sum + num_im_6[b];
-      den_sum     = den_sum + pow_6[b];
-      den_abs_sum = den_abs_sum + pow_abs_6[b];
+      num_re_sum = num_re_sum + num_re_6[b];
+      num_im_sum = num_im_sum + num_im_6[b];
+      den_sum    = den_sum + pow_6[b];
     end
   end
 
   always_ff @(posedge clk) begin
-    num_re_7  <= num_re_sum;
-    num_im_7  <= num_im_sum;
-    den_7     <= den_sum;
-    den_abs_7 <= den_abs_sum;
-    floor_7   <= floor_6;
+    num_re_7 <= num_re_sum;
+    num_im_7 <= num_im_sum;
+    den_7    <= den_sum;
   end
 
   // CSI normalization sum
@@ -379,10 +348,10 @@ module scv_eq
   assign data_7 = valid_q[7] && (hdr_q[7].kind == CELL_DATA);
   assign first_7 = valid_q[7] && hdr_q[7].first;
   assign last_7 = valid_q[7] && hdr_q[7].last;
-  assign running_now = first_7 ? (init_q[7] || !prev_valid) : running_sym;
+  assign running_now = first_7 ? (hdr_q[7].tag.flags.restart || !prev_valid) : running_sym;
   assign base_sum = first_7 ? '0 : sum_acc;
   assign base_cnt = first_7 ? '0 : cnt_acc;
-  assign run_sum = base_sum + SUM_W'(den_abs_7);
+  assign run_sum = base_sum + SUM_W'(den_7);
   assign run_cnt = base_cnt + 1'b1;
   assign total_sum = data_7 ? run_sum : base_sum;
   assign total_cnt = data_7 ? run_cnt : base_cnt;
@@ -399,11 +368,7 @@ module scv_eq
       running_sym <= running_now;
       sum_acc     <= total_sum;
       cnt_acc     <= total_cnt;
-      // A symbol with equal weights has its sum in other units, so the
-      // symbol after it also runs on its own mean
-      if (last_7 && init_q[7]) begin
-        prev_valid <= 1'b0;
-      end else if (last_7 && (total_cnt != '0) && (total_sum != '0)) begin
+      if (last_7 && (total_cnt != '0) && (total_sum != '0)) begin
         sum_prev   <= total_sum;
         cnt_prev   <= total_cnt;
         prev_valid <= 1'b1;
@@ -462,10 +427,9 @@ module scv_eq
   );
 
   // Delay lines to the reciprocal outputs
-  logic signed [        NUM_W-1:0]                  num_re_dly[RECIP_LATENCY];
-  logic signed [        NUM_W-1:0]                  num_im_dly[RECIP_LATENCY];
-  logic        [RECIP_LATENCY-1:0][    COUNT_W-1:0] cnt_dly;
-  logic        [  RECIP_LATENCY:0][NOISE_INT_W-1:0] floor_dly;
+  logic signed [        NUM_W-1:0]              num_re_dly[RECIP_LATENCY];
+  logic signed [        NUM_W-1:0]              num_im_dly[RECIP_LATENCY];
+  logic        [RECIP_LATENCY-1:0][COUNT_W-1:0] cnt_dly;
 
   always_ff @(posedge clk) begin
     num_re_dly[0] <= num_re_7;
@@ -474,8 +438,8 @@ module scv_eq
       num_re_dly[s] <= num_re_dly[s-1];
       num_im_dly[s] <= num_im_dly[s-1];
     end
-    cnt_dly   <= {cnt_dly[RECIP_LATENCY-2:0], blank_cnt_8};
-    floor_dly <= {floor_dly[RECIP_LATENCY-1:0], floor_7};
+    cnt_dly <= {cnt_dly[RECIP_LATENCY-2:0], blank_cnt_8};
+
   end
 
   // Normalize the numerator by the denominator shift
@@ -543,7 +507,7 @@ module scv_eq
     ratio_18 <= den_mant_17 * sum_recip_17;
     csi_zero_18 <= den_zero_17 || sum_zero_17;
     csi_shift_18 <= 8'(signed'({1'b0, den_lz_17})) - 8'(signed'({1'b0, sum_lz_17}))
-        + 8'(CSI_SHIFT_BIAS) + 8'(floor_dly[RECIP_LATENCY]);
+        + 8'(CSI_SHIFT_BIAS);
     cnt_18 <= cnt_dly[RECIP_LATENCY-1];
   end
 

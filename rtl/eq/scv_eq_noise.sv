@@ -36,9 +36,9 @@ module scv_eq_noise
     output logic                                          ready,
     output logic                                          busy,
     output logic                                          write_next,
-    // Lower bound of the states used for weights, frozen at each symbol start
+    // Level below which states weigh 1, frozen at each symbol start
     input  logic                                          symbol_start,
-    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] floor_level
+    output logic          [     STATE_W-1:0]              floor_level
 );
 
   localparam int unsigned SCALE_W = 12;
@@ -55,9 +55,9 @@ module scv_eq_noise
   localparam int unsigned STAGES = 10;
   localparam int unsigned PENDING_DEPTH = 8;
   localparam int signed STATE_MAX = (1 << STATE_W) - 1;
-  // The branch mean moves by 2^-8 per measured cell, and states less than
-  // FLOOR_MARGIN (12 dB) above it weigh like the mean, so the scatter of single
-  // measurements in plain noise does not reach the weights
+  // The branch mean moves by 2^-8 per measured cell. States up to FLOOR_MARGIN
+  // (12 dB) above the higher branch mean weigh 1, so the scatter of single
+  // measurements in plain noise does not reach the weights or CSI.
   localparam int unsigned MEAN_SHIFT = 8;
   localparam int unsigned MEAN_W = STATE_W + MEAN_SHIFT;
   localparam int unsigned FLOOR_MARGIN = 4 << NOISE_FRAC;
@@ -462,16 +462,22 @@ module scv_eq_noise
     end
   end
 
+  // The floor is common to the branches, the higher mean plus the margin
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       floor_level <= '0;
     end else if (symbol_start) begin
+      logic [MEAN_W-MEAN_SHIFT:0] raised;
+      raised = '0;
       for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-        logic [MEAN_W-MEAN_SHIFT:0] raised;
-        raised = (MEAN_W - MEAN_SHIFT + 1)'(mean_acc[b] >> MEAN_SHIFT)
+        logic [MEAN_W-MEAN_SHIFT:0] mean;
+        mean = (MEAN_W - MEAN_SHIFT + 1)'(mean_acc[b] >> MEAN_SHIFT)
             + (MEAN_W - MEAN_SHIFT + 1)'(FLOOR_MARGIN);
-        floor_level[b] <= (32'(raised) > STATE_MAX) ? STATE_W'(STATE_MAX) : STATE_W'(raised);
+        if (mean > raised) begin
+          raised = mean;
+        end
       end
+      floor_level <= (32'(raised) > STATE_MAX) ? STATE_W'(STATE_MAX) : STATE_W'(raised);
     end
   end
 

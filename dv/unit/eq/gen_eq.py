@@ -11,7 +11,6 @@ CSI_MAX = 255
 KIND_DATA, KIND_SP, KIND_CP, KIND_TPS = 0, 1, 2, 3
 QPSK, QAM16, QAM64 = 0, 1, 2
 ALPHA_VALUE = {0: 1, 1: 1, 2: 2, 3: 4}
-ABS_FRAC = 2
 GAIN_FRAC = 8
 NOISE_FRAC = 7
 STATE_MAX = 4095
@@ -134,13 +133,11 @@ def decide(row, x_out):
 
 
 def weights(state, floor, init):
-    """Gain, relative and absolute shifts per branch, and the common whole part."""
+    """Gain and shift per branch from the state's excess over the common floor."""
     if init:
-        return [256, 256], [0, 0], [0, 0], 0
-    level = [max(s, f) for s, f in zip(state, floor)]
-    whole = [v >> NOISE_FRAC for v in level]
-    least = min(whole)
-    return [GAIN[v & 127] for v in level], [w - least for w in whole], whole, least
+        return [256, 256], [0, 0]
+    excess = [max(v - floor, 0) for v in state]
+    return [GAIN[e & 127] for e in excess], [e >> NOISE_FRAC for e in excess]
 
 
 def blank_count(count, blank, mode, small=False):
@@ -165,43 +162,38 @@ def reference(rows, x_out, noise_shift, small=False):
     recent = [0, 0]
     mean_acc = [0, 0]
     fresh = False
-    floor = [0, 0]
+    floor = 0
     for n, r in enumerate(rows):
         if r["first"]:
             init = bool(r["restart"]) or not ready
             if init:
                 ready = False
-            floor = [min(STATE_MAX, (a >> MEAN_SHIFT) + FLOOR_MARGIN) for a in mean_acc]
+            floor = min(STATE_MAX, max((a >> MEAN_SHIFT) + FLOOR_MARGIN for a in mean_acc))
         st = state.get(r["carrier"], [0, 0])
-        gain, rel, absolute, least = weights(st, floor, init)
+        gain, shift = weights(st, floor, init)
         num = 0
         den = 0
-        den_abs = 0
         for b in range(2):
             hr, hi = int(r["h"][b].real), int(r["h"][b].imag)
             yr, yi = int(r["y"][b].real), int(r["y"][b].imag)
             nr, ni, pw = hr * yr + hi * yi, hr * yi - hi * yr, hr * hr + hi * hi
-            num += complex((nr * gain[b]) >> (GAIN_FRAC + rel[b]), (ni * gain[b]) >> (GAIN_FRAC + rel[b]))
-            den += (pw * gain[b]) >> (GAIN_FRAC + rel[b])
-            den_abs += (pw * gain[b]) >> (GAIN_FRAC - ABS_FRAC + absolute[b])
+            num += complex((nr * gain[b]) >> (GAIN_FRAC + shift[b]), (ni * gain[b]) >> (GAIN_FRAC + shift[b]))
+            den += (pw * gain[b]) >> (GAIN_FRAC + shift[b])
         x = 0j if den == 0 else num / den
         if r["first"]:
-            running = init or prev is None
+            running = bool(r["restart"]) or prev is None
             run_sum = run_cnt = 0
         if running:
-            total, cells = run_sum + den_abs, run_cnt + 1
+            total, cells = run_sum + den, run_cnt + 1
         else:
             total, cells = prev
         kept = blank_count(cells, r.get("blank", 0), r.get("mode", 0), small)
-        csi = 0.0 if den == 0 or total == 0 else 64.0 * den * 2.0 ** (ABS_FRAC - least) * kept / total
+        csi = 0.0 if den == 0 or total == 0 else 64.0 * den * kept / total
         if r["kind"] == KIND_DATA:
-            run_sum += den_abs
+            run_sum += den
             run_cnt += 1
-        if r["last"]:
-            if init:
-                prev = None
-            elif run_cnt > 0 and run_sum > 0:
-                prev = (run_sum, run_cnt)
+        if r["last"] and run_cnt > 0 and run_sum > 0:
+            prev = (run_sum, run_cnt)
         if x_out is None:
             xq = x * (1 << EQ_FRAC)
             xo = complex(np.clip(np.round(xq.real), -EQ_MAX, EQ_MAX), np.clip(np.round(xq.imag), -EQ_MAX, EQ_MAX))
