@@ -699,6 +699,16 @@ module scv_demod
     psel && penable && pready && pslverr && !pwrite |-> prdata == '0)
   else $error("failed read at %05h returned %08h", paddr, prdata);
 
+  a_apb_misaligned_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && pready && (paddr[1:0] != 2'b00) |-> pslverr)
+  else $error("access at misaligned address %05h answered without pslverr", paddr);
+
+  a_apb_table_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && pready && pwrite && (paddr >= TABLE_SPACE) && !(&pstrb) |-> pslverr)
+  else $error("table write at %05h with strobes %b answered without pslverr", paddr, pstrb);
+
   a_apb_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |-> !$isunknown(
       {pslverr, prdata}
