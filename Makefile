@@ -13,12 +13,15 @@ UNITS     := front r2c resamp presync fft postsync chest eq demap deint ctrl reg
 
 all: lint test elab
 
-# Lint: Verilator -Wall and slang on the shipped and the small build
+# Lint: Verilator -Wall and slang on the shipped and the small build, and
+# Verilator on the macro mapping of the RAM wrappers with their models
 lint: lint-verilator lint-slang
 
 lint-verilator:
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(SHIPPED_F) --top-module scv_demod
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(SMALL_F) --top-module scv_demod
+	verilator --lint-only -Wall rtl/lint/waivers.vlt +define+SCV_ASAP7 -f $(SHIPPED_F) \
+	  rtl/wrap/scv_fakeram_model.sv rtl/wrap/scv_regfile_model.sv --top-module scv_demod
 
 lint-slang:
 	slang --quiet -Werror --top scv_demod -f $(SHIPPED_F)

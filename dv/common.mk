@@ -1,6 +1,9 @@
 # Shared Verilator settings for unit and top-level testbenches
 ROOT       ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-BUILD_ROOT ?= $(ROOT)/build
+SIM_DEFINES ?=
+# SIM_DEFINES=+define+SCV_ASAP7 simulates the macro mapping of the RAM
+# wrappers, in a build folder of its own
+BUILD_ROOT ?= $(ROOT)/build$(if $(SIM_DEFINES),/macro)
 PYTHON     ?= python3
 VERILATOR  ?= verilator
 SIM_SEED   ?= 1
@@ -10,7 +13,7 @@ VFLAGS_COMMON = --binary --timing --assert -j 2 \
                 --x-assign unique --x-initial unique \
                 -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
                 -Wno-PINCONNECTEMPTY -Wno-GENUNNAMED \
-                -CFLAGS -O1 --top-module $(TB_TOP)
+                -CFLAGS -O1 --top-module $(TB_TOP) $(SIM_DEFINES)
 
 SIM_ARGS_COMMON = +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 

@@ -1,7 +1,8 @@
 // Single-port RAM wrapper, read data valid exactly two cycles after the read
 //
 // Arrays over MACRO_MIN_BITS map onto ASAP7 fakeram macros when SCV_ASAP7 is
-// defined; smaller ones, and every array in simulation, use the flop model.
+// defined, with scv_fakeram_model in their place in simulation. Smaller
+// arrays, and every array without SCV_ASAP7, use the flop model.
 module scv_ram_sp #(
     parameter  int unsigned DEPTH  = 1024,
     parameter  int unsigned WIDTH  = 32,
@@ -15,7 +16,7 @@ module scv_ram_sp #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  logic [WIDTH-1:0] array_q;
+  logic [WIDTH-1:0] read_word;
 
 `ifdef SCV_ASAP7
   localparam int unsigned MACRO_MIN_BITS = 4096;
@@ -30,29 +31,42 @@ module scv_ram_sp #(
     localparam int unsigned MACRO_WIDTH = (DEPTH > 256) ? 39 : 32;
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned WIDE_W = COLS * MACRO_WIDTH;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-    logic [            ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_out;
-    logic [COLS*MACRO_WIDTH-1:0]                       wide_wdata;
-    logic [           ROW_W-1:0]                       row_sel;
-    logic [           ROW_W-1:0]                       row_sel_q;
+    logic [  ROWS-1:0][WIDE_W-1:0] row_out;
+    logic [  ROWS-1:0][WIDE_W-1:0] row_q;
+    logic [WIDE_W-1:0]             wide_wdata;
+    logic [ ROW_W-1:0]             row_sel;
+    logic [ ROW_W-1:0]             row_sel_q;
+    logic [ ROW_W-1:0]             row_sel_qq;
 
-    assign wide_wdata = (COLS * MACRO_WIDTH)'(wdata);
+    assign wide_wdata = WIDE_W'(wdata);
     assign row_sel = (ROWS > 1) ? ROW_W'(addr >> MACRO_ADDR_W) : '0;
 
     always_ff @(posedge clk) begin
-      if (en) begin
-        row_sel_q <= row_sel;
-      end
+      row_sel_q  <= row_sel;
+      row_sel_qq <= row_sel_q;
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic row_en;
+
+      assign row_en = en && (row_sel == ROW_W'(r));
+
+      // Every row is registered before the row select, so no logic sits
+      // between a macro output and its flop
+      always_ff @(posedge clk) begin
+        row_q[r] <= row_out[r];
+      end
+
       for (genvar c = 0; c < COLS; c++) begin : g_col
+`ifdef SYNTHESIS
         if (MACRO_DEPTH == 2048) begin : g_2048
           fakeram7_2048x39 u_macro (
               .clk    (clk),
-              .ce_in  (en && (row_sel == ROW_W'(r))),
+              .ce_in  (row_en),
               .we_in  (we),
               .addr_in(MACRO_ADDR_W'(addr)),
               .wd_in  (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
@@ -61,20 +75,35 @@ module scv_ram_sp #(
         end else begin : g_256
           fakeram7_256x32 u_macro (
               .clk    (clk),
-              .ce_in  (en && (row_sel == ROW_W'(r))),
+              .ce_in  (row_en),
               .we_in  (we),
               .addr_in(MACRO_ADDR_W'(addr)),
               .wd_in  (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (row_out[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
+`else
+        scv_fakeram_model #(
+            .DEPTH(MACRO_DEPTH),
+            .WIDTH(MACRO_WIDTH)
+        ) u_macro (
+            .clk    (clk),
+            .ce_in  (row_en),
+            .we_in  (we),
+            .addr_in(MACRO_ADDR_W'(addr)),
+            .wd_in  (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_out[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+`endif
       end
     end
 
-    assign array_q = WIDTH'(row_out[row_sel_q]);
+    assign read_word = WIDTH'(row_q[row_sel_qq]);
 `endif
   end else begin : g_flops
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem     [DEPTH];
+    logic [WIDTH-1:0] array_q;
+    logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk) begin
       if (en) begin
@@ -85,17 +114,17 @@ module scv_ram_sp #(
         end
       end
     end
-  end
 
-  // Output register
-  logic [WIDTH-1:0] rdata_q;
+    // Output register
+    always_ff @(posedge clk) begin
+      rdata_q <= array_q;
+    end
 
-  always_ff @(posedge clk) begin
-    rdata_q <= array_q;
+    assign read_word = rdata_q;
   end
 
 `ifdef SYNTHESIS
-  assign rdata = rdata_q;
+  assign rdata = read_word;
 `else
   // A macro's output is defined only in the cycle two after its read, so the
   // model drives unknown data in every other cycle to make a late sampler fail.
@@ -124,7 +153,7 @@ module scv_ram_sp #(
     noise_q <= unknown_word();
   end
 
-  assign rdata = read_qq ? rdata_q : WIDTH'(noise_q);
+  assign rdata = read_qq ? read_word : noise_q;
 `endif
 
 `ifndef SYNTHESIS
