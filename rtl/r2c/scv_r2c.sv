@@ -29,7 +29,6 @@ module scv_r2c
     output logic        [      2:0] notch_locked
 );
 
-  localparam int unsigned NOTCHES = 3;
   localparam int unsigned PHASE_GAP = 16;
 
   // Mixer
@@ -61,7 +60,7 @@ module scv_r2c
       .SPAN    (HB_SPAN),
       .STRIDE  (2),
       .DECIMATE(2),
-      .DEPTH   (96),
+      .DEPTH   (128),
       .COEF0   (HB_COEF)
   ) u_halfband (
       .clk      (clk),
@@ -85,7 +84,7 @@ module scv_r2c
       .SPAN     (CF_SPAN),
       .STRIDE   (1),
       .DECIMATE (1),
-      .DEPTH    (96),
+      .DEPTH    (128),
       .TWO_PHASE(1'b1),
       .PHASE_GAP(PHASE_GAP),
       .COEF0    (CF_COEF0),
@@ -103,30 +102,25 @@ module scv_r2c
   );
 
   // Notch cascade, skipped entirely while notches are disabled
-  logic                  notch_enable;
-  logic      [NOTCHES:0] notch_valid;
-  scv_cplx_t [NOTCHES:0] notch_value;
-  logic      [NOTCHES:0] notch_blank;
+  logic      notch_enable;
+  logic      notch_valid;
+  scv_cplx_t notch_value;
+  logic      notch_blank;
 
-  assign notch_enable   = enable && cfg.notch_enable;
-  assign notch_valid[0] = chan_valid && notch_enable;
-  assign notch_value[0] = chan_value;
-  assign notch_blank[0] = chan_blank;
+  assign notch_enable = enable && cfg.notch_enable;
 
-  for (genvar n = 0; n < NOTCHES; n++) begin : g_notch
-    scv_r2c_notch u_notch (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .enable   (notch_enable),
-        .in_valid (notch_valid[n]),
-        .in_value (notch_value[n]),
-        .in_blank (notch_blank[n]),
-        .out_valid(notch_valid[n+1]),
-        .out_value(notch_value[n+1]),
-        .out_blank(notch_blank[n+1]),
-        .locked   (notch_locked[n])
-    );
-  end
+  scv_r2c_notch u_notch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (notch_enable),
+      .in_valid (chan_valid && notch_enable),
+      .in_value (chan_value),
+      .in_blank (chan_blank),
+      .out_valid(notch_valid),
+      .out_value(notch_value),
+      .out_blank(notch_blank),
+      .locked   (notch_locked)
+  );
 
   // Level normalization
   logic      level_in_valid;
@@ -135,9 +129,9 @@ module scv_r2c
   scv_cplx_t level_value;
   logic      level_blank;
 
-  assign level_in_valid = cfg.notch_enable ? notch_valid[NOTCHES] : chan_valid;
-  assign level_in_value = cfg.notch_enable ? notch_value[NOTCHES] : chan_value;
-  assign level_in_blank = cfg.notch_enable ? notch_blank[NOTCHES] : chan_blank;
+  assign level_in_valid = cfg.notch_enable ? notch_valid : chan_valid;
+  assign level_in_value = cfg.notch_enable ? notch_value : chan_value;
+  assign level_in_blank = cfg.notch_enable ? notch_blank : chan_blank;
 
   scv_r2c_level u_level (
       .clk      (clk),

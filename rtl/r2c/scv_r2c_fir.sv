@@ -2,7 +2,8 @@
 //
 // The delay line is held in two RAMs, so each step reads both samples of a tap pair,
 // adds them and takes one multiply per component, and the last step of a job is the
-// centre tap. With TWO_PHASE a second lane pairs the previous first read with the
+// centre tap. RAM pins are driven from flops, because the lines sit in register-file
+// macros. With TWO_PHASE a second lane pairs the previous first read with the
 // current second read, which is the odd polyphase branch of an interpolate-by-2 filter.
 module scv_r2c_fir
   import scv_pkg::*;
@@ -43,17 +44,9 @@ module scv_r2c_fir
   localparam logic signed [ACC_W-1:0] ROUND = ACC_W'(1) << (COEF_FRAC - 1);
   localparam int unsigned SCALED_W = ACC_W - COEF_FRAC;
 
-  // Circular addressing over a depth that need not be a power of two
-  function automatic logic [ADDR_W-1:0] wrap_add(logic [ADDR_W-1:0] addr, logic [ADDR_W-1:0] delta);
-    logic [ADDR_W:0] sum;
-    sum = (ADDR_W + 1)'(addr) + (ADDR_W + 1)'(delta);
-    return (sum >= (ADDR_W + 1)'(DEPTH)) ? ADDR_W'(sum - (ADDR_W + 1)'(DEPTH)) : ADDR_W'(sum);
-  endfunction
-
-  function automatic logic [ADDR_W-1:0] wrap_sub(logic [ADDR_W-1:0] addr, logic [ADDR_W-1:0] delta);
-    return (addr >= delta) ? addr - delta
-                           : ADDR_W'((ADDR_W + 1)'(addr) + (ADDR_W + 1)'(DEPTH) - (ADDR_W + 1)'(delta));
-  endfunction
+  if (DEPTH != (1 << ADDR_W)) begin : g_depth_check
+    $error("scv_r2c_fir: DEPTH %0d must be a power of two", DEPTH);
+  end
 
   // Delay line write side
   logic [ADDR_W-1:0] write_addr;
@@ -71,7 +64,7 @@ module scv_r2c_fir
       write_addr     <= '0;
       decimate_phase <= 1'b0;
     end else if (in_valid) begin
-      write_addr     <= wrap_add(write_addr, ADDR_W'(1));
+      write_addr     <= write_addr + 1'b1;
       decimate_phase <= (DECIMATE == 2) ? !decimate_phase : 1'b0;
     end
   end
@@ -108,7 +101,7 @@ module scv_r2c_fir
       if (job_start) begin
         running  <= 1'b1;
         step     <= '0;
-        job_base <= wrap_add(job_base, ADDR_W'(DECIMATE));
+        job_base <= job_base + ADDR_W'(DECIMATE);
         if (32'(job_fill) + DECIMATE <= SPAN + 1) begin
           job_fill <= job_fill + FILL_W'(DECIMATE);
         end else begin
@@ -132,12 +125,37 @@ module scv_r2c_fir
   assign offset_a = step_last ? ADDR_W'(CENTER) : ADDR_W'(STRIDE) * ADDR_W'(step);
   assign offset_b    = step_last ? ADDR_W'(SPAN - STRIDE * (STEPS - 1))
                                  : ADDR_W'(SPAN) - ADDR_W'(STRIDE) * ADDR_W'(step);
-  assign read_addr_a = wrap_sub(job_base, offset_a);
-  assign read_addr_b = wrap_sub(job_base, offset_b);
+  assign read_addr_a = job_base - offset_a;
+  assign read_addr_b = job_base - offset_b;
 
   // Taps older than the first sample since enable read as zero
   assign valid_a = (FILL_W + 1)'(offset_a) < (FILL_W + 1)'(job_fill);
   assign valid_b = (FILL_W + 1)'(offset_b) < (FILL_W + 1)'(job_fill);
+
+  // RAM pins
+  logic              line_we;
+  logic [ADDR_W-1:0] line_waddr;
+  logic [WORD_W-1:0] line_wdata;
+  logic              line_re;
+  logic [ADDR_W-1:0] line_raddr_a;
+  logic [ADDR_W-1:0] line_raddr_b;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_we <= 1'b0;
+      line_re <= 1'b0;
+    end else begin
+      line_we <= in_valid && enable;
+      line_re <= running;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    line_waddr   <= write_addr;
+    line_wdata   <= write_word;
+    line_raddr_a <= read_addr_a;
+    line_raddr_b <= read_addr_b;
+  end
 
   logic [WORD_W-1:0] read_word_a;
   logic [WORD_W-1:0] read_word_b;
@@ -147,11 +165,11 @@ module scv_r2c_fir
       .WIDTH(WORD_W)
   ) u_line_a (
       .clk  (clk),
-      .we   (in_valid && enable),
-      .waddr(write_addr),
-      .wdata(write_word),
-      .re   (running),
-      .raddr(read_addr_a),
+      .we   (line_we),
+      .waddr(line_waddr),
+      .wdata(line_wdata),
+      .re   (line_re),
+      .raddr(line_raddr_a),
       .rdata(read_word_a)
   );
 
@@ -160,15 +178,15 @@ module scv_r2c_fir
       .WIDTH(WORD_W)
   ) u_line_b (
       .clk  (clk),
-      .we   (in_valid && enable),
-      .waddr(write_addr),
-      .wdata(write_word),
-      .re   (running),
-      .raddr(read_addr_b),
+      .we   (line_we),
+      .waddr(line_waddr),
+      .wdata(line_wdata),
+      .re   (line_re),
+      .raddr(line_raddr_b),
       .rdata(read_word_b)
   );
 
-  // Step tags follow the two-cycle read
+  // Step tags follow the address register and the two-cycle read
   typedef struct packed {
     logic              active;
     logic              first;
@@ -185,6 +203,7 @@ module scv_r2c_fir
   } stage_tag_t;
 
   step_tag_t issue_tag;
+  step_tag_t address_tag;
   step_tag_t read_tag;
   step_tag_t data_tag;
 
@@ -199,14 +218,17 @@ module scv_r2c_fir
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_tag <= '0;
-      data_tag <= '0;
+      address_tag <= '0;
+      read_tag    <= '0;
+      data_tag    <= '0;
     end else if (!enable) begin
-      read_tag <= '0;
-      data_tag <= '0;
+      address_tag <= '0;
+      read_tag    <= '0;
+      data_tag    <= '0;
     end else begin
-      read_tag <= issue_tag;
-      data_tag <= read_tag;
+      address_tag <= issue_tag;
+      read_tag    <= address_tag;
+      data_tag    <= read_tag;
     end
   end
 
@@ -390,7 +412,7 @@ module scv_r2c_fir
   // Samples written ahead of the running job
   logic [ADDR_W-1:0] line_ahead;
 
-  assign line_ahead = wrap_sub(write_addr, job_base);
+  assign line_ahead = write_addr - job_base;
 
   // Job queue bounds and output spacing
   a_pending_bound :

@@ -3,7 +3,8 @@ TB_TOP := tb_r2c
 include ../../common.mk
 
 BUILD := $(BUILD_ROOT)/r2c
-SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/r2c/r2c.f)) $(CURDIR)/tb_r2c.sv
+SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/r2c/r2c.f)) \
+         $(ROOT)/dv/unit/common/scv_tb_harness.sv $(CURDIR)/tb_r2c.sv
 TESTS ?=
 
 .PHONY: test clean

@@ -2,13 +2,17 @@
 module tb_r2c;
   import scv_pkg::*;
 
-  logic clk;
-  logic rst_n;
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = !clk;
-  end
+  scv_tb_harness #(
+      .WATCHDOG_DEFAULT(10_000_000)
+  ) harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   scv_cfg_t                cfg;
   logic                    enable;
@@ -74,12 +78,12 @@ module tb_r2c;
           marker++;
           if (kind == "E") begin
             enable <= 1'b0;
+            repeat (cycles) @(posedge clk);
+            enable <= 1'b1;
           end else begin
-            rst_n <= 1'b0;
+            harness.apply_reset(cycles);
+            @(posedge clk);
           end
-          repeat (cycles) @(posedge clk);
-          enable <= 1'b1;
-          rst_n  <= 1'b1;
         end
       end
       $fclose(handle);
@@ -100,8 +104,9 @@ module tb_r2c;
     endfunction
 
     task run();
-      int         marker = 0;
-      logic [2:0] locked = '0;
+      int               marker = 0;
+      logic [      2:0] locked = '0;
+      logic [NCO_W-1:0] theta_before = '0;
       forever begin
         @(posedge clk);
         if (notch_locked != locked) begin
@@ -112,15 +117,17 @@ module tb_r2c;
           marker = stim.marker;
           $fwrite(handle, "M %0d 0 0\n", marker);
         end
-        if (dut.g_notch[0].u_notch.tick[0]) begin
-          $fwrite(handle, "T %0d 0 0\n", dut.g_notch[0].u_notch.theta);
+        // The first notch's a u for a sample was built from theta one sample earlier
+        if (dut.u_notch.tick[0]) begin
+          $fwrite(handle, "T %0d 0 0\n", theta_before);
+          theta_before = dut.u_notch.theta[0];
         end
         if (dut.chan_valid) begin
           $fwrite(handle, "C %0d %0d %0d\n", dut.chan_value.re, dut.chan_value.im, dut.chan_blank);
         end
-        if (dut.notch_valid[3]) begin
-          $fwrite(handle, "N %0d %0d %0d\n", dut.notch_value[3].re, dut.notch_value[3].im,
-                  dut.notch_blank[3]);
+        if (dut.notch_valid) begin
+          $fwrite(handle, "N %0d %0d %0d\n", dut.notch_value.re, dut.notch_value.im,
+                  dut.notch_blank);
         end
         if (out_valid) begin
           $fwrite(handle, "O %0d %0d %0d\n", out_sample.value.re, out_sample.value.im,
@@ -138,8 +145,6 @@ module tb_r2c;
 
   driver  stim;
   monitor log;
-  longint max_cycles;
-  longint cycle;
   string  stim_path;
   string  log_path;
   int     zif;
@@ -147,13 +152,11 @@ module tb_r2c;
   int     nco;
 
   initial begin
-    rst_n = 1'b0;
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "tb_r2c: +stim missing");
     if (!$value$plusargs("log=%s", log_path)) $fatal(1, "tb_r2c: +log missing");
     if (!$value$plusargs("zif=%d", zif)) zif = 1;
     if (!$value$plusargs("notch=%d", notch)) notch = 0;
     if (!$value$plusargs("nco=%d", nco)) nco = 0;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 10_000_000;
 
     cfg              = '0;
     cfg.input_zif    = zif[0];
@@ -166,8 +169,7 @@ module tb_r2c;
     stim             = new(stim_path);
     log              = new(log_path);
 
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    wait (rst_n);
     repeat (5) @(posedge clk);
     enable <= 1'b1;
     @(posedge clk);
@@ -180,18 +182,6 @@ module tb_r2c;
     log.close(notch_locked);
     $display("tb_r2c: %0d samples in, %0d samples out", stim.samples, log.outputs);
     $finish;
-  end
-
-  // Cycle watchdog
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > max_cycles) begin
-        $fatal(1, "tb_r2c: watchdog expired after %0d cycles", cycle);
-      end
-    end
   end
 
 endmodule

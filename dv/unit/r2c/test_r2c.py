@@ -63,7 +63,7 @@ class Run:
         cycles = int(np.sum(gaps)) + 5000 + sum(b[2] for b in breaks)
         cmd = [self.binary, *self.sim_args, f"+stim={stim}",
                f"+log={log}", f"+zif={zif}", f"+notch={notch}", f"+nco={nco}",
-               f"+max_cycles={cycles}"]
+               f"+watchdog={cycles}"]
         result = subprocess.run(cmd, capture_output=True, text=True)
         sys.stdout.write(result.stdout[-2000:])
         if result.returncode != 0 or "Assertion failed" in result.stdout + result.stderr \
