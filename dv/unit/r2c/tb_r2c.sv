@@ -169,7 +169,8 @@ module tb_r2c;
     stim             = new(stim_path);
     log              = new(log_path);
 
-    wait (rst_n);
+    // The harness releases reset after its first cycles
+    @(posedge rst_n);
     repeat (5) @(posedge clk);
     enable <= 1'b1;
     @(posedge clk);

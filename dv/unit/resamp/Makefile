@@ -3,7 +3,8 @@ TB_TOP := tb_resamp
 include ../../common.mk
 
 BUILD  := $(BUILD_ROOT)/resamp
-SRCS   := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/resamp/resamp.f))
+SRCS   := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/resamp/resamp.f)) \
+          $(ROOT)/dv/unit/common/scv_tb_harness.sv
 CHAIN  := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/r2c/r2c.f))
 TESTS  ?=
 

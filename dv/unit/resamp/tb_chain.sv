@@ -2,13 +2,17 @@
 module tb_chain;
   import scv_pkg::*;
 
-  logic clk;
-  logic rst_n;
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = !clk;
-  end
+  scv_tb_harness #(
+      .WATCHDOG_DEFAULT(10_000_000)
+  ) harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   scv_cfg_t                             cfg;
   logic                                 enable;
@@ -118,18 +122,14 @@ module tb_chain;
 
   driver  stim;
   monitor log;
-  longint max_cycles;
-  longint cycle;
   string  stim_path;
   string  log_path;
   int     zif;
 
   initial begin
-    rst_n = 1'b0;
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "tb_chain: +stim missing");
     if (!$value$plusargs("log=%s", log_path)) $fatal(1, "tb_chain: +log missing");
     if (!$value$plusargs("zif=%d", zif)) zif = 1;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 10_000_000;
 
     cfg           = '0;
     cfg.input_zif = zif[0];
@@ -140,8 +140,8 @@ module tb_chain;
     stim          = new(stim_path);
     log           = new(log_path);
 
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    // The harness releases reset after its first cycles
+    @(posedge rst_n);
     repeat (5) @(posedge clk);
     enable <= 1'b1;
     @(posedge clk);
@@ -154,18 +154,6 @@ module tb_chain;
     $fclose(log.handle);
     $display("tb_chain: %0d samples in, %0d samples out", stim.samples, log.outputs);
     $finish;
-  end
-
-  // Cycle watchdog
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > max_cycles) begin
-        $fatal(1, "tb_chain: watchdog expired after %0d cycles", cycle);
-      end
-    end
   end
 
 endmodule

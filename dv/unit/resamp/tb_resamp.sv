@@ -2,13 +2,17 @@
 module tb_resamp;
   import scv_pkg::*;
 
-  logic clk;
-  logic rst_n;
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = !clk;
-  end
+  scv_tb_harness #(
+      .WATCHDOG_DEFAULT(10_000_000)
+  ) harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   logic                            enable;
   logic         [NUM_BRANCHES-1:0] in_valid;
@@ -34,8 +38,6 @@ module tb_resamp;
       .out_valid (out_valid),
       .out_sample(out_sample)
   );
-
-  longint cycle;
 
   // Stimulus lines: "S gap re0 im0 re1 im1 blank0 blank1", "R rate", "D freq",
   // "E cycles" (enable low) or "X cycles" (reset)
@@ -99,12 +101,12 @@ module tb_resamp;
           marker++;
           if (kind == "E") begin
             enable <= 1'b0;
+            repeat (cycles) @(posedge clk);
+            enable <= 1'b1;
           end else begin
-            rst_n <= 1'b0;
+            harness.apply_reset(cycles);
+            @(posedge clk);
           end
-          repeat (cycles) @(posedge clk);
-          enable <= 1'b1;
-          rst_n  <= 1'b1;
         end
       end
       $fclose(handle);
@@ -151,15 +153,12 @@ module tb_resamp;
 
   driver  stim;
   monitor log;
-  longint max_cycles;
   string  stim_path;
   string  log_path;
 
   initial begin
-    rst_n = 1'b0;
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "tb_resamp: +stim missing");
     if (!$value$plusargs("log=%s", log_path)) $fatal(1, "tb_resamp: +log missing");
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 10_000_000;
 
     enable     = 1'b0;
     in_valid   = '0;
@@ -171,8 +170,8 @@ module tb_resamp;
     stim       = new(stim_path);
     log        = new(log_path);
 
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    // The harness releases reset after its first cycles
+    @(posedge rst_n);
     repeat (5) @(posedge clk);
     enable <= 1'b1;
     @(posedge clk);
@@ -185,18 +184,6 @@ module tb_resamp;
     log.close();
     $display("tb_resamp: %0d samples in, %0d samples out", stim.samples, log.outputs);
     $finish;
-  end
-
-  // Cycle watchdog
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > max_cycles) begin
-        $fatal(1, "tb_resamp: watchdog expired after %0d cycles", cycle);
-      end
-    end
   end
 
 endmodule

@@ -130,7 +130,7 @@ class Run:
                 n += 1
         cycles = int(np.sum(gaps)) + 10000 + sum(v for k, v in events if k in ("E", "X"))
         cmd = [self.binary, *self.sim_args, f"+stim={stim}",
-               f"+log={log}", f"+max_cycles={cycles}"]
+               f"+log={log}", f"+watchdog={cycles}"]
         result = subprocess.run(cmd, capture_output=True, text=True)
         sys.stdout.write(result.stdout[-1500:])
         text = result.stdout + result.stderr
@@ -369,7 +369,7 @@ def test_chain(args):
             handle.write(f"{gaps[k]} {int(x[0][k].real)} {int(x[0][k].imag)} "
                          f"{int(x[1][k].real)} {int(x[1][k].imag)}\n")
     cmd = [args.chain_binary, *args.sim_args.split(), f"+stim={stim}", f"+log={log}",
-           f"+max_cycles={int(np.sum(gaps)) + 10000}"]
+           f"+watchdog={int(np.sum(gaps)) + 10000}"]
     result = subprocess.run(cmd, capture_output=True, text=True)
     sys.stdout.write(result.stdout[-800:])
     text = result.stdout + result.stderr
