@@ -85,6 +85,29 @@ notches remove narrowband co-channel carriers, and a slow level normalization
 after the filter keeps a strong adjacent channel from stealing FFT range. It
 puts each component near 2^11 RMS, the level that the postsync rescale assumes.
 
+Inside r2c, every multiplier is folded over the cycles between samples. The
+halfband and the channel filter are folded symmetric FIRs: each step adds the
+two samples of a tap pair and takes one multiply per component, so the halfband
+needs 23 steps per output and the channel filter 35 steps for both polyphase
+outputs at once. Each delay line is held twice in a 128-word register-file
+macro (one read port per copy), because a step reads both samples of its pair.
+The RAM address, data and enables come from flops, and a job's step tags
+follow the two-cycle read.
+
+The three notches share one datapath with two multipliers and one sine table.
+Every sample that leaves the channel filter starts the same 16-cycle schedule,
+which fits because the filter delivers its two outputs at least 16 cycles
+apart. In the first three cycles we form the errors of notch 0, 1 and 2 in
+turn, where the input of notch k+1 is the error of notch k if that notch is
+locked and its input otherwise. The multipliers then take the three gradient
+products, the three fine-angle corrections of exp(j theta), and finally the
+products a (x - rho e) that the next sample needs. Theta therefore enters the
+filter one sample late, which is harmless at the step sizes used. The table
+is read with 12 bits of theta, and a first-order correction with the remaining
+bits keeps the angle error below 2e-5 rad. Without it the notch zero could sit
+8e-4 rad off the carrier, a tenth of the pole's distance from the unit circle
+(2^-7), and the suppression would stop near 20 dB.
+
 At low IF a real ADC folds an adjacent channel onto the wanted band, where no
 digital filter can reach it, so the tuner's IF filter must reject adjacent
 channels in that case. The testbench tuner model carries such a filter.
