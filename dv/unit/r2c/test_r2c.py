@@ -370,6 +370,32 @@ def test_weak_cw(args):
     return ok
 
 
+def test_adjacent(args):
+    """Zero IF, an adjacent channel 30 dB above the wanted one at +8 MHz.
+
+    With the 60 dB stopband the adjacent channel must leave at least 30 dB below
+    the wanted signal after the channel filter.
+    """
+    rng = np.random.default_rng(20)
+    count = 12000
+    n = np.arange(count)
+    wanted = band_noise(count, 100.0, rng)
+    adjacent = band_noise(count, 100.0 * np.sqrt(1000.0), rng) * np.exp(2j * np.pi * 8.0 / FS * n)
+    data = wanted + adjacent
+    re = np.round(data.real).astype(int)
+    im = np.round(data.imag).astype(int)
+    out, _ = Run(args, "adjacent").simulate(re, im, np.zeros(count, dtype=int), spacing(count, rng))
+    tables = model.read_tables(TABLES)
+    ok = compare_exact(out, tables, re, im, 1, 0)
+    clean = model.chain_float(tables, np.round(wanted.real), np.round(wanted.imag), 1, 0)
+    start = 1000
+    y = out["C"][start:len(clean), 0] + 1j * out["C"][start:len(clean), 1]
+    ref = clean[start:start + len(y)]
+    margin = 10 * np.log10(np.mean(np.abs(ref) ** 2) / np.mean(np.abs(y - ref) ** 2))
+    ok &= check(margin >= 30, f"adjacent channel at +30 dB leaves {margin:.1f} dB below the wanted signal >= 30 dB")
+    return ok
+
+
 TESTS = {
     "coeffs": test_coeffs,
     "impulse": test_impulse,
@@ -381,6 +407,7 @@ TESTS = {
     "restart": test_restart,
     "two_notches": test_two_notches,
     "weak_cw": test_weak_cw,
+    "adjacent": test_adjacent,
 }
 
 
