@@ -96,8 +96,11 @@ expressed in it.
 ``scv_presync`` correlates each branch with itself at lags 2048 and 8192 on sign
 bits, with a blank bit per sample so that a blanked sample contributes nothing.
 One 8192-deep line per branch gives both lags, and running sums over the four
-guard lengths come from taps of one product delay line per lag. That keeps its
-memory at about 35 kbit per branch. In blind mode the 2K hypotheses are decided
+guard lengths come from taps of one product delay line whose words hold the
+products of both lags, so the short 2K line rides in the spare bits of the 8K
+line's macro. That keeps its memory at about 35 kbit per branch. The eight peak
+trackers share one multiplier, each using it in its own cycle after a window
+closes, and report together. In blind mode the 2K hypotheses are decided
 first, from peaks that repeat at the 2K period, so a 2K signal never waits for
 the 8K line to fill. The angle of the branch-combined correlation gives the
 fractional frequency, and during tracking presync keeps reporting the leading
