@@ -5,7 +5,7 @@ include ../../common.mk
 BUILD := $(BUILD_ROOT)/presync
 SEED  ?= 5
 SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/presync/presync.f)) \
-         $(CURDIR)/tb_presync.sv
+         $(ROOT)/dv/unit/common/scv_tb_harness.sv $(CURDIR)/tb_presync.sv
 
 .PHONY: test clean
 

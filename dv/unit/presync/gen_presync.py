@@ -11,22 +11,28 @@ CARRIERS = {0: 1705, 1: 6817}
 RMS = 3000.0
 
 # name, mode, guard, blind, snr_db, frac, echo_delay, impulses, track, symbols, noise_symbols,
-# clock offset in ppm, reset in mid-traffic, timing step in samples
+# clock offset in ppm, reset in mid-traffic, timing step in samples, impulses blanked,
+# retry (0 none, 1 wide from the start, 2 wide after a failed first attempt)
 CASES = [
-    ("2k_g4_config", 0, 3, 0, 15.0, 0.23, 0, False, False, 6, 0, 0, True, 0),
-    ("2k_g1_blind", 0, 0, 1, 15.0, -0.31, 0, False, False, 6, 0, 0, False, 0),
-    ("2k_g3_blind_5db", 0, 2, 1, 5.0, 0.47, 0, False, False, 6, 0, 0, False, 0),
-    ("2k_g2_blind_100ppm", 0, 1, 1, 15.0, 0.45, 0, False, False, 6, 0, 100, False, 0),
-    ("2k_g1_impulse", 0, 0, 0, 15.0, 0.12, 0, True, False, 7, 0, 0, False, 0),
-    ("2k_g4_echo_track", 0, 3, 0, 15.0, -0.08, 200, False, True, 8, 3, 0, False, 0),
-    ("8k_g3_config", 1, 2, 0, 15.0, 0.41, 0, False, False, 4, 0, 0, False, 0),
-    ("8k_g2_blind", 1, 1, 1, 15.0, -0.17, 0, False, False, 5, 0, -100, False, 0),
-    ("8k_g4_echo80_blind", 1, 3, 1, 15.0, 0.29, 1638, False, False, 5, 0, 0, False, 0),
-    ("noise_blind", 0, 0, 1, 15.0, 0.0, 0, False, False, 0, 14, 0, False, 0),
-    ("2k_g4_step_track", 0, 3, 0, 15.0, 0.19, 0, False, True, 10, 0, 0, False, 300),
+    ("2k_g4_config", 0, 3, 0, 15.0, 0.23, 0, False, False, 6, 0, 0, True, 0, True, 0),
+    ("2k_g1_blind", 0, 0, 1, 15.0, -0.31, 0, False, False, 6, 0, 0, False, 0, True, 0),
+    ("2k_g3_blind_5db", 0, 2, 1, 5.0, 0.47, 0, False, False, 6, 0, 0, False, 0, True, 0),
+    ("2k_g2_blind_100ppm", 0, 1, 1, 15.0, 0.45, 0, False, False, 6, 0, 100, False, 0, True, 0),
+    ("2k_g1_impulse", 0, 0, 0, 15.0, 0.12, 0, True, False, 7, 0, 0, False, 0, True, 0),
+    ("2k_g4_echo_track", 0, 3, 0, 15.0, -0.08, 200, False, True, 8, 3, 0, False, 0, True, 0),
+    ("8k_g3_config", 1, 2, 0, 15.0, 0.41, 0, False, False, 4, 0, 0, False, 0, True, 0),
+    ("8k_g2_blind", 1, 1, 1, 15.0, -0.17, 0, False, False, 5, 0, -100, False, 0, True, 0),
+    ("8k_g4_echo80_blind", 1, 3, 1, 15.0, 0.29, 1638, False, False, 5, 0, 0, False, 0, True, 0),
+    ("noise_blind", 0, 0, 1, 15.0, 0.0, 0, False, False, 0, 14, 0, False, 0, True, 0),
+    ("2k_g4_step_track", 0, 3, 0, 15.0, 0.19, 0, False, True, 10, 0, 0, False, 300, True, 0),
+    ("2k_g1_impulse_raw_blind", 0, 0, 1, 15.0, -0.21, 0, True, False, 10, 0, 0, False, 0, False, 2),
+    ("2k_g1_impulse_wide_blind", 0, 0, 1, 15.0, 0.36, 0, True, False, 7, 0, 0, False, 0, True, 1),
 ]
+# A first attempt without a confirmed peak is given up after this many periods
+# of the signal, and the retry has as many again
 # The timing step is inserted after this many symbols, once tracking has begun
 STEP_SYMBOL = 6
+ATTEMPT_PERIODS = 5
 
 
 def ofdm_symbols(rng, mode, guard_len, count):
@@ -46,7 +52,7 @@ def ofdm_symbols(rng, mode, guard_len, count):
 
 
 def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track, symbols,
-              noise_symbols, ppm, reset, step, out_dir):
+              noise_symbols, ppm, reset, step, blanked, retry, out_dir):
     n = FFT_SIZE[mode]
     guard_len = n >> (5 - guard)
     period = n + guard_len
@@ -83,11 +89,12 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
                              + 1j * rng.standard_normal(len(signal))) / np.sqrt(2)
         x = gain * signal + noise
         if impulses:
-            # 20 samples at +20 dB across the end of each guard, blanked
+            # 20 samples at +20 dB across the end of each guard, blanked or
+            # passed on with the blanker off
             for s in range(symbols):
                 first = lead + s * period + guard_len - 10
                 x[first:first + 20] = 10.0 * np.exp(2j * np.pi * rng.random(20))
-                blank[b, first:first + 20] = True
+                blank[b, first:first + 20] = blanked
         branches.append(x)
 
     for i in range(len(signal)):
@@ -112,6 +119,9 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
     # its original, which leaves about a third of the correlation.
     slow_8k = mode == 1 and ppm != 0
     deadline = lead + (5 if echo or impulses else 4) * period
+    retry_at = lead + ATTEMPT_PERIODS * period if retry == 2 else -1
+    if retry == 2:
+        deadline = retry_at + ATTEMPT_PERIODS * period
     edge_low = guard_len // 4 + guard_len // 8 + (18 if impulses else 8)
     edge_low += guard_len // 8 if snr_db < 10 else 0
     edge_low += guard_len // 4 if slow_8k else 0
@@ -128,7 +138,7 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
         f.write(f"{name} {blind} {mode} {guard} {base} {first_start} {period} {frac_word} "
                 f"{deadline} {int(track)} {edge_low} {start_low} {start_high} {int(symbols > 0)} "
                 f"{noise_symbols} {int(round(period * stretch * 1000))} {reset_at} {step_at} {step} "
-                f"{len(rows)}\n")
+                f"{int(retry == 1)} {retry_at} {len(rows)}\n")
         for words in rows:
             f.write(" ".join(f"{w:x}" for w in words) + "\n")
     return path

@@ -1,9 +1,7 @@
 // Guard correlator against generated OFDM signals with known timing and offset
-`timescale 1ns / 100ps
 module tb_presync;
   import scv_pkg::*;
 
-  localparam longint WATCHDOG_CYCLES = 20_000_000;
   localparam int FRAC_TOLERANCE = 3277;  // 0.05 carrier
   localparam int EDGE_LATE = 3;
 
@@ -15,10 +13,17 @@ module tb_presync;
   logic                result_valid;
   scv_presync_result_t result;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  longint unsigned     cycle;
+
+  scv_tb_harness #(
+      .HALF_PERIOD     (1),
+      .RESET_CYCLES    (3),
+      .WATCHDOG_DEFAULT(20_000_000)
+  ) u_harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   scv_presync #(
       .rsample_t(scv_rsample_t),
@@ -55,6 +60,8 @@ module tb_presync;
     int     reset_at;
     longint step_at;
     int     step;
+    int     wide;
+    int     retry_at;
     int     length;
     int     fd;
 
@@ -65,7 +72,7 @@ module tb_presync;
       end
       return $fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           name,
           blind,
           mode,
@@ -85,8 +92,10 @@ module tb_presync;
           reset_at,
           step_at,
           step,
+          wide,
+          retry_at,
           length
-      ) == 20;
+      ) == 22;
     endfunction
 
     function bit next(output scv_rsample_t sample, input longint index);
@@ -230,23 +239,16 @@ module tb_presync;
     endfunction
   endclass
 
-  longint cycles;
-  int     samples_driven;
-  int     total_errors;
-  int     seed;
-
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $fatal(1, "tb_presync: watchdog expired");
-    end
-  end
+  int samples_driven;
+  int total_errors;
+  int seed;
 
   task automatic run_case(string path);
     signal_case   c = new();
     scoreboard    board;
     scv_rsample_t sample;
     bit           searching = 1'b1;
+    bit           retried;
     int           gap;
 
     if (!c.open(path)) begin
@@ -259,17 +261,17 @@ module tb_presync;
              c.blind, c.length);
 
     // Fresh correlator for every case
-    rst_n = 1'b0;
     in_valid = 1'b0;
     cmd = '0;
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
+    u_harness.apply_reset(3);
     @(posedge clk);
     cmd.search <= 1'b1;
     cmd.blind  <= (c.blind != 0);
     cmd.mode   <= (c.blind != 0) ? MODE_2K : scv_mode_e'(c.mode);
     cmd.guard  <= (c.blind != 0) ? GUARD_1_32 : scv_guard_e'(c.guard);
+    cmd.wide   <= (c.wide != 0);
     samples_driven = 0;
+    retried = 1'b0;
 
     fork
       begin : drive
@@ -286,11 +288,20 @@ module tb_presync;
 
           // Reset in mid-traffic, with a sample in the first cycle after it
           if (samples_driven == c.reset_at) begin
-            rst_n <= 1'b0;
-            repeat (4) @(posedge clk);
-            rst_n <= 1'b1;
+            u_harness.apply_reset(4);
             board.reset_sample = samples_driven;
             @(posedge clk);
+          end
+
+          // A first attempt without a confirmed peak is retried with the
+          // wider timing window, as the sequencer does
+          if (samples_driven == c.retry_at && board.first_found_sample < 0) begin
+            cmd.search <= 1'b0;
+            @(posedge clk);
+            cmd.search <= 1'b1;
+            cmd.wide   <= 1'b1;
+            retried = 1'b1;
+            $display("  %s: no peak in the first attempt, retry with the wide window", c.name);
           end
         end
       end
@@ -320,6 +331,10 @@ module tb_presync;
         && (board.first_found_sample < 0 || board.first_found_sample > c.deadline)) begin
       $display("ERROR: %s: first confirmed peak at sample %0d, deadline %0d", c.name,
                board.first_found_sample, c.deadline);
+      board.errors++;
+    end
+    if (c.retry_at >= 0 && !retried && board.first_found_sample > c.retry_at) begin
+      $display("ERROR: %s: first attempt ran past its end without a retry", c.name);
       board.errors++;
     end
     if (c.reset_at >= 0 && board.found_after_reset == 0) begin
@@ -356,14 +371,10 @@ module tb_presync;
     string path;
     int    list_fd;
     int    case_count;
-    cycles       = 0;
     total_errors = 0;
     case_count   = 0;
-    rst_n        = 1'b1;
-    #0.5;
-    rst_n    = 1'b0;
-    in_valid = 1'b0;
-    cmd      = '0;
+    in_valid     = 1'b0;
+    cmd          = '0;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
