@@ -8,6 +8,8 @@ import numpy as np
 SUBSCALE = 16  # stimulus is written in 1/16 ADC LSB at tuner word 2048
 EDGE_PROBES = 8
 EDGE_SPACING = 4096
+IQ_GAIN_MAX = 10 ** (1 / 20)  # Q arm gain error, +1 dB
+IQ_PHASE_MAX = 5.0  # Q arm phase error in degrees
 
 
 def ofdm_like(rng, length, n=4096, used=1705, centre=True):
@@ -56,13 +58,14 @@ def main():
     # Header: name zif iq_enable blank_enable blank_factor agc_target agc_shift
     #         dc_i dc_q adc_reset_at adc_reset_len core_reset_at length
 
-    # Zero IF with DC offsets and I/Q imbalance, at the AGC target. The
-    # centre carrier is left empty so that the residual offset can be seen.
+    # Zero IF with DC offsets and I/Q imbalance at the corners of the corrected
+    # range (+-1 dB, +-5 degrees), at the AGC target. The centre carrier is left
+    # empty so that the residual offset can be seen.
     length = 90000
     target = 0x40
     rms = target * 8 / np.sqrt(0.5)
-    branches = [iq_imbalance(ofdm_like(rng, length, centre=False), 1.08, 4.0) * rms,
-                iq_imbalance(ofdm_like(rng, length, centre=False), 0.93, -3.0) * rms]
+    branches = [iq_imbalance(ofdm_like(rng, length, centre=False), IQ_GAIN_MAX, IQ_PHASE_MAX) * rms,
+                iq_imbalance(ofdm_like(rng, length, centre=False), 1 / IQ_GAIN_MAX, -IQ_PHASE_MAX) * rms]
     path = os.path.join(args.out, "case_zif.txt")
     write_case(path, ["zif", 1, 1, 0, 8, target, 6, 60, -45, -1, 0, -1, length], branches)
     cases.append(path)

@@ -4,36 +4,51 @@
 module tb_afifo;
 
   localparam int unsigned DEPTH = 16;
-  localparam time WR_HALF = 27345ps;
-  localparam time RD_HALF = 1189ps;
-  localparam longint WATCHDOG_CYCLES = 4_000_000;
+  localparam int unsigned WR_HALF = 27345;
+  localparam int unsigned RD_HALF = 1189;
+  localparam int unsigned RD_PER_WR = 2 * WR_HALF / (2 * RD_HALF);
+  localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
 
   typedef logic [31:0] word_t;
 
-  logic  wr_clk;
-  logic  rd_clk;
-  logic  wr_rst_raw_n;
-  logic  rd_rst_raw_n;
-  logic  wr_rst_n;
-  logic  rd_rst_n;
-  logic  wr_valid;
-  logic  wr_ready;
+  logic wr_clk;
+  logic rd_clk;
+  logic wr_rst_raw_n;
+  logic rd_rst_raw_n;
+  logic wr_rst_n;
+  logic rd_rst_n;
+  logic wr_valid;
+  logic wr_ready;
   word_t wr_data;
-  logic  rd_valid;
-  logic  rd_ready;
+  logic rd_valid;
+  logic rd_ready;
   word_t rd_data;
-  logic  rd_restart;
-  logic  rd_peer_reset;
+  logic rd_restart;
+  logic rd_peer_reset;
 
-  initial begin
-    wr_clk = 1'b0;
-    forever #WR_HALF wr_clk = ~wr_clk;
-  end
+  longint unsigned wr_cycles;
+  longint unsigned rd_cycles;
 
-  initial begin
-    rd_clk = 1'b0;
-    forever #RD_HALF rd_clk = ~rd_clk;
-  end
+  // Both clocks with their raw resets and watchdogs
+  scv_tb_harness #(
+      .HALF_PERIOD     (WR_HALF),
+      .RESET_CYCLES    (3),
+      .WATCHDOG_DEFAULT(WATCHDOG_CYCLES / RD_PER_WR)
+  ) u_wr (
+      .clk  (wr_clk),
+      .rst_n(wr_rst_raw_n),
+      .cycle(wr_cycles)
+  );
+
+  scv_tb_harness #(
+      .HALF_PERIOD     (RD_HALF),
+      .RESET_CYCLES    (3 * RD_PER_WR),
+      .WATCHDOG_DEFAULT(WATCHDOG_CYCLES)
+  ) u_rd (
+      .clk  (rd_clk),
+      .rst_n(rd_rst_raw_n),
+      .cycle(rd_cycles)
+  );
 
   scv_rst_sync u_wr_rst_sync (
       .clk      (wr_clk),
@@ -152,7 +167,6 @@ module tb_afifo;
   writer     write_driver;
   reader     read_driver;
   int        failures;
-  longint    rd_cycles;
   logic      rd_rst_n_q;
 
   // Write side driver and monitor
@@ -172,7 +186,6 @@ module tb_afifo;
 
   // Read side driver and monitor
   always @(posedge rd_clk) begin
-    rd_cycles++;
     rd_rst_n_q <= rd_rst_n;
     if (rd_restart) begin
       board.restart();
@@ -185,10 +198,6 @@ module tb_afifo;
       board.errors++;
     end
     rd_ready <= read_driver.next_ready();
-    if (rd_cycles > WATCHDOG_CYCLES) begin
-      $display("ERROR: watchdog expired");
-      $fatal(1, "tb_afifo: watchdog");
-    end
   end
 
   task automatic wait_wr(int cycles);
@@ -247,10 +256,7 @@ module tb_afifo;
     int restarts_before = board.restarts;
     fill_to(level);
     check_fill(level, $sformatf("ADC reset alone at fill %0d", level));
-    wr_rst_raw_n = 1'b0;
-    wait_wr(hold_cycles);
-    @(negedge wr_clk);
-    wr_rst_raw_n = 1'b1;
+    u_wr.apply_reset(hold_cycles);
     read_driver.stalled = 1'b0;
     read_driver.ready_percent = 100;
     wait_restart(restarts_before + 1, $sformatf("ADC reset alone at fill %0d", level));
@@ -261,11 +267,7 @@ module tb_afifo;
     int restarts_before = board.restarts;
     fill_to(level);
     check_fill(level, $sformatf("processing reset alone at fill %0d", level));
-    @(negedge rd_clk);
-    rd_rst_raw_n = 1'b0;
-    repeat (hold_cycles) @(posedge rd_clk);
-    @(negedge rd_clk);
-    rd_rst_raw_n = 1'b1;
+    u_rd.apply_reset(hold_cycles + 1);
     read_driver.stalled = 1'b0;
     read_driver.ready_percent = 100;
     wait_restart(restarts_before + 1, $sformatf("processing reset alone at fill %0d", level));
@@ -283,19 +285,12 @@ module tb_afifo;
     write_driver = new();
     read_driver  = new(seed);
     failures     = 0;
-    rd_cycles    = 0;
     wr_valid     = 1'b0;
     rd_ready     = 1'b0;
 
-    // Power-up with both resets
-    wr_rst_raw_n = 1'b1;
-    rd_rst_raw_n = 1'b1;
-    #1ps;
-    wr_rst_raw_n = 1'b0;
-    rd_rst_raw_n = 1'b0;
-    wait_wr(3);
-    wr_rst_raw_n = 1'b1;
-    rd_rst_raw_n = 1'b1;
+    // Power-up with both resets from the harnesses
+    wait_wr(1);
+    wait (wr_rst_raw_n === 1'b1 && rd_rst_raw_n === 1'b1);
     wait_restart(1, "power-up");
 
     // Steady traffic at the real clock ratio
@@ -319,13 +314,15 @@ module tb_afifo;
     // ADC domain held in reset
     begin
       automatic int restarts_before = board.restarts;
-      wr_rst_raw_n = 1'b0;
-      wait_wr(300);
-      check(rd_peer_reset == 1'b1, "ADC held in reset: reported");
-      check(board.restarts == restarts_before, "ADC held in reset: no restart while held");
-      check(rd_valid == 1'b0, "ADC held in reset: nothing to read");
-      @(negedge wr_clk);
-      wr_rst_raw_n = 1'b1;
+      fork
+        u_wr.apply_reset(301);
+        begin
+          wait_wr(300);
+          check(rd_peer_reset == 1'b1, "ADC held in reset: reported");
+          check(board.restarts == restarts_before, "ADC held in reset: no restart while held");
+          check(rd_valid == 1'b0, "ADC held in reset: nothing to read");
+        end
+      join
       wait_restart(restarts_before + 1, "ADC held in reset");
       wait_wr(4);
       check(rd_peer_reset == 1'b0, "ADC reset released: reported");
@@ -336,23 +333,18 @@ module tb_afifo;
     begin
       automatic int restarts_before = board.restarts;
       fill_to(7);
-      wr_rst_raw_n = 1'b0;
-      rd_rst_raw_n = 1'b0;
-      wait_wr(2);
-      wr_rst_raw_n = 1'b1;
-      rd_rst_raw_n = 1'b1;
+      fork
+        u_wr.apply_reset(2);
+        u_rd.apply_reset(2 * RD_PER_WR);
+      join
       read_driver.stalled = 1'b0;
       wait_restart(restarts_before + 1, "both resets together");
       drain("both resets together");
 
       restarts_before = board.restarts;
-      wr_rst_raw_n = 1'b0;
-      wait_wr(1);
-      wr_rst_raw_n = 1'b1;
+      u_wr.apply_reset(1);
       repeat (30) @(posedge rd_clk);
-      rd_rst_raw_n = 1'b0;
-      repeat (3) @(posedge rd_clk);
-      rd_rst_raw_n = 1'b1;
+      u_rd.apply_reset(3);
       wait_restart(restarts_before + 1, "processing reset during a restart");
       drain("processing reset during a restart");
     end

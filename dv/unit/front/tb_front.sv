@@ -4,39 +4,55 @@
 module tb_front;
   import scv_pkg::*;
 
-  localparam time ADC_HALF = 27345ps;
-  localparam time CLK_HALF = 1189ps;
-  localparam longint WATCHDOG_CYCLES = 60_000_000;
+  localparam int unsigned ADC_HALF = 27345;
+  localparam int unsigned CLK_HALF = 1189;
+  localparam int unsigned ADC_PER_CLK_ROUNDED = 23;
+  localparam longint unsigned WATCHDOG_CYCLES = 60_000_000;
+  localparam logic [GAIN_W-1:0] GAIN_MID = GAIN_W'(1 << (GAIN_W - 1));
   localparam real TUNER_DB_PER_STEP = 0.025;
   localparam int SUBSCALE = 16;
   localparam int HOLD_OFFSET = 6000;
   localparam int HOLD_SAMPLES = 400;
 
-  logic                                       clk_adc;
-  logic                                       rst_adc_n;
-  logic        [NUM_BRANCHES-1:0][ ADC_W-1:0] adc_i;
-  logic        [NUM_BRANCHES-1:0][ ADC_W-1:0] adc_q;
-  logic                                       clk;
-  logic                                       rst_n;
-  scv_cfg_t                                   cfg;
-  logic                                       enable;
-  logic                                       out_valid;
-  scv_sample_t [NUM_BRANCHES-1:0]             out_sample;
-  logic                                       gap;
-  logic                                       adc_in_reset;
-  logic        [NUM_BRANCHES-1:0][GAIN_W-1:0] agc_word;
-  logic        [NUM_BRANCHES-1:0]             clip;
-  logic        [NUM_BRANCHES-1:0]             agc_saturated;
+  logic                                           clk_adc;
+  logic                                           rst_adc_n;
+  logic            [NUM_BRANCHES-1:0][ ADC_W-1:0] adc_i;
+  logic            [NUM_BRANCHES-1:0][ ADC_W-1:0] adc_q;
+  logic                                           clk;
+  logic                                           rst_n;
+  scv_cfg_t                                       cfg;
+  logic                                           enable;
+  logic                                           out_valid;
+  scv_sample_t     [NUM_BRANCHES-1:0]             out_sample;
+  logic                                           gap;
+  logic                                           adc_in_reset;
+  logic            [NUM_BRANCHES-1:0][GAIN_W-1:0] agc_word;
+  logic            [NUM_BRANCHES-1:0]             clip;
+  logic            [NUM_BRANCHES-1:0]             agc_saturated;
 
-  initial begin
-    clk_adc = 1'b0;
-    forever #ADC_HALF clk_adc = ~clk_adc;
-  end
+  longint unsigned                                cycles;
+  longint unsigned                                adc_cycles;
 
-  initial begin
-    clk = 1'b0;
-    forever #CLK_HALF clk = ~clk;
-  end
+  // Processing and ADC clocks, each with its reset and watchdog
+  scv_tb_harness #(
+      .HALF_PERIOD     (CLK_HALF),
+      .RESET_CYCLES    (4),
+      .WATCHDOG_DEFAULT(WATCHDOG_CYCLES)
+  ) u_core (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycles)
+  );
+
+  scv_tb_harness #(
+      .HALF_PERIOD     (ADC_HALF),
+      .RESET_CYCLES    (3),
+      .WATCHDOG_DEFAULT(WATCHDOG_CYCLES / ADC_PER_CLK_ROUNDED)
+  ) u_adc (
+      .clk  (clk_adc),
+      .rst_n(rst_adc_n),
+      .cycle(adc_cycles)
+  );
 
   scv_front #(
       .word_t  (scv_afifo_word_t),
@@ -143,20 +159,12 @@ module tb_front;
   front_case    current;
   string        case_name;
   event_counter counts;
-  longint       cycles;
   int           sample_index;
   bit           stimulus_done;
   bit           adc_counting;
   int           out_fd;
   int           adc_fd;
   int           agc_fd;
-
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $fatal(1, "tb_front: watchdog expired");
-    end
-  end
 
   // ADC driver: the next stimulus sample through the tuner model
   task automatic drive_adc();
@@ -234,6 +242,17 @@ module tb_front;
     end
   endtask
 
+  // The gain word restarts at mid-scale and moves only when the first block
+  // of 256 samples after the reset has been measured
+  task automatic check_word_after_reset(string what);
+    bit moved = 1'b0;
+    repeat (64) begin
+      @(posedge clk);
+      moved |= (agc_word != {NUM_BRANCHES{GAIN_MID}});
+    end
+    check(!moved, $sformatf("gain word at mid-scale after the %s", what));
+  endtask
+
   task automatic wait_samples(int count);
     int target = sample_index + count;
     while (sample_index < target && !stimulus_done) begin
@@ -267,16 +286,13 @@ module tb_front;
     stimulus_done    = 1'b0;
     adc_counting     = 1'b0;
     sample_index     = 0;
-    rst_adc_n        = 1'b1;
-    rst_n            = 1'b1;
-    #1ps;
-    rst_adc_n = 1'b0;
-    rst_n     = 1'b0;
-    repeat (3) @(posedge clk_adc);
-    rst_adc_n = 1'b1;
-    rst_n     = 1'b1;
+    fork
+      u_adc.apply_reset(3);
+      u_core.apply_reset(3 * 2 * ADC_PER_CLK_ROUNDED);
+    join
     @(posedge clk);
     check(!out_valid, "no sample in the first cycle after reset");
+    check_word_after_reset("reset");
     enable  = 1'b1;
     current = c;
     repeat (20) @(posedge clk_adc);
@@ -290,10 +306,7 @@ module tb_front;
       wait_samples(c.adc_reset_at - sample_index);
       gaps_before  = counts.gaps;
       adc_counting = 1'b0;
-      @(negedge clk_adc);
-      rst_adc_n = 1'b0;
-      repeat (c.adc_reset_len) @(negedge clk_adc);
-      rst_adc_n = 1'b1;
+      u_adc.apply_reset(c.adc_reset_len);
       wait_samples(200);
       check(counts.gaps == gaps_before + 1, "one gap after an ADC reset");
       outputs_before = counts.outputs;
@@ -302,14 +315,17 @@ module tb_front;
 
       // ADC domain held in reset
       wait_samples(HOLD_OFFSET);
-      rst_adc_n = 1'b0;
-      repeat (HOLD_SAMPLES / 2) @(negedge clk_adc);
-      outputs_before = counts.outputs;
-      check(adc_in_reset, "ADC reset reported while held");
-      repeat (HOLD_SAMPLES / 2) @(negedge clk_adc);
-      check(counts.outputs == outputs_before, "no samples while the ADC is held in reset");
-      check(counts.gaps == gaps_before + 1, "no gap while the ADC is held in reset");
-      rst_adc_n = 1'b1;
+      fork
+        u_adc.apply_reset(HOLD_SAMPLES);
+        begin
+          repeat (HOLD_SAMPLES / 2) @(negedge clk_adc);
+          outputs_before = counts.outputs;
+          check(adc_in_reset, "ADC reset reported while held");
+          repeat (HOLD_SAMPLES / 2 - 1) @(negedge clk_adc);
+          check(counts.outputs == outputs_before, "no samples while the ADC is held in reset");
+          check(counts.gaps == gaps_before + 1, "no gap while the ADC is held in reset");
+        end
+      join
       wait_samples(200);
       check(!adc_in_reset, "ADC reset released");
       check(counts.gaps == gaps_before + 2, "one gap after the held reset");
@@ -317,14 +333,12 @@ module tb_front;
       wait_samples(200);
       check(counts.outputs > outputs_before + 150, "samples resume after the held reset");
 
-      // Processing reset alone: no gap, samples resume
+      // Processing reset alone: no gap, samples resume, gain word back at mid-scale
       wait_samples(c.core_reset_at - sample_index);
-      @(negedge clk);
-      rst_n = 1'b0;
-      repeat (10) @(negedge clk);
-      rst_n = 1'b1;
+      u_core.apply_reset(10);
       @(posedge clk);
       check(!out_valid, "no sample in the first cycle after a processing reset");
+      check_word_after_reset("processing reset");
       gaps_before = counts.gaps;
       outputs_before = counts.outputs;
       wait_samples(300);
@@ -366,12 +380,9 @@ module tb_front;
     int    errors;
     int    total_errors;
     int    case_count;
-    cycles       = 0;
     total_errors = 0;
     case_count   = 0;
     current      = null;
-    rst_adc_n    = 1'b1;
-    rst_n        = 1'b1;
     enable       = 1'b0;
     cfg          = '0;
     adc_i        = '0;
