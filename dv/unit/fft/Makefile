@@ -6,6 +6,7 @@ include $(TB_DIR)/../../common.mk
 BUILD     := $(BUILD_ROOT)/fft
 FFT_FILES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/fft/fft.f))
 RTL_FILES := $(PKG_FILES) $(WRAP_FILES) $(FFT_FILES)
+HARNESS   := $(ROOT)/dv/unit/common/scv_tb_harness.sv
 VECTORS   := $(TB_DIR)/fft_vectors.py
 SCENARIOS := framer_2k cycles_8k switch_reset
 VECTOR_SEED ?= 1
@@ -33,20 +34,20 @@ $(BUILD)/%_stim.txt: $(VECTORS) | $(BUILD)
 
 # Simulators
 $(ENGINE_SIM): TB_TOP = tb_fft_engine
-$(ENGINE_SIM): $(RTL_FILES) $(TB_DIR)/fft_engine_harness.sv $(TB_DIR)/tb_fft_engine.sv | $(BUILD)
-	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj_engine $(RTL_FILES) \
+$(ENGINE_SIM): $(RTL_FILES) $(HARNESS) $(TB_DIR)/fft_engine_harness.sv $(TB_DIR)/tb_fft_engine.sv | $(BUILD)
+	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj_engine $(RTL_FILES) $(HARNESS) \
 	  $(TB_DIR)/fft_engine_harness.sv $(TB_DIR)/tb_fft_engine.sv > $(BUILD)/engine_build.log 2>&1 \
 	  || (cat $(BUILD)/engine_build.log; exit 1)
 
 $(SMALL_SIM): TB_TOP = tb_fft_engine
-$(SMALL_SIM): $(RTL_FILES) $(TB_DIR)/fft_engine_harness.sv $(TB_DIR)/tb_fft_engine.sv | $(BUILD)
-	$(VERILATOR) $(VFLAGS_COMMON) +define+SCV_SMALL -Mdir $(BUILD)/obj_small $(RTL_FILES) \
+$(SMALL_SIM): $(RTL_FILES) $(HARNESS) $(TB_DIR)/fft_engine_harness.sv $(TB_DIR)/tb_fft_engine.sv | $(BUILD)
+	$(VERILATOR) $(VFLAGS_COMMON) +define+SCV_SMALL -Mdir $(BUILD)/obj_small $(RTL_FILES) $(HARNESS) \
 	  $(TB_DIR)/fft_engine_harness.sv $(TB_DIR)/tb_fft_engine.sv > $(BUILD)/small_build.log 2>&1 \
 	  || (cat $(BUILD)/small_build.log; exit 1)
 
 $(UNIT_SIM): TB_TOP = tb_fft
-$(UNIT_SIM): $(RTL_FILES) $(TB_DIR)/tb_fft_engine.sv $(TB_DIR)/tb_fft.sv | $(BUILD)
-	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj_unit $(RTL_FILES) \
+$(UNIT_SIM): $(RTL_FILES) $(HARNESS) $(TB_DIR)/tb_fft_engine.sv $(TB_DIR)/tb_fft.sv | $(BUILD)
+	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj_unit $(RTL_FILES) $(HARNESS) \
 	  $(TB_DIR)/tb_fft_engine.sv $(TB_DIR)/tb_fft.sv > $(BUILD)/unit_build.log 2>&1 \
 	  || (cat $(BUILD)/unit_build.log; exit 1)
 

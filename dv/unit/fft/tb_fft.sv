@@ -37,6 +37,9 @@ interface fft_if (
   logic                            cir_done;
   logic            [    EXP_W-1:0] cir_exponent;
   logic            [          1:0] busy_modes;
+  // Resets in mid-traffic are applied by the shared harness on request
+  int unsigned                     reset_requests;
+  int unsigned                     reset_cycles;
 endinterface
 
 package tb_fft_pkg;
@@ -225,7 +228,9 @@ package tb_fft_pkg;
       bit            accepted;
       word.re = FFT_W'(12345);
       word.im = FFT_W'(-777);
-      vif.rst_n               <= 1'b0;
+      vif.reset_cycles = cycles;
+      vif.reset_requests++;
+      @(negedge vif.rst_n);
       vif.framer_cmd.run      <= 1'b0;
       vif.aux_req_valid       <= 1'b1;
       vif.aux_req.write       <= 1'b1;
@@ -242,7 +247,7 @@ package tb_fft_pkg;
         if (vif.busy_modes != 2'b00 || vif.boundary)
           state.fail("busy_modes or boundary during reset");
       end
-      vif.rst_n <= 1'b1;
+      @(posedge vif.rst_n);
       vif.cir_start_valid <= 1'b0;
       @(posedge vif.clk);
       if (vif.buf_req_ready || vif.sym_valid)
@@ -544,8 +549,9 @@ package tb_fft_pkg;
             "symbol %0d blank count %0d, expected %0d", item.count, tag.blank_count, item.blanks));
       end
       if (longint'(tag.win_start) != item.win_start) begin
-        state.fail($sformatf("symbol %0d win_start %0d, expected %0d", item.count, tag.win_start,
-                             item.win_start));
+        state.fail(
+            $sformatf(
+            "symbol %0d win_start %0d, expected %0d", item.count, tag.win_start, item.win_start));
       end
       if (tag.sp_phase != 2'(item.count + scen.sp_offset)) state.fail("symbol sp_phase");
       if (int'(tag.cfg.data_cells) != ((item.log2_size == FFT_LOG2_8K) ? 6048 : 1512))
@@ -761,11 +767,31 @@ module tb_fft;
   import scv_pkg::*;
   import tb_fft_pkg::*;
 
-  logic clk;
-  initial clk = 1'b0;
-  always #1 clk = !clk;
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
+
+  scv_tb_harness #(
+      .HALF_PERIOD     (1),
+      .RESET_CYCLES    (5),
+      .WATCHDOG_DEFAULT(3_000_000)
+  ) u_harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   fft_if vif (.clk(clk));
+
+  assign vif.rst_n = rst_n;
+
+  initial begin
+    wait (rst_n === 1'b1);
+    forever begin
+      @(vif.reset_requests);
+      u_harness.apply_reset(vif.reset_cycles);
+    end
+  end
 
   scv_fft #(
       .rsample_t(scv_rsample_t),
@@ -846,14 +872,12 @@ module tb_fft;
     symbol_reader    reader;
     cir_agent        chest;
     string           name;
-    int unsigned     watchdog;
     int              expected_symbols;
     int              cir_runs;
 
     cycle_count = 0;
     last_cycles = 0;
     if (!$value$plusargs("scenario=%s", name)) $fatal(1, "missing +scenario=NAME");
-    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3_000_000;
 
     state = new();
     scen  = new();
@@ -868,7 +892,7 @@ module tb_fft;
     expected_symbols      = reader.expected.size();
     cir_runs              = scen.cir_release ? expected_symbols : chest.cases.size();
 
-    vif.rst_n             = 1'b0;
+    vif.reset_requests    = 0;
     vif.cfg               = '0;
     vif.cfg.parity        = 1'b1;
     vif.cfg.data_cells_2k = CARRIER_W'(1512);
@@ -887,8 +911,7 @@ module tb_fft;
     vif.cir_start         = '0;
     vif.aux_req_valid     = 1'b0;
     vif.aux_req           = '0;
-    repeat (5) @(posedge clk);
-    vif.rst_n = 1'b1;
+    wait (rst_n === 1'b1);
 
     // Idle strobes before framing starts
     fork
@@ -902,25 +925,11 @@ module tb_fft;
       chest.run(cir_runs);
     join_none
 
-    fork
-      begin
-        while (!(state.stimulus_done && state.symbols_checked == expected_symbols && chest.runs == cir_runs)) begin
-          @(posedge clk);
-        end
-        repeat (3 * IDLE_STROBE_PERIOD + 10) @(posedge clk);
-      end
-      begin
-        while (cycle_count < watchdog) @(posedge clk);
-        state.fail($sformatf(
-                   "watchdog after %0d cycles: %0d of %0d symbols, %0d of %0d CIR runs",
-                   cycle_count,
-                   state.symbols_checked,
-                   expected_symbols,
-                   chest.runs,
-                   cir_runs
-                   ));
-      end
-    join_any
+    while (!(state.stimulus_done && state.symbols_checked == expected_symbols
+             && chest.runs == cir_runs)) begin
+      @(posedge clk);
+    end
+    repeat (3 * IDLE_STROBE_PERIOD + 10) @(posedge clk);
 
     // Summary and figures
     if (strobes.idle_intervals < 4)

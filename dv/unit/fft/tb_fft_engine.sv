@@ -204,12 +204,23 @@ module tb_fft_engine;
   import scv_pkg::*;
   import tb_fft_engine_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
 
-  logic clk = 1'b0;
-  always #1 clk = !clk;
+  scv_tb_harness #(
+      .HALF_PERIOD     (1),
+      .RESET_CYCLES    (5),
+      .WATCHDOG_DEFAULT(4_000_000)
+  ) u_harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   fft_engine_if vif (.clk(clk));
+
+  assign vif.rst_n = rst_n;
 
   fft_engine_harness u_dut (
       .clk        (clk),
@@ -228,13 +239,6 @@ module tb_fft_engine;
       .host_rdata (vif.host_rdata)
   );
 
-  int unsigned cycle_count = 0;
-
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    if (cycle_count > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle_count);
-  end
-
   initial begin
     engine_test  test;
     string       path;
@@ -242,11 +246,9 @@ module tb_fft_engine;
     int unsigned limit[int unsigned] = '{13: 29_000, 12: 12_500};
 
     if (!$value$plusargs("cases=%s", path)) $fatal(1, "missing +cases=FILE");
-    vif.rst_n = 1'b0;
     test = new(vif, path);
     test.driver.idle();
-    repeat (5) @(posedge clk);
-    vif.rst_n = 1'b1;
+    wait (rst_n === 1'b1);
     repeat (2) @(posedge clk);
     test.run();
 
