@@ -437,7 +437,7 @@ after DC removal) is above the blanker threshold is set to zero and flagged
 when ``BLANK_ENABLE`` is set. A sample exactly at the threshold is kept. The
 flag travels with the sample, the guard correlator ignores flagged samples, and
 the number of samples of an FFT window in which either branch was blanked
-enters the symbol's tag.
+enters the symbol's tag, saturating at 1023.
 
 With ``IQ_ENABLE`` at zero IF the front corrects a gain mismatch of up to
 +-1 dB and a phase error of up to +-5 degrees between the I and Q arms of

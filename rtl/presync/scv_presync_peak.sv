@@ -244,6 +244,8 @@ module scv_presync_peak
     end
   end
 
+  // Reports wait for the last slot, so windows that close on the same sample
+  // still reach the blind decision together
   if (ALIGN > 0) begin : g_report_align
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
