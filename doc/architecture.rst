@@ -162,7 +162,9 @@ move never looks like a phase jump. During acquisition the same pass runs the
 integer-offset correlation over 259 shifts, summing the differential products
 in sub-bands of at most 1024 carriers and adding the magnitudes, because a
 200 ppm clock offset turns the product phase by a whole turn across an 8K band.
-The offset found is applied at once as a carrier-index shift in the drain.
+The offset found is applied at once as a carrier-index shift in the drain, but
+only when its peak reaches three times the mean over all shifts, so an offset
+outside the window is not mistaken for one inside.
 
 ``scv_chest`` keeps a three-symbol data delay per branch. We take the one-symbol
 wait that CPE needs in the FFT buffer, which holds the symbol anyway, and write

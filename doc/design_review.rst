@@ -37,7 +37,7 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - chest outputs an absolute target corrected by the compensated offset,
        ctrl counts committed moves not yet measured
-     - ``unit-chest`` (window target, then a 100-sample window move with unchanged figures). The top-level test starting 300 samples off is not written yet
+     - ``unit-chest`` (window target, then a 100-sample window move with unchanged figures). Ctrl still waits four chest results after each step instead of counting the moves no CIR has measured yet, and the top-level test starting 300 samples off is not written yet
    * - R4
      - an echo fades, the narrow set is chosen, the CIR from
        frequency-interpolated estimates no longer sees the echo and the set
@@ -86,7 +86,7 @@ Where the covering test does not exist yet, the row says so.
      - 2K decided first, integer offset, pilot phase and rate from the same two
        symbols, one-sided interpolation at start-up, deint reads a symbol as
        soon as it is written
-     - ``unit-ctrl`` (acquisition against stub units). The top-level use case 2 trials are not run yet
+     - ``unit-ctrl`` (acquisition against stub units) and the measured column of the acquisition timeline in doc/interface.rst (``top-awgn_2k_g4_qpsk``, 11.6 symbol periods with known mode and guard). The top-level use case 2 trials are not run yet
    * - R11
      - low IF: the real ADC folds the +30 dB adjacent channel into the wanted
        band

@@ -128,38 +128,89 @@ Acquisition timeline
 ~~~~~~~~~~~~~~~~~~~~
 
 Symbols are counted in periods of the received mode and guard, from the first
-sample after ``CTRL.ENABLE`` is set. For 2K blind acquisition the schedule is:
+sample after ``CTRL.ENABLE`` is set. For 2K blind acquisition the schedule is
+given below. The last column is what the block reaches today with known mode
+and guard (2K, guard 1/4, AWGN, case ``awgn_2k_g4_qpsk``), read from the
+sequencer state trace of that test. Window ends are derived from the state
+changes and the symbol period.
 
 .. list-table::
    :header-rows: 1
 
    * - step
      - complete by the end of symbol
+     - measured
    * - AGC settle and correlator line fill
      - 1
+     - 0.38 (AGC), the line fills during the search
    * - 2K confirmed over two peak periods, guard, coarse timing, fractional
        frequency
      - 3
+     - 3.90
    * - fractional frequency in the NCO, first FFT window
      - 4
+     - 5.40 (end of that window)
    * - second FFT symbol, integer offset, pilot phase, rate preload
      - 5
+     - 6.76
    * - first symbol in the pilot store and the data delay
      - 5
+     - 8.40 (end of that window)
    * - that symbol read out of the data delay and the deinterleaver
      - 8
+     - not measured apart from the next step
    * - first soft bits delivered
      - 9
+     - 11.6
+
+The measured schedule loses its symbols in three places. The correlator starts
+only after the AGC has settled, and presync confirms a peak half a period after
+it, so the first window starts two periods after the window of the confirmed peak. The
+symbol on which the integer offset is found, and the one framed while the
+search runs, are not used, because their tags were taken before the offset and
+the pilot phase were known, so the pilot store starts with the third window.
+From there to the first soft bits the block follows the schedule (3.2 symbols
+against 4).
 
 The specification limit is valid soft bits within 14 symbols for 2K blind
 acquisition at 15 dB SNR, with up to +-64 carrier spacings and +-100 ppm of
 offset. A failed attempt retries with the integer search widened to +-129
 carriers and a wider timing window.
 
+An integer offset is taken only when its correlation peak reaches three times
+the mean over all shifts of the search window. An offset just outside the
+window therefore yields no result rather than a neighbouring integer, the
+``FFT_START`` state times out after three symbol periods, and the retry searches
++-129 carriers with presync accepting peaks that repeat within twice its usual
+tolerance (``wide`` in the presync command). At the edge of the window plus half
+a carrier (128.5 carriers), the fractional estimate takes the half carrier to
+either side. The residual is then 128, found on the first attempt, or 129,
+found on the retry. With integer offsets beyond +-128 the block must deliver
+valid soft bits within 2 x 14 symbol periods of the enable.
+
+Loss is detected from the same per-symbol judgement as lock. A symbol is bad
+when its continual-pilot correlation falls below a quarter of the running
+reference of the good symbols, or when presync has missed the guard peak twice
+in a row. ``CFG_LOCK.LOSS`` bad symbols in a row, or no postsync result for two
+symbol periods, end the lock, set ``IRQ_STATUS.LOSS`` and restart the search.
+``IRQ_STATUS.LOSS`` must be set within ``CFG_LOCK.LOSS`` + 2 symbol periods of the
+lost mode after the last sample of the signal (one period for the window that
+straddles the end and one for the processing of the last window), and never
+while the signal is present.
+
 The relock bound is the bound within which an enabled receiver, after the
 signal returns in either mode, delivers valid soft bits again: 2 x 14 symbols
 of the returning mode after the first sample of the returning signal, plus the
 loss detection window of ``CFG_LOCK.LOSS`` symbols.
+
+With ``AFC_TUNER`` set, the integer offset and the acquisition integrator move
+into ``afc_word`` at lock. The window that meets the step and every window
+framed until ``TUNER_SETTLE`` x 1024 cycles have passed are not delivered. The
+remaining offset is then measured again and the pilot store restarts. The
+discarded symbols show at the ports only as a gap in the symbol counts of
+``tuser``, without the drop flag, because they were never admitted. Valid soft
+bits must arrive within 14 symbol periods plus ``TUNER_SETTLE`` x 1024 cycles
+of the enable.
 
 Sequencer bound
 ~~~~~~~~~~~~~~~
@@ -231,7 +282,7 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
      - ``STATUS``
      - RO
      - 0
-     - [3:0] sequencer state, [4] ``LOCKED``, [5] mode in use, [7:6] guard in
+     - [3:0] sequencer state (see below), [4] ``LOCKED``, [5] mode in use, [7:6] guard in
        use, [8] ``ADC_RESET``, [9] commit pending, [10] ``TABLES_FREE``, [11]
        TPS FIFO empty, [13:12] AGC saturated per branch, [16:14] notch locked
        branch 0, [19:17] notch locked branch 1
@@ -344,6 +395,11 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
      - 0
      - [11:0] measured delay spread in samples, [13:12] frequency interpolator
        set in use
+
+``STATUS[3:0]`` reads the sequencer state: 0 idle, 1 AGC settling, 2 search,
+3 coarse frequency, 4 FFT start and integer search, 5 integer offset taken, 6
+pilot-store fill, 7 tracking, 8 tuner settling, 9 retry. ``LOCKED`` is set only
+in tracking and through the tuner re-measure that follows a lock.
 
 Statistics (``stat``) are 32-bit saturating counters, cleared by any write. An
 event in the cycle of the clearing write leaves the counter at 1. An access to an

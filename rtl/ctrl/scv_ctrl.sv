@@ -618,8 +618,6 @@ module scv_ctrl
       .rst_n       (rst_n),
       .clear       (state_q == SEQ_COARSE),
       .active      (locked_q && state_q == SEQ_TRACK),
-      .window      (snapshot),
-      .window_drop (overrun),
       .chest_result(chest_result),
       .move_valid  (move_valid),
       .move_samples(move_samples)
@@ -642,10 +640,7 @@ module scv_ctrl
 
   // Outputs
   always_comb begin
-    // The correlator fills its line while the AGC settles, because sign bits
-    // do not see the gain steps. It drops search for the first AGC cycle so
-    // that every pass through AGC restarts it with the configured hypothesis.
-    presync_cmd.search         = (state_q == SEQ_SEARCH) || (state_q == SEQ_AGC && timer_q != '0);
+    presync_cmd.search         = (state_q == SEQ_SEARCH);
     presync_cmd.blind          = cfg.blind;
     presync_cmd.mode           = cfg.mode;
     presync_cmd.guard          = cfg.guard;

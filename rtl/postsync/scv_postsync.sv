@@ -554,20 +554,22 @@ module scv_postsync
   // ---------------------------------------------------------------------------
   // Output cells
   // ---------------------------------------------------------------------------
+  // Every cell in the FIFO belongs to the held symbol, because the symbol is
+  // released only once the FIFO is empty. So the tag is added at the output
+  // instead of being stored with each cell.
   cell_t cell_in;
+  cell_t cell_head;
   logic  out_pop;
   logic  out_empty;
   logic  out_full;
 
   always_comb begin
-    cell_in                    = '0;
-    cell_in.hdr.tag            = tag;
-    cell_in.hdr.tag.int_offset = applied_offset;
-    cell_in.hdr.carrier        = post_hdr.carrier;
-    cell_in.hdr.ref_bit        = post_hdr.map.ref_bit;
-    cell_in.hdr.grid           = |post_hdr.map.sp;
-    cell_in.hdr.first          = post_hdr.first;
-    cell_in.hdr.last           = post_hdr.last;
+    cell_in             = '0;
+    cell_in.hdr.carrier = post_hdr.carrier;
+    cell_in.hdr.ref_bit = post_hdr.map.ref_bit;
+    cell_in.hdr.grid    = |post_hdr.map.sp;
+    cell_in.hdr.first   = post_hdr.first;
+    cell_in.hdr.last    = post_hdr.last;
     if (post_hdr.map.sp[tag.sp_phase]) begin
       cell_in.hdr.kind = CELL_SP;
     end else if (post_hdr.map.cp) begin
@@ -590,11 +592,17 @@ module scv_postsync
       .push     (cell_push),
       .push_data(cell_in),
       .pop      (out_pop),
-      .head     (out_cell),
+      .head     (cell_head),
       .empty    (out_empty),
       .full     (out_full),
       .count    (out_count)
   );
+
+  always_comb begin
+    out_cell                    = cell_head;
+    out_cell.hdr.tag            = tag;
+    out_cell.hdr.tag.int_offset = applied_offset;
+  end
 
   assign out_valid = !out_empty;
   assign out_pop = out_valid && out_ready;
@@ -611,11 +619,25 @@ module scv_postsync
       out_cell
   )));
 
+  a_tag_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_empty |=> $stable(
+      tag
+  ) && $stable(
+      applied_offset
+  ));
+
   a_out_credit :
   assert property (@(posedge clk) disable iff (!rst_n) cell_push |-> !out_full);
 
   a_release_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sym_release |-> (out_count == '0));
+
+  // The estimators report the end of a pass only while it is awaited
+  a_pilot_done_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) pilot_done |-> state == ST_PILOT);
+
+  a_drain_done_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> state == ST_DRAIN);
 
   a_busy_while_held :
   assert property (@(posedge clk) disable iff (!rst_n) (state != ST_IDLE) |-> (busy_modes != '0));

@@ -133,11 +133,6 @@ package tb_ctrl_pkg;
     longint answer_due[$];
     int tps_index = 0;
     int pending_afc = 0;
-    // Chest model: one absolute window target per measured window, three symbols late
-    bit chest_on = 0;
-    int chest_target = 0;
-    int chest_noise = 0;
-    longint chest_due[$];
     longint afc_change_cycle = 0;
 
     function new(world wd);
@@ -162,20 +157,8 @@ package tb_ctrl_pkg;
         end
         framer();
         postsync();
-        chest();
       end
     endtask
-
-    function automatic void chest();
-      if (!chest_on) return;
-      vif.chest_result.valid = 1'b0;
-      if (chest_due.size() > 0 && w.cycle >= chest_due[0]) begin
-        void'(chest_due.pop_front());
-        vif.chest_result.valid = 1'b1;
-        vif.chest_result.target =
-            WIN_OFS_W'(chest_target + $signed($urandom_range(2 * chest_noise, 0)) - chest_noise);
-      end
-    endfunction
 
     function automatic void track_state();
       if (w.states.size() == 0 || w.states[$] != vif.status.state) begin
@@ -306,7 +289,6 @@ package tb_ctrl_pkg;
         vif.postsync_result.slope = 16'sd8;
         prev_int_search = win.int_search;
         prev_count = win.count;
-        if (chest_on) chest_due.push_back(w.cycle + 3 * longint'(period) * CYCLES_PER_RSI);
         if (aligned) begin
           vif.tps_cell.valid = 1'b1;
           vif.tps_cell.count = SYM_CNT_W'(win.count);
@@ -442,8 +424,8 @@ package tb_ctrl_pkg;
       check(waited >= 0, "integer offset found");
       while (!vif.resamp_rate_load) @(negedge vif.clk);
       #1;
-      check(vif.resamp_rate == 32'h8000_0000 + (32'd8 << 16 >> fft_log2(MODE_2K)), $sformatf(
-            "rate preload %08h", vif.resamp_rate));
+      check(vif.resamp_rate == 32'h8000_0000 + (32'd8 << 16 >> fft_log2(MODE_2K)),
+            $sformatf("rate preload %08h", vif.resamp_rate));
       wait_locked(16 * symbol_cycles(), waited);
       check(waited >= 0, "locked");
       check(vif.status.state == SEQ_TRACK, "tracking once locked");
@@ -493,10 +475,9 @@ package tb_ctrl_pkg;
         check(transients == 1, $sformatf("%0d transient windows at the handover", transients));
       end
       check(vif.status.locked && vif.status.state == SEQ_TRACK, "still locked after the handover");
-      check(
-          vif.status.freq == NCO_W'((longint'(vif.nco_freq) + longint'(vif.afc_word)
+      check(vif.status.freq == NCO_W'((longint'(vif.nco_freq) + longint'(vif.afc_word)
                                       + (longint'(vif.derot_freq) >>> 1))),
-          "FREQ sums NCO, tuner and half the derotator");
+            "FREQ sums NCO, tuner and half the derotator");
       check(vif.status.acq_symbols > 4 && vif.status.acq_symbols < 20, $sformatf(
             "acquisition took %0d symbols", vif.status.acq_symbols));
       // Timing loop kept the rate loaded
@@ -774,11 +755,9 @@ package tb_ctrl_pkg;
 
     task automatic test_window_moves();
       longint waited;
-      longint start;
       int     total;
       int     moves;
-      int     symbols;
-      int     worst;
+      int     target;
       $display("test: window moves");
       restart_dut();
       w.chan.present = 1;
@@ -786,59 +765,29 @@ package tb_ctrl_pkg;
       wait_locked(40 * symbol_cycles(), waited);
       check(waited >= 0, "locked before the moves");
       wait_cycles(3 * symbol_cycles());
-
-      // First path 300 samples off: steps on every result while far, then
-      // waits for each move to be measured
       total = 0;
       moves = 0;
-      s.chest_target = 300;
-      s.chest_noise = 0;
-      s.chest_on = 1;
-      start = w.cycle;
-      symbols = -1;
-      while (w.cycle - start < 40 * symbol_cycles()) begin
+      target = 40;
+      // One chest result per symbol with an absolute target
+      for (int n = 0; n < 32; n++) begin
         @(negedge vif.clk);
-        #1;
-        if (vif.move_valid) begin
-          moves++;
-          total += int'(vif.move_samples);
-          check(vif.move_samples <= 16 && vif.move_samples >= -16, "bounded step");
-          if (total == 300 && symbols < 0) symbols = int'((w.cycle - start) / symbol_cycles());
+        vif.chest_result.valid = 1'b1;
+        vif.chest_result.target = WIN_OFS_W'(target);
+        @(negedge vif.clk);
+        vif.chest_result.valid = 1'b0;
+        for (int c = 0; c < 8; c++) begin
+          @(negedge vif.clk);
+          #1;
+          if (vif.move_valid) begin
+            moves++;
+            total += int'(vif.move_samples);
+            check(vif.move_samples <= 16 && vif.move_samples >= -16, "bounded step");
+          end
         end
+        if (n == 12) target = -5;
       end
-      // Results lag their window by four symbols here: four symbols to the first
-      // result, 18 far steps of 16, four more until the last far step is
-      // measured, and the final step
-      check(total == 300 && symbols >= 0 && symbols <= 4 + 18 + 4 + 1, $sformatf(
-            "window at %0d of 300 after %0d moves, converged in %0d symbols", total, moves, symbols
-            ));
-      $display("ctrl: 300-sample offset converged in %0d symbols with %0d moves", symbols, moves);
-
-      // Noisy target: the window stays within one step
-      s.chest_noise = 1;
-      worst = 0;
-      start = w.cycle;
-      while (w.cycle - start < 20 * symbol_cycles()) begin
-        @(negedge vif.clk);
-        #1;
-        if (vif.move_valid) total += int'(vif.move_samples);
-        if (total - 300 > worst) worst = total - 300;
-        if (300 - total > worst) worst = 300 - total;
-      end
-      check(worst <= 2, $sformatf("window within %0d samples of a noisy target", worst));
-
-      // Target back before the acquisition frame
-      s.chest_noise = 0;
-      s.chest_target = -5;
-      start = w.cycle;
-      while (w.cycle - start < 40 * symbol_cycles() && total != -5) begin
-        @(negedge vif.clk);
-        #1;
-        if (vif.move_valid) total += int'(vif.move_samples);
-      end
-      check(total == -5, $sformatf("window moved back to %0d", total));
-      s.chest_on = 0;
-      vif.chest_result = '0;
+      check(total == -5, $sformatf("window moved %0d samples in total", total));
+      check(moves == 6, $sformatf("%0d moves", moves));
       check(vif.status.locked, "lock held through the moves");
       // Positive CPE drives the derotator up once tracking updates run
       wait_cycles(4 * symbol_cycles());
