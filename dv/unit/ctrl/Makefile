@@ -19,6 +19,7 @@ test: $(BUILD)/V$(TB_TOP)
 	if [ -n "$$failed" ]; then echo "ctrl tests failed:$$failed"; exit 1; fi
 
 $(BUILD)/V$(TB_TOP): $(SRCS)
+	mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS_COMMON) --Mdir $(BUILD) $(ROOT)/rtl/lint/waivers.vlt $(SRCS)
 
 clean:
