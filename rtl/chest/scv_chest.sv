@@ -54,8 +54,6 @@ module scv_chest
 
   localparam int unsigned SLOTS = 3;
   localparam int unsigned K_MAX = CARRIERS_8K;
-  localparam int unsigned DELAY_DEPTH = SLOTS * K_MAX;
-  localparam int unsigned DELAY_AW = $clog2(DELAY_DEPTH);
   localparam int unsigned IDX_W = $clog2(K_MAX + 1);
   localparam int unsigned G_MAX = (CARRIERS_8K + 2) / 3;
   localparam int unsigned G_W = $clog2(G_MAX + 1);
@@ -78,17 +76,7 @@ module scv_chest
     scv_cell_val_t [NUM_BRANCHES-1:0] y;
   } delay_word_t;
 
-  typedef struct packed {
-    logic [1:0]       slot;
-    logic [IDX_W-1:0] index;
-    delay_word_t      word;
-  } ssf_t;
-
   typedef scv_chan_val_t [NUM_BRANCHES-1:0] grid_t;
-
-  function automatic logic [DELAY_AW-1:0] slot_base(logic [1:0] slot);
-    return (slot == 2'd0) ? '0 : ((slot == 2'd1) ? DELAY_AW'(K_MAX) : DELAY_AW'(2 * K_MAX));
-  endfunction
 
   function automatic logic [1:0] next_slot(logic [1:0] slot);
     return (slot == 2'd2) ? 2'd0 : slot + 2'd1;
@@ -108,64 +96,60 @@ module scv_chest
   // ---------------------------------------------------------------------------
   // Slots of the data delay
   // ---------------------------------------------------------------------------
-  scv_tag_t                           slot_tag        [SLOTS];
-  logic     [              SLOTS-1:0] slot_valid;
-  logic     [              IDX_W-1:0] slot_cells      [SLOTS];
-  logic     [              IDX_W-1:0] slot_last_data  [SLOTS];
-  logic     [                G_W-1:0] slot_grid       [SLOTS];
+  scv_tag_t                              slot_tag        [SLOTS];
+  logic        [              SLOTS-1:0] slot_valid;
+  logic        [              IDX_W-1:0] slot_cells      [SLOTS];
+  logic        [              IDX_W-1:0] slot_last_data  [SLOTS];
+  logic        [                G_W-1:0] slot_grid       [SLOTS];
 
   // Input side
-  logic                               in_active;
-  logic                               in_done;
-  logic                               skip;
-  logic                               pending_restart;
-  logic     [                    1:0] in_slot;
-  logic     [              IDX_W-1:0] in_index;
-  logic     [                G_W-1:0] in_grid;
-  logic                               in_restart;
-  logic                               in_transient;
-  logic     [                G_W-1:0] grid_written;
-  logic     [                    2:0] updates_pending;
-  logic                               input_settled;
-  logic     [                    3:0] flush_hold;
-  logic                               holding;
+  logic                                  in_active;
+  logic                                  in_done;
+  logic                                  skip;
+  logic                                  pending_restart;
+  logic        [                    1:0] in_slot;
+  logic        [              IDX_W-1:0] in_index;
+  logic        [                G_W-1:0] in_grid;
+  logic                                  in_restart;
+  logic                                  in_transient;
+  logic        [                G_W-1:0] grid_written;
+  logic        [                    2:0] updates_pending;
+  logic                                  input_settled;
+  logic        [                    3:0] flush_hold;
+  logic                                  holding;
 
   // Output side
-  logic                               out_active;
-  logic     [                    1:0] out_slot;
-  scv_tag_t                           out_tag;
-  logic     [              IDX_W-1:0] out_cells;
-  logic     [              IDX_W-1:0] out_last_data;
-  logic     [                G_W-1:0] out_grid;
-  logic     [                    1:0] out_set;
-  logic     [              IDX_W-1:0] out_index;
-  logic     [                G_W-1:0] grid_requested;
-  logic     [                G_W-1:0] grid_consumed;
-  logic     [                    2:0] fill_step;
-  logic                               first_grid_seen;
-  logic     [                    1:0] cell_phase;
-  logic     [                    3:0] cells_inflight;
-  logic     [                    2:0] grid_inflight;
-  logic     [          TURN_BITS-1:0] step_cell;
-  logic     [          TURN_BITS-1:0] step_grid;
-  logic     [          TURN_BITS-1:0] grid_phase;
-  logic     [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  logic                               out_finish;
+  logic                                  out_active;
+  logic        [                    1:0] out_slot;
+  scv_tag_t                              out_tag;
+  logic        [              IDX_W-1:0] out_cells;
+  logic        [              IDX_W-1:0] out_last_data;
+  logic        [                G_W-1:0] out_grid;
+  logic        [                    1:0] out_set;
+  logic        [              IDX_W-1:0] out_index;
+  logic        [                G_W-1:0] grid_requested;
+  logic        [                G_W-1:0] grid_consumed;
+  logic        [                    2:0] fill_step;
+  logic                                  first_grid_seen;
+  logic        [                    1:0] cell_phase;
+  logic        [                    3:0] cells_inflight;
+  logic        [                    2:0] grid_inflight;
+  logic        [          TURN_BITS-1:0] step_cell;
+  logic        [          TURN_BITS-1:0] step_grid;
+  logic        [          TURN_BITS-1:0] grid_phase;
+  logic        [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic                                  out_finish;
 
-  logic                               accept;
-  logic                               start_ok;
-  logic                               take_first;
-  logic     [                    1:0] start_slot;
-  logic                               start_restart;
-  logic                               out_starts;
+  logic                                  accept;
+  logic                                  start_ok;
+  logic                                  take_first;
+  logic        [                    1:0] start_slot;
+  logic                                  start_restart;
+  logic                                  out_starts;
 
-  logic                               ssf_push;
-  ssf_t                               ssf_in;
-  logic                               ssf_pop;
-  ssf_t                               ssf_head;
-  logic                               ssf_empty;
-  logic                               ssf_full;
-  logic     [$clog2(SSF_DEPTH+1)-1:0] ssf_count;
+  logic                                  delay_push;
+  delay_word_t                           delay_push_word;
+  logic        [$clog2(SSF_DEPTH+1)-1:0] ssf_count;
 
   assign holding = (flush_hold != '0);
   assign start_ok = !out_active && !holding;
@@ -195,15 +179,14 @@ module scv_chest
   assign cell_index = in_cell.hdr.first ? '0 : in_index;
   assign cell_grid  = in_cell.hdr.first ? '0 : in_grid;
 
+  assign delay_push = cell_kept;
+
   always_comb begin
-    ssf_push            = cell_kept;
-    ssf_in.slot         = cell_slot;
-    ssf_in.index        = cell_index;
-    ssf_in.word.carrier = in_cell.hdr.carrier;
-    ssf_in.word.kind    = in_cell.hdr.kind;
-    ssf_in.word.ref_bit = in_cell.hdr.ref_bit;
-    ssf_in.word.grid    = in_cell.hdr.grid;
-    ssf_in.word.y       = in_cell.y;
+    delay_push_word.carrier = in_cell.hdr.carrier;
+    delay_push_word.kind    = in_cell.hdr.kind;
+    delay_push_word.ref_bit = in_cell.hdr.ref_bit;
+    delay_push_word.grid    = in_cell.hdr.grid;
+    delay_push_word.y       = in_cell.y;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -335,68 +318,28 @@ module scv_chest
   // ---------------------------------------------------------------------------
   // Data delay and the same-slot FIFO
   // ---------------------------------------------------------------------------
-  scv_fifo #(
-      .data_t(ssf_t),
-      .DEPTH (SSF_DEPTH)
-  ) u_same_slot (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (flush),
-      .push     (ssf_push),
-      .push_data(ssf_in),
-      .pop      (ssf_pop),
-      .head     (ssf_head),
-      .empty    (ssf_empty),
-      .full     (ssf_full),
-      .count    (ssf_count)
-  );
+  logic        delay_read;
+  delay_word_t delay_rdata;
 
-  logic                       delay_read;
-  logic        [DELAY_AW-1:0] delay_addr;
-  logic                       delay_en_q;
-  logic                       delay_we_q;
-  logic        [DELAY_AW-1:0] delay_addr_q;
-  delay_word_t                delay_wdata_q;
-  delay_word_t                delay_rdata;
-
-  // A cell of m may overwrite its slot only once m-3 has been read past it
-  assign ssf_pop = (phase == 2'd2) && !ssf_empty && !flush
-                 && (!out_active || (ssf_head.slot != out_slot) || (ssf_head.index < out_index));
-
-  always_comb begin
-    delay_addr = slot_base(out_slot) + DELAY_AW'(out_index);
-    if (ssf_pop) begin
-      delay_addr = slot_base(ssf_head.slot) + DELAY_AW'(ssf_head.index);
-    end
-  end
-
-  // The macros see their command one cycle after the decision, so the
-  // same-slot compare and the address mux stay off the macro pins
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      delay_en_q <= 1'b0;
-      delay_we_q <= 1'b0;
-    end else begin
-      delay_en_q <= delay_read || ssf_pop;
-      delay_we_q <= ssf_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    delay_addr_q  <= delay_addr;
-    delay_wdata_q <= ssf_head.word;
-  end
-
-  scv_ram_sp #(
-      .DEPTH(DELAY_DEPTH),
-      .WIDTH($bits(delay_word_t))
+  scv_ch_delay #(
+      .word_t    (delay_word_t),
+      .K_MAX     (K_MAX),
+      .FIFO_DEPTH(SSF_DEPTH)
   ) u_delay (
-      .clk  (clk),
-      .en   (delay_en_q),
-      .we   (delay_we_q),
-      .addr (delay_addr_q),
-      .wdata(delay_wdata_q),
-      .rdata(delay_rdata)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (flush),
+      .push       (delay_push),
+      .push_slot  (cell_slot),
+      .push_index (cell_index),
+      .push_word  (delay_push_word),
+      .fifo_count (ssf_count),
+      .write_turn (phase == 2'd2),
+      .read_active(out_active),
+      .read_slot  (out_slot),
+      .read_index (out_index),
+      .read       (delay_read),
+      .rdata      (delay_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -740,18 +683,8 @@ module scv_chest
   a_set_range :
   assert property (@(posedge clk) disable iff (!rst_n) out_active |-> (32'(out_set) < FI_SETS));
 
-  a_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (ssf_pop && out_active && ssf_head.slot == out_slot) |-> (ssf_head.index < out_index));
-
-  a_delay_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(delay_read && ssf_pop));
-
   a_flush_whole :
   assert property (@(posedge clk) disable iff (!rst_n) (flush && out_active && !out_done) |=> out_active);
-
-  a_ssf_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ssf_push |-> !ssf_full);
 `endif
 
 endmodule
