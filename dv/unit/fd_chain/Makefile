@@ -23,9 +23,11 @@ test: $(SIM)
 
 runs: $(addprefix run_,$(CASES))
 
-$(SIM): $(RTL) $(TB_DIR)/tb_fd_chain.sv
+HARNESS := $(ROOT)/dv/unit/common/scv_tb_harness.sv
+
+$(SIM): $(RTL) $(HARNESS) $(TB_DIR)/tb_fd_chain.sv
 	mkdir -p $(BUILD)
-	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj $(RTL) $(TB_DIR)/tb_fd_chain.sv \
+	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj $(RTL) $(HARNESS) $(TB_DIR)/tb_fd_chain.sv \
 	  > $(BUILD)/build.log 2>&1 || (tail -40 $(BUILD)/build.log; exit 1)
 
 # A failing simulation still leaves its files for the checker, which reports it

@@ -113,17 +113,22 @@ def check_case(folder):
     tables = Tables(int(expect["table_seed"]))
     cmap = tables.maps[MODE]
     K, D, v = P.ACTIVE[MODE], P.DATA_CELLS[MODE], P.BITS_PER_CELL[constel]
+    sim = read_pairs(os.path.join(folder, "sim.txt"))
     flush = int(expect["flush_symbol"])
     if flush >= 0:
-        # the symbol leaving at the flush finishes, the two held and the one entering are lost
-        expected_counts = list(range(flush - HELD_SYMBOLS + 1)) + list(range(flush + 1, S - HELD_SYMBOLS))
-        restarts = (0, flush + 1)
+        # the symbol leaving at the flush finishes, the two held, the one
+        # entering and those still in flight before the next restart are lost
+        first = sim.get("restart_symbol", -1)
+        if first <= flush:
+            problems.append(f"no restart symbol after the flush ({first})")
+            first = flush + 1
+        expected_counts = list(range(flush - HELD_SYMBOLS + 1)) + list(range(first, S - HELD_SYMBOLS))
+        restarts = (0, first)
     else:
         expected_counts = list(range(S - HELD_SYMBOLS))
         restarts = (0,)
     reference = Reference(expect, cmap, restarts)
 
-    sim = read_pairs(os.path.join(folder, "sim.txt"))
     if sim["errors"]:
         problems.append(f"testbench reported {sim['errors']} errors")
     with open(os.path.join(folder, "sim.log")) as handle:
@@ -256,8 +261,10 @@ def check_case(folder):
 
     # TPS raw bits against the transmitted phase changes
     tps = read_rows(os.path.join(folder, "tps.txt"), 3)
+    # a symbol that restarts the pilot store has no previous symbol to compare with
+    tps_counts = [c for c in range(S) if c not in restarts]
     tps_checked = tps_wrong = 0
-    for count in range(1, S):
+    for count in tps_counts:
         rows = tps[tps[:, 0] == count]
         if len(rows) != len(cmap.tps_list) or rows[-1, 2] != 1:
             problems.append(f"TPS symbol {count}: {len(rows)} cells")
@@ -266,7 +273,7 @@ def check_case(folder):
         tps_checked += 1
         if bit != int(expect["tps_bits"][count]) and reference.tps_bit(count) == int(expect["tps_bits"][count]):
             tps_wrong += 1
-    if tps_wrong or tps_checked < S - 1:
+    if tps_wrong or tps_checked < len(tps_counts):
         problems.append(f"TPS: {tps_wrong} wrong of {tps_checked}")
 
     return {

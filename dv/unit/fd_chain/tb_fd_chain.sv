@@ -67,6 +67,7 @@ package fd_chain_tb_pkg;
     int                 int_offset;
     int                 sp_offset;
     int                 errors;
+    int                 restart_symbol = -1;
     int                 hp_packets;
     int                 lp_packets;
     int                 drops;
@@ -145,7 +146,6 @@ package fd_chain_tb_pkg;
     endfunction
 
     task automatic reset();
-      vif.rst_n            = 1'b1;
       vif.cfg              = case_cfg();
       vif.rs_valid         = 1'b0;
       vif.rs_sample        = '0;
@@ -158,9 +158,7 @@ package fd_chain_tb_pkg;
       vif.hp_ready         = 1'b0;
       vif.lp_ready         = 1'b0;
       vif.mon_ready        = 1'b1;
-      #3 vif.rst_n = 1'b0;
-      repeat (6) @(negedge vif.clk);
-      vif.rst_n = 1'b1;
+      @(posedge vif.rst_n);
       repeat (4) @(negedge vif.clk);
     endtask
 
@@ -264,8 +262,20 @@ package fd_chain_tb_pkg;
       end while (!(vif.ps_cell_taken && int'(vif.ps_cell_hdr.tag.count) == flush_symbol &&
                    int'(vif.ps_cell_hdr.carrier) == CARRIERS_2K / 2));
       vif.chest_flush = 1'b1;
+      vif.framer_cmd.flags.restart = 1'b1;
       @(negedge vif.clk);
       vif.chest_flush = 1'b0;
+
+      // As ctrl does after a flush, the next framed symbol starts a new fill.
+      // Symbols framed before it are still in flight and never leave.
+      do @(negedge vif.clk); while (!vif.boundary);
+      repeat (2) @(negedge vif.clk);
+      vif.framer_cmd.flags.restart = 1'b0;
+      do begin
+        @(negedge vif.clk);
+        #1;
+      end while (!(vif.ps_cell_taken && vif.ps_cell_hdr.first && vif.ps_cell_hdr.tag.flags.restart));
+      restart_symbol = int'(vif.ps_cell_hdr.tag.count);
     endtask
 
     // FEC and monitor sinks, logging of the internal streams
@@ -332,17 +342,25 @@ module tb_fd_chain;
   import scv_pkg::*;
   import fd_chain_tb_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned SETTLE_CYCLES = 3000;
 
-  logic clk;
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  scv_tb_harness #(
+      .HALF_PERIOD     (5),
+      .RESET_CYCLES    (6),
+      .WATCHDOG_DEFAULT(4_000_000)
+  ) u_harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   fd_chain_if vif (.clk(clk));
+
+  assign vif.rst_n = rst_n;
 
   // Chain wiring as in the top level
   logic                                 move_valid;
@@ -640,16 +658,16 @@ module tb_fd_chain;
     join
 
     // Chest holds the last three symbols, so every earlier one must leave,
-    // except the two held and the one entering at a flush
-    expected = env.symbols - 3 - ((env.flush_symbol >= 0) ? 3 : 0);
+    // except those held or in flight at a flush. A missing symbol ends the
+    // run at the harness watchdog.
+    expected = env.symbols - 3;
+    if (env.flush_symbol >= 0) begin
+      expected = env.flush_symbol - 2 + env.symbols - 3 - env.restart_symbol;
+    end
     quiet = 0;
     while (quiet < int'(SETTLE_CYCLES) || (env.ready_pct == 100 && env.hp_packets < expected)) begin
       @(negedge clk);
       quiet = (vif.hp_valid || vif.eq_cell_valid) ? 0 : quiet + 1;
-      if (env.cycle > int'(WATCHDOG_CYCLES)) begin
-        env.fail($sformatf("watchdog, %0d of %0d symbols delivered", env.hp_packets, expected));
-        break;
-      end
     end
     vif.framer_cmd.run = 1'b0;
     $display("tb_fd_chain: %0d symbols delivered, %0d dropped at the output buffer, %0d cycles",
@@ -661,6 +679,7 @@ module tb_fd_chain;
       $fdisplay(fd, "drops %0d", env.drops);
       $fdisplay(fd, "errors %0d", env.errors);
       $fdisplay(fd, "cycles %0d", env.cycle);
+      $fdisplay(fd, "restart_symbol %0d", env.restart_symbol);
       $fclose(fd);
     end
     if (env.errors != 0) $display("tb_fd_chain: FAIL");
