@@ -173,6 +173,18 @@ with its read side lagging by the half-length of the frequency interpolator. A
 short FIFO holds the cells of m until the read side has passed their address,
 because m and m-3 share a slot.
 
+Every RAM in chest (data delay, pilot store and power-delay profile) takes its
+enable, write enable, address and write data from flops, so the same-slot
+compare and the address multiplexers end in a register one cycle before the
+macro pins. In the pilot store this places the interpolation read, the update
+read and the write of the previous beat's update in cycles 1, 2 and 3 of each
+four-cycle beat. While a symbol is written into the delay, chest keeps the
+index of its last data cell, and the cell read out at that index carries
+``last_data``, so the demapper knows that the symbol's data has ended without
+waiting for the next symbol. After a flush ctrl starts every deliverable
+symbol with a restart. A deliverable symbol without one that arrives while a
+restart is pending was framed before the flush, so chest skips it whole.
+
 Temporal interpolation is linear between the two pilots around each carrier of
 the every-third-carrier grid, with one-sided use of a single pilot right after
 acquisition. A symbol whose tag starts a new pilot-store fill (after

@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through it:
 ordinary operation, limits with errors and mode changes, and the budgets. A
-second reading of the plan added the cases S1 to S5. Each row gives the failing
+second reading of the plan added the cases S1 to S5, and cases found later in
+tests and synthesis are numbered from L1. Each row gives the failing
 case as found, its severity, the fix now in the design and what covers it.
 Where the covering test does not exist yet, the row says so.
 
@@ -149,3 +150,20 @@ Where the covering test does not exist yet, the row says so.
      - start the N/3 interval ahead of the plateau edge by the span beyond the
        guard and treat earlier delays as negative
      - ``unit-chest`` (-10 dB path 120 samples early moves the window target early)
+   * - L1
+     - a symbol framed before an ADC-domain gap reaches chest after the flush,
+       is stored as the first symbol of a new fill and leaves interpolated
+       against pilots of the new epoch (``top-reset_adc_2k``, 4 % of soft
+       values off)
+     - serious
+     - while a restart is pending, chest skips a deliverable symbol that
+       carries no restart, because ctrl starts every deliverable symbol after a
+       flush with one
+     - ``unit-chest`` (deliverable symbols without a restart after a flush) and
+       ``unit-fd-chain`` (flush case)
+   * - L2
+     - synthesis: the worst path runs from the same-slot FIFO head through the
+       data-delay address into 20 macros without a register
+     - serious
+     - every chest RAM takes its commands and write data from flops
+     - ``unit-chest``. ``make synth`` was not run again after the change

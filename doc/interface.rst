@@ -170,6 +170,29 @@ sequencer reaches ``SEARCH`` or ``TRACK`` within 4 x 10240 resampled samples
 sample arrives, whichever is larger. After a step of ``afc_word`` the bound
 grows by ``TUNER_SETTLE`` x 1024 cycles.
 
+Window placement
+~~~~~~~~~~~~~~~~
+
+After each symbol chest transforms the temporally interpolated pilot grid of
+one branch (branches alternate) into an impulse response of N/3 samples and
+averages its power over symbols. Because the grid repeats the response every
+N/3 samples, delays are read in an interval of that length which reaches one
+guard length after the symbol's window start and N/3 minus one guard before
+it. A path counts when its averaged power is at least 1/32 of the strongest
+(-15 dB). The spread is the distance from the first to the last counted path.
+
+When the counted paths span at most one guard length, the window target puts
+them in the middle of the guard, so the window starts (guard - spread)/2
+samples before the first path. When they span more than the guard (an echo
+longer than the guard, for example 110 samples at 2K guard 1/32), no position
+is free of intersymbol interference, and the target starts the window at the
+start of the guard-length span that holds the most profile energy. Paths
+outside that span then act as interference. For such a channel the
+equalized-cell MER must come within 0.3 dB of the model's MER computed for the
+block's own window positions, the same rule as for every other channel. Ctrl
+moves the window toward the target by at most 16 samples per step and lets
+four results pass between steps.
+
 Configuration
 -------------
 
@@ -389,11 +412,11 @@ Shadow configuration, with the active copy at offset + 0x80 (read-only):
    * - 0x114
      - ``CFG_SPREAD01``
      - 0
-     - [11:0] threshold 0, [27:16] threshold 1, in samples
+     - [11:0] threshold 0, [27:16] threshold 1, in samples of the 8K mode
    * - 0x118
      - ``CFG_SPREAD2``
      - 0
-     - [11:0] threshold 2
+     - [11:0] threshold 2, in samples of the 8K mode
    * - 0x11C
      - ``CFG_LOOPS``
      - 0x00008484
@@ -412,6 +435,16 @@ Shadow configuration, with the active copy at offset + 0x80 (read-only):
 Reset values give 2K, guard 1/4, zero IF, 64-QAM non-hierarchical with 4-bit
 soft bits, AGC target 0x40 and shift 6, 1512 and 6048 data cells, and the
 widest frequency interpolator.
+
+With ``FI_AUTO`` set, each symbol uses the frequency interpolator set chosen
+by the last measured delay spread: set 0 below threshold 0, set 1 below
+threshold 1, set 2 below threshold 2 and set 3 otherwise. The thresholds count
+samples of the 8K mode and a 2K spread counts four times before the compare,
+because the sets are fractions of the grid's alias period (N/3 samples). One
+set of thresholds therefore serves both modes, and a mode change needs no
+rewrite. For example, threshold 1 at 400 selects set 1 for an 8K spread of 399
+samples or a 2K spread of 99. ``SPREAD`` reads the spread in samples of the
+symbol's own mode.
 
 ``AGC_TARGET`` is the wanted RMS level of the ADC input in units of 8 LSB of a
 12-bit ADC word. ``BLANK_FACTOR`` sets the blanker threshold at
