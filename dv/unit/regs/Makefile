@@ -4,7 +4,7 @@ include ../../common.mk
 
 BUILD := $(BUILD_ROOT)/regs
 SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/regs/regs.f)) \
-         $(CURDIR)/tb_regs.sv
+         $(HARNESS) $(CURDIR)/tb_regs.sv
 
 .PHONY: test clean
 
@@ -12,6 +12,7 @@ test: $(BUILD)/V$(TB_TOP)
 	$(BUILD)/V$(TB_TOP) $(SIM_ARGS_COMMON)
 
 $(BUILD)/V$(TB_TOP): $(SRCS)
+	mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS_COMMON) --Mdir $(BUILD) $(ROOT)/rtl/lint/waivers.vlt $(CURDIR)/tb_regs.vlt $(SRCS)
 
 clean:
