@@ -2,7 +2,8 @@
 // bin by a read-modify-write, and after a transform the profile is scanned
 // once for the threshold crossings and for the strongest window of one guard
 // length. The scan reads two bins per step, the one entering the window and
-// the one leaving it.
+// the one leaving it. Two bins share a RAM word, so the profile fills one
+// macro width.
 module scv_ch_pdp
   import scv_pkg::*;
 #(
@@ -41,16 +42,19 @@ module scv_ch_pdp
   // two cycles after that
   localparam int unsigned READ_LAT = 3;
 
-  logic [ PDP_W-1:0] rdata;
-  logic              ram_en_q;
-  logic              ram_we_q;
-  logic [PDP_AW-1:0] ram_addr_q;
+  logic [ 2*PDP_W-1:0] word;
+  logic [   PDP_W-1:0] rdata;
+  logic [READ_LAT-2:0] half_pipe;
+  logic [ 2*PDP_W-1:0] write_word;
+  logic                ram_en_q;
+  logic                ram_we_q;
+  logic [  PDP_AW-1:0] ram_addr_q;
 
   // Read-modify-write
-  logic [READ_LAT:0] rmw_pipe;
-  logic [ PDP_W-1:0] rmw_power  [  READ_LAT];
-  logic [PDP_AW-1:0] rmw_addr   [READ_LAT+1];
-  logic              write_now;
+  logic [  READ_LAT:0] rmw_pipe;
+  logic [   PDP_W-1:0] rmw_power  [  READ_LAT];
+  logic [  PDP_AW-1:0] rmw_addr   [READ_LAT+1];
+  logic                write_now;
 
   assign write_now = rmw_pipe[READ_LAT];
 
@@ -62,6 +66,13 @@ module scv_ch_pdp
     end
   end
 
+  // Half of the word that each read asked for
+  always_ff @(posedge clk) begin
+    half_pipe <= {half_pipe[READ_LAT-3:0], ram_addr_q[0]};
+  end
+
+  assign rdata = half_pipe[READ_LAT-2] ? word[2*PDP_W-1:PDP_W] : word[PDP_W-1:0];
+
   always_ff @(posedge clk) begin
     rmw_power[0] <= power;
     rmw_addr[0]  <= power_index;
@@ -72,11 +83,23 @@ module scv_ch_pdp
       rmw_addr[i] <= rmw_addr[i-1];
     end
     if (rmw_pipe[READ_LAT-1]) begin
+      write_word <= word;
       if (fresh) begin
         write_value <= rmw_power[READ_LAT-1];
       end else begin
         write_value <= rdata - (rdata >> 2) + (rmw_power[READ_LAT-1] >> 2);
       end
+    end
+  end
+
+  logic [2*PDP_W-1:0] merged_word;
+
+  always_comb begin
+    merged_word = write_word;
+    if (rmw_addr[READ_LAT][0]) begin
+      merged_word[2*PDP_W-1:PDP_W] = write_value;
+    end else begin
+      merged_word[PDP_W-1:0] = write_value;
     end
   end
 
@@ -105,16 +128,23 @@ module scv_ch_pdp
     end
   end
 
+  // The merged word is registered here so the macro sees write data from a flop
+  logic [2*PDP_W-1:0] ram_wdata_q;
+
+  always_ff @(posedge clk) begin
+    ram_wdata_q <= merged_word;
+  end
+
   scv_ram_sp #(
-      .DEPTH(PDP_DEPTH),
-      .WIDTH(PDP_W)
+      .DEPTH(PDP_DEPTH / 2),
+      .WIDTH(2 * PDP_W)
   ) u_pdp (
       .clk  (clk),
       .en   (ram_en_q),
       .we   (ram_we_q),
-      .addr (ram_addr_q),
-      .wdata(write_value),
-      .rdata(rdata)
+      .addr (ram_addr_q[PDP_AW-1:1]),
+      .wdata(ram_wdata_q),
+      .rdata(word)
   );
 
   // Scan: threshold crossings and the strongest guard-length window

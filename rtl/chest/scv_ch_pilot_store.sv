@@ -114,42 +114,85 @@ module scv_ch_pilot_store
     end
   end
 
-  // RAM commands
-  logic               ram_en_q;
-  logic               ram_we_q;
-  logic [INDEX_W-1:0] ram_addr_q;
+  // RAM commands. Entries past the first 2048 go to a tail RAM of their own,
+  // so the 8K store fills three 2048-deep macros and a row of 256-deep ones
+  // instead of a second, nearly empty row of 2048-deep macros.
+  localparam int unsigned MAIN_DEPTH = (DEPTH > 2048) ? 2048 : DEPTH;
+  localparam int unsigned TAIL_DEPTH = DEPTH - MAIN_DEPTH;
+  localparam int unsigned MAIN_AW = (MAIN_DEPTH > 1) ? $clog2(MAIN_DEPTH) : 1;
+
+  logic                 next_en;
+  logic                 next_we;
+  logic   [INDEX_W-1:0] next_addr;
+  logic                 next_tail;
+  logic                 main_en_q;
+  logic                 tail_en_q;
+  logic                 ram_we_q;
+  logic   [MAIN_AW-1:0] ram_addr_q;
+  logic   [        1:0] tail_pipe;
+  entry_t               main_rdata;
+  entry_t               tail_rdata;
+
+  always_comb begin
+    next_en   = read_valid || update_pipe[0] || (update_pipe[UPDATE_LAT-1] && write_needed_q);
+    next_we   = !read_valid && !update_pipe[0] && update_pipe[UPDATE_LAT-1] && write_needed_q;
+    next_addr = write_index_q;
+    if (read_valid) begin
+      next_addr = read_index;
+    end else if (update_pipe[0]) begin
+      next_addr = update_index_q;
+    end
+    next_tail = (TAIL_DEPTH != 0) && (32'(next_addr) >= MAIN_DEPTH);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_en_q <= 1'b0;
-      ram_we_q <= 1'b0;
+      main_en_q <= 1'b0;
+      tail_en_q <= 1'b0;
+      ram_we_q  <= 1'b0;
     end else begin
-      ram_en_q <= read_valid || update_pipe[0] || (update_pipe[UPDATE_LAT-1] && write_needed_q);
-      ram_we_q <= !read_valid && !update_pipe[0] && update_pipe[UPDATE_LAT-1] && write_needed_q;
+      main_en_q <= next_en && !next_tail;
+      tail_en_q <= next_en && next_tail;
+      ram_we_q  <= next_we;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid) begin
-      ram_addr_q <= read_index;
-    end else if (update_pipe[0]) begin
-      ram_addr_q <= update_index_q;
-    end else begin
-      ram_addr_q <= write_index_q;
-    end
+    ram_addr_q <= MAIN_AW'(next_tail ? next_addr - INDEX_W'(MAIN_DEPTH) : next_addr);
+    tail_pipe  <= {tail_pipe[0], tail_en_q};
   end
 
   scv_ram_sp #(
-      .DEPTH(DEPTH),
+      .DEPTH(MAIN_DEPTH),
       .WIDTH(ENTRY_W)
   ) u_store (
       .clk  (clk),
-      .en   (ram_en_q),
+      .en   (main_en_q),
       .we   (ram_we_q),
       .addr (ram_addr_q),
       .wdata(write_entry_q),
-      .rdata(ram_rdata)
+      .rdata(main_rdata)
   );
+
+  if (TAIL_DEPTH != 0) begin : g_tail
+    localparam int unsigned TAIL_AW = (TAIL_DEPTH > 1) ? $clog2(TAIL_DEPTH) : 1;
+
+    scv_ram_sp #(
+        .DEPTH(TAIL_DEPTH),
+        .WIDTH(ENTRY_W)
+    ) u_tail (
+        .clk  (clk),
+        .en   (tail_en_q),
+        .we   (ram_we_q),
+        .addr (TAIL_AW'(ram_addr_q)),
+        .wdata(write_entry_q),
+        .rdata(tail_rdata)
+    );
+  end else begin : g_no_tail
+    assign tail_rdata = '0;
+  end
+
+  assign ram_rdata   = tail_pipe[1] ? tail_rdata : main_rdata;
 
   assign update_done = update_pipe[UPDATE_LAT-1];
 
