@@ -2,9 +2,9 @@
 // grid of one branch is written to the FFT aux buffer, transformed back, and
 // its power is averaged into a power-delay profile. A scan of the profile
 // gives the first path, the delay spread and the window target. Delays are
-// read from an interval that starts (N/3 - guard) before the symbol's own
-// window position, so an echo up to the guard length is always taken as a
-// post-echo.
+// read from an interval that starts N/12 before the symbol's own window
+// position and reaches N/4 after it, so every echo up to N/4 late, which
+// covers the guard at every guard length, is taken as a post-echo.
 module scv_ch_cir
   import scv_pkg::*;
 #(
@@ -113,18 +113,21 @@ module scv_ch_cir
   assign aux_req       = req_q;
   assign grid_pop      = (state == CIR_CAPTURE) && !grid_empty && !req_valid_q;
 
-  // The interval covers delays from -(M - 1.5 guard) to +1.5 guard bins, so it
-  // starts at bin 1.5 guard modulo M and PDP index i is delay i - pre_bins.
-  // The interval follows the symbol's own window offset, so it moves with
-  // the window and a path that drifts far from the acquisition frame stays
-  // inside it. Results are then shifted back into that frame.
+  // The interval covers delays from -M/4 to +3M/4 bins (-N/12 to +N/4
+  // samples), and PDP index i is delay i - pre_bins. At guard 1/4 the part
+  // after the window start is exactly the guard. At shorter guards we keep the
+  // extra span after the start too, so an echo longer than the guard reads as
+  // a late path and not as a pre-echo 600 samples early. The interval follows
+  // the symbol's own window offset, so it moves with the window and a path
+  // that drifts far from the acquisition frame stays inside it. Results are
+  // then shifted back into that frame.
   logic [BIN_W-1:0] interval_start;
   logic [BIN_W-1:0] pre_bins;
   logic signed [WIN_OFS_W-1:0] cir_offset;
   logic signed [WIN_OFS_W-1:0] pdp_offset;
   logic [BIN_W-1:0] offset_bins;
-  assign interval_start = window_bins + offset_bins;
-  assign pre_bins       = size - window_bins;
+  assign pre_bins       = size >> 2;
+  assign interval_start = offset_bins - pre_bins;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -442,7 +445,8 @@ module scv_ch_cir
               target_bins <= (BIN_W + 1)'(first_bin) - (BIN_W + 1)'(pre_bins)
                            - (BIN_W + 1)'((window_bins - (last_bin - first_bin)) >> 1);
             end else begin
-              target_bins <= (BIN_W + 1)'(best_end) + 1'b1 - (BIN_W + 1)'(size);
+              target_bins <= (BIN_W + 1)'(best_end) + 1'b1 - (BIN_W + 1)'(window_bins)
+                           - (BIN_W + 1)'(pre_bins);
             end
           end else if (result_step == 2'd1) begin
             if (to_samples((BIN_W + 1)'(spread_bins)) > WIN_OFS_W'({SPREAD_W{1'b1}})) begin

@@ -27,10 +27,9 @@ SCENARIOS = {
     # Small build, 8K map of 16 carriers: one path, the impulse response only
     # has to run, its figures are not checked
     "small": dict(delays=[0], gains=([1.0], [0.8]), fi_set=None, mode="8k_small"),
-    # Echo beyond a 1/32 guard: it folds into the pre-echo side of the
-    # interval, so only the window placement on the main path is checked
-    "long": dict(delays=[0, 110], gains=([1.0, 0.5], [0.8, -0.4j]), fi_set=None, guard=0,
-                 centred=False),
+    # Echo beyond a 1/32 guard: it reads as a late path, so the spread and
+    # the centring are checked, and the window only has to hold the main path
+    "long": dict(delays=[0, 110], gains=([1.0, 0.5], [0.8, -0.4j]), fi_set=None, guard=0),
 }
 GUARD_1_4 = 3
 
@@ -143,10 +142,11 @@ def main():
     delays = scenario["delays"]
     channels = [multipath(cm, delays, g) for g in scenario["gains"]]
     spread = max(delays) - min(delays)
-    # Chest reads delays from -(N/3 - guard) to +guard, folding the rest
+    # Chest reads delays from -N/12 to +N/4, folding the rest
     guard = (1 << cm.log2) >> (5 - scenario.get("guard", GUARD_1_4))
     period = (1 << cm.log2) / 3
-    folded = [d - period if d >= guard else d for d in delays]
+    late = (1 << cm.log2) / 4
+    folded = [d - period if d >= late else (d + period if d < late - period else d) for d in delays]
     centre = (min(folded) + max(folded)) / 2
     auto_set = scenario["fi_set"]
     guard_code = scenario.get("guard", GUARD_1_4)
@@ -238,7 +238,7 @@ def main():
         guard = (1 << cm.log2) >> (5 - guard_code)
         if args.scenario == "long":
             # Anywhere in the span that keeps the main path free of the previous symbol
-            f.write(f"-1 {-guard // 2} {guard // 2} -1 0\n")
+            f.write(f"{spread} {-guard // 2} {guard // 2} -1 1\n")
         elif auto_set is None:
             f.write("-1 0 100000 -1 0\n")
         else:
