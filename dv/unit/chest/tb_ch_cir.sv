@@ -134,7 +134,8 @@ module tb_ch_cir;
     capture_start = 1'b0;
     grid_valid    = 1'b0;
     grid_h        = '0;
-    @(posedge rst_n);
+    // Reset is high for a moment at time zero, so wait for its release later
+    wait ($time > 0 && rst_n === 1'b1);
     @(posedge clk);
 
     capture_start <= 1'b1;

@@ -630,7 +630,8 @@ module tb_chest;
     vif.cir_done = 1'b0;
     vif.cir_exponent = '0;
     // Four symbols leave before the flush (200 to 203)
-    @(posedge rst_n);
+    // Reset is high for a moment at time zero, so wait for its release later
+    wait ($time > 0 && rst_n === 1'b1);
 
     fork
       aux.run();

@@ -135,6 +135,7 @@ package fd_chain_tb_pkg;
       cfg.data_cells_2k  = CARRIER_W'(SYM_PERM_2K);
       cfg.data_cells_8k  = CARRIER_W'(SYM_PERM_8K);
       cfg.fi_set         = 2'd3;
+      cfg.noise_shift    = 4'd3;
       cfg.afc_kp         = 4'd4;
       cfg.afc_ki         = 4'd8;
       cfg.tim_kp         = 4'd4;
@@ -158,7 +159,7 @@ package fd_chain_tb_pkg;
       vif.hp_ready         = 1'b0;
       vif.lp_ready         = 1'b0;
       vif.mon_ready        = 1'b1;
-      @(posedge vif.rst_n);
+      wait ($time > 0 && vif.rst_n === 1'b1);
       repeat (4) @(negedge vif.clk);
     endtask
 
@@ -530,6 +531,7 @@ module tb_fd_chain;
   ) u_eq (
       .clk              (clk),
       .rst_n            (vif.rst_n),
+      .cfg              (vif.cfg),
       .in_valid         (ch_cell_valid),
       .in_ready         (ch_cell_ready),
       .in_cell          (ch_cell),
