@@ -202,9 +202,12 @@ have moved since acquisition do not alias.
 The CIR is formed from the temporally interpolated grid of one branch, before
 frequency interpolation, so every delay up to Tu/3 stays visible whichever set
 is active. Because the grid repeats the CIR every N/3 samples, chest reads
-delays in an interval of N/3 that starts ahead of the plateau edge reported by
-presync by the span left beyond the guard, and treats delays before the edge as
-negative. From the averaged power-delay profile it derives the first path, the
+delays in an interval of N/3 that starts N/12 before the symbol's window start
+and reaches N/4 after it. At guard 1/4 the late part is exactly the guard, and
+at shorter guards it is longer, so an echo beyond the guard reads as a late
+path and not as a pre-echo. The plan anchors this interval on the plateau edge
+that presync reports. Chest still anchors it on the window start, and the
+plateau edge has no load yet. From the averaged power-delay profile it derives the first path, the
 delay spread and an absolute window target, which ctrl approaches one bounded
 step per symbol.
 

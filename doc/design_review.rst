@@ -168,3 +168,14 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - every chest RAM takes its commands and write data from flops
      - ``unit-chest``. ``make synth`` was not run again after the change
+   * - L3
+     - 2K guard 1/32 with a -6 dB echo 96 samples late: the CIR interval
+       reaches only one guard after the window start, the echo reads as a
+       pre-echo 587 samples early, and the interpolator is centred between the
+       two so that set 3 misses the main path (MER about 2 dB)
+     - serious
+     - the interval runs from N/12 before the window start to N/4 after it,
+       which leaves guard 1/4 unchanged
+     - ``unit-chest`` (110-sample echo at guard 1/32 measured as a late path
+       with the centred estimate). The top-level case ``echo_long_2k_g32`` was
+       not run on this change

@@ -181,15 +181,17 @@ Window placement
 After each symbol chest transforms the temporally interpolated pilot grid of
 one branch (branches alternate) into an impulse response of N/3 samples and
 averages its power over symbols. Because the grid repeats the response every
-N/3 samples, delays are read in an interval of that length which reaches one
-guard length after the symbol's window start and N/3 minus one guard before
-it. A path counts when its averaged power is at least 1/32 of the strongest
-(-15 dB). The spread is the distance from the first to the last counted path.
+N/3 samples, delays are read in an interval of that length, from N/12 before
+the symbol's window start to N/4 after it (-171 to +512 samples in 2K). A path
+later than N/4 or earlier than N/12 is read one period off, as an early or a
+late path. A path counts when its averaged power is at least 1/32 of the
+strongest (-15 dB). The spread is the distance from the first to the last
+counted path.
 
 When the counted paths span at most one guard length, the window target puts
 them in the middle of the guard, so the window starts (guard - spread)/2
 samples before the first path. When they span more than the guard (an echo
-longer than the guard, for example 110 samples at 2K guard 1/32), no position
+longer than the guard, for example 96 samples at 2K guard 1/32), no position
 is free of intersymbol interference, and the target starts the window at the
 start of the guard-length span that holds the most profile energy. Paths
 outside that span then act as interference. For such a channel the
