@@ -203,6 +203,18 @@ with its read side lagging by the half-length of the frequency interpolator. A
 short FIFO holds the cells of m until the read side has passed their address,
 because m and m-3 share a slot.
 
+Every RAM in chest (data delay, pilot store and power-delay profile) takes its
+enable, write enable, address and write data from flops, so the same-slot
+compare and the address multiplexers end in a register one cycle before the
+macro pins. In the pilot store this places the interpolation read, the update
+read and the write of the previous beat's update in cycles 1, 2 and 3 of each
+four-cycle beat. While a symbol is written into the delay, chest keeps the
+index of its last data cell, and the cell read out at that index carries
+``last_data``, so the demapper knows that the symbol's data has ended without
+waiting for the next symbol. After a flush ctrl starts every deliverable
+symbol with a restart. A deliverable symbol without one that arrives while a
+restart is pending was framed before the flush, so chest skips it whole.
+
 Temporal interpolation is linear between the two pilots around each carrier of
 the every-third-carrier grid, with one-sided use of a single pilot right after
 acquisition. A symbol whose tag starts a new pilot-store fill (after
@@ -218,9 +230,12 @@ have moved since acquisition do not alias.
 The CIR is formed from the temporally interpolated grid of one branch, before
 frequency interpolation, so every delay up to Tu/3 stays visible whichever set
 is active. Because the grid repeats the CIR every N/3 samples, chest reads
-delays in an interval of N/3 that starts ahead of the plateau edge reported by
-presync by the span left beyond the guard, and treats delays before the edge as
-negative. From the averaged power-delay profile it derives the first path, the
+delays in an interval of N/3 that starts N/12 before the symbol's window start
+and reaches N/4 after it. At guard 1/4 the late part is exactly the guard, and
+at shorter guards it is longer, so an echo beyond the guard reads as a late
+path and not as a pre-echo. The plan anchors this interval on the plateau edge
+that presync reports. Chest still anchors it on the window start, and the
+plateau edge has no load yet. From the averaged power-delay profile it derives the first path, the
 delay spread and an absolute window target, which ctrl approaches one bounded
 step per symbol.
 
