@@ -21,14 +21,14 @@ def jakes(length, doppler_hz, rng, sinusoids=16):
     return out / np.sqrt(sinusoids)
 
 
-def envelope(length, fades, path, branch):
-    """Amplitude of one path over the transmit grid: 1, and 0 inside each of its fades.
+def envelope(n, fades, path, branch=None):
+    """Amplitude of one path at samples n of the transmit grid: 1, and 0 inside each of its fades.
 
     A fade is {"path", "start", "stop", "ramp"} in samples of the 2x transmit
     grid, with an optional "branch". The edges are raised-cosine ramps.
     """
-    out = np.ones(length)
-    n = np.arange(length)
+    n = np.asarray(n, dtype=float)
+    out = np.ones(len(n))
     for fade in fades:
         if fade["path"] != path or fade.get("branch", branch) != branch:
             continue
@@ -91,7 +91,7 @@ def apply(tx, spec, rng, branches=2):
             else:
                 amplitude = np.exp(2j * np.pi * rng.uniform()) if len(paths) > 1 else 1.0
             if fades:
-                amplitude = amplitude * envelope(len(tx), fades, index, b)
+                amplitude = amplitude * envelope(np.arange(len(tx)), fades, index, b)
             faded += np.sqrt(power) * amplitude * dsp.delay(tx, 2 * tau)
         y = dsp.interpolate(faded, positions) if (eps or d0 != int(d0)) else dsp.delay(faded, 2 * d0)[:samples]
         if len(y) < samples:

@@ -41,7 +41,8 @@ class Expected:
         fi_set = None if self.config.get("fi_auto", 0) else self.config.get("fi_set", 3)
         self.receiver = rx.Receiver(pre, self.genie, self.segments, self.starts, self.tables,
                                     [t["cells"] for t in self.tx], fi_set=fi_set,
-                                    notch_cw=bool(self.config.get("notch_enable", 1)))
+                                    notch_cw=bool(self.config.get("notch_enable", 1)),
+                                    fades=self.case["channel"].get("fades", ()))
         self.offsets = [np.zeros(seg.symbols) for seg in self.segments]
         self.results = self.receiver.run(self.offsets)
 

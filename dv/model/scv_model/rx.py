@@ -3,6 +3,7 @@
 import numpy as np
 
 from . import dsp
+from .channel import envelope
 from . import params as P
 from .interleave import deinterleave, split_streams
 from .mapping import mer_db, soft_values
@@ -122,7 +123,7 @@ class Receiver:
     """
 
     def __init__(self, pre, genie, segments, starts, tables, tx_cells, fi_set=3, genie_channel=False,
-                 notch_cw=True):
+                 notch_cw=True, fades=()):
         samples, self.branches = pre.shape
         n = np.arange(samples)
         y = pre / genie["scale"]
@@ -150,11 +151,26 @@ class Receiver:
         self.centre_shift = [0.0] * len(segments)
         # per-symbol interpolator sets of a segment, found from the block's cells
         self.fi_choice = {}
+        self.fades = list(fades)
 
     def base(self, index):
         """Start of the centred window of symbol 0, in OFDM samples from the segment start."""
         seg = self.segments[index]
         return seg.Ng + (self.tau_max - seg.Ng + self.tau_min) / 2
+
+    def path_span(self, index):
+        """First and last path present in the middle of every symbol of a segment."""
+        seg = self.segments[index]
+        delays = self.genie["path_delays"]
+        S = seg.symbols
+        if not self.fades:
+            return np.full(S, delays.min()), np.full(S, delays.max())
+        middle = self.starts[index] + 2 * (np.arange(S) * (seg.N + seg.Ng) + seg.Ng + seg.N / 2)
+        present = np.stack([envelope(middle, self.fades, p) > 0.5 for p in range(len(delays))], axis=1)
+        present[~present.any(axis=1)] = True
+        first = np.array([delays[row].min() for row in present])
+        last = np.array([delays[row].max() for row in present])
+        return first, last
 
     def stream(self, index, frac):
         """The segment resampled at the transmit instants shifted by frac."""
@@ -204,8 +220,9 @@ class Receiver:
         cells = self.tx_cells[index]
         cmap = self.tables.maps[seg.mode]
         N, K, S = seg.N, seg.K, seg.symbols
-        centre = (self.tau_max + self.tau_min) / 2 - (self.base(index) - seg.Ng) + self.centre_shift[index]
-        span = (self.tau_max - self.tau_min) + 1
+        first, last = self.path_span(index)
+        centres = (first + last) / 2 - (self.base(index) - seg.Ng) + self.centre_shift[index]
+        spans = last - first + 1
         H = np.empty_like(Y)
         noise = np.empty((self.branches, K))
         data_mask = np.stack([cmap.data[seg.phase(s)] for s in range(S)])
@@ -218,18 +235,15 @@ class Receiver:
                     sp = cmap.sp[seg.phase(s)]
                     pilots[s, sp] = Y[b, s, sp] / cmap.pilot_value[sp]
                 grid = temporal_interpolate(pilots, cmap, seg.sp_start, restarts)
-                if self.fi_set is None:
-                    need = span / (N / 3.0) * 1.25
-                    beta = next((w for w in FI_BANDWIDTH if w >= need), 1.0)
-                else:
-                    beta = FI_BANDWIDTH[self.fi_set]
                 choice = self.fi_choice.get(index)
-                if choice is None:
-                    H[b] = frequency_interpolate(grid, K, N, centre, beta)
-                else:
-                    for chosen in np.unique(choice):
-                        rows = choice == chosen
-                        H[b][rows] = frequency_interpolate(grid[rows], K, N, centre, FI_BANDWIDTH[chosen])
+                if choice is None and self.fi_set is None:
+                    need = spans / (N / 3.0) * 1.25
+                    choice = np.array([next((i for i, w in enumerate(FI_BANDWIDTH) if w >= x), 3) for x in need])
+                elif choice is None:
+                    choice = np.full(S, self.fi_set)
+                for chosen, centre in set(zip(choice, centres)):
+                    rows = (choice == chosen) & (centres == centre)
+                    H[b][rows] = frequency_interpolate(grid[rows], K, N, centre, FI_BANDWIDTH[chosen])
             residual = np.abs(Y[b] - H[b] * cells) ** 2
             residual = np.where(data_mask, residual, 0.0)
             per_carrier = residual.sum(axis=0) / np.maximum(data_mask.sum(axis=0), 1)
