@@ -17,7 +17,7 @@ MODEL_ENV   := PYTHONPATH=$(ROOT)/dv/model
 TESTS := $(shell sed -e 's/\#.*//' $(TB_DIR)/tests.txt | awk 'NF {print $$1}')
 
 TB_SOURCES := $(TB_DIR)/scv_tb_if.sv $(TB_DIR)/scv_tb_pkg.sv $(TB_DIR)/scv_tb_top.sv
-TB_INCLUDES := $(TB_DIR)/scv_tb_chan.svh
+TB_INCLUDES := $(TB_DIR)/scv_tb_chan.svh $(TB_DIR)/scv_tb_sync.svh
 
 DUT_SOURCES := -f rtl/scv_demod.f
 DUT_DEPS    := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.svh)
@@ -88,3 +88,5 @@ result-%:
 
 clean:
 	rm -rf $(TOP_BUILD)
+
+include $(TB_DIR)/sync.mk
