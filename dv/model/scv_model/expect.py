@@ -42,7 +42,8 @@ class Expected:
         self.receiver = rx.Receiver(pre, self.genie, self.segments, self.starts, self.tables,
                                     [t["cells"] for t in self.tx], fi_set=fi_set,
                                     notch_cw=bool(self.config.get("notch_enable", 1)),
-                                    fades=self.case["channel"].get("fades", ()))
+                                    fades=self.case["channel"].get("fades", ()),
+                                    noise_shift=self.config.get("noise_shift", 3))
         self.offsets = [np.zeros(seg.symbols) for seg in self.segments]
         self.results = self.receiver.run(self.offsets)
 
@@ -54,7 +55,7 @@ class Expected:
 
         def score(offset):
             Y = self.receiver.spectrum(index, s, offset)
-            x, _ = rx.combine(Y, result.H[:, s], result.noise)
+            x, _ = rx.combine(Y, result.H[:, s], result.weights[s])
             return mer_against(cells, x[carriers])
 
         if guess is None:

@@ -6,15 +6,16 @@ from . import dsp
 from .channel import envelope
 from . import params as P
 from .interleave import deinterleave, split_streams
-from .mapping import mer_db, soft_values
+from .mapping import mer_db, nearest_point, soft_values
 
 LPF_PASS_HZ = 3.85e6
 LPF_STOP_HZ = 4.15e6
 INTERP_HALF = 12
 BLANK_MARGIN = 2
 
-# carriers whose own noise estimate exceeds the mean by this factor keep their own
-NOISY_CARRIER = 3.0
+# The block's noise levels start at one cell LSB squared (2^-9 units), which a
+# pilot measured against the estimate it made itself can reach
+LEVEL_FLOOR = 2.0 ** -18
 
 # passband of frequency set 0..3 as a fraction of the pilot grid's delay span
 FI_BANDWIDTH = (0.125, 0.25, 0.5, 1.0)
@@ -123,7 +124,7 @@ class Receiver:
     """
 
     def __init__(self, pre, genie, segments, starts, tables, tx_cells, fi_set=3, genie_channel=False,
-                 notch_cw=True, fades=()):
+                 notch_cw=True, fades=(), noise_shift=3):
         samples, self.branches = pre.shape
         n = np.arange(samples)
         y = pre / genie["scale"]
@@ -152,6 +153,7 @@ class Receiver:
         # per-symbol interpolator sets of a segment, found from the block's cells
         self.fi_choice = {}
         self.fades = list(fades)
+        self.noise_shift = noise_shift
 
     def base(self, index):
         """Start of the centred window of symbol 0, in OFDM samples from the segment start."""
@@ -224,7 +226,6 @@ class Receiver:
         centres = (first + last) / 2 - (self.base(index) - seg.Ng) + self.centre_shift[index]
         spans = last - first + 1
         H = np.empty_like(Y)
-        noise = np.empty((self.branches, K))
         data_mask = np.stack([cmap.data[seg.phase(s)] for s in range(S)])
         for b in range(self.branches):
             if self.genie_channel:
@@ -244,18 +245,8 @@ class Receiver:
                 for chosen, centre in set(zip(choice, centres)):
                     rows = (choice == chosen) & (centres == centre)
                     H[b][rows] = frequency_interpolate(grid[rows], K, N, centre, FI_BANDWIDTH[chosen])
-            residual = np.abs(Y[b] - H[b] * cells) ** 2
-            residual = np.where(data_mask, residual, 0.0)
-            per_carrier = residual.sum(axis=0) / np.maximum(data_mask.sum(axis=0), 1)
-            # the branch mean leaves out carriers far above the median, so that
-            # one interferer does not raise the noise of every carrier
-            counted = data_mask.sum(axis=0) > 0
-            typical = per_carrier <= NOISY_CARRIER * np.median(per_carrier[counted])
-            keep = counted & typical
-            mean = residual[:, keep].sum() / data_mask[:, keep].sum()
-            noise[b] = np.where(per_carrier > NOISY_CARRIER * mean, per_carrier, mean)
 
-        x, combined = combine(Y, H, noise)
+        x, combined, weights = self.track_noise(seg, cmap, Y, H, data_mask, restarts)
         csi = np.empty((S, K), dtype=np.int64)
         mer = np.empty(S)
         tps = np.full(S, -1, dtype=np.int64)
@@ -271,15 +262,42 @@ class Receiver:
 
         result = SegmentResult(seg, cmap, self.tables.bitperm)
         result.Y, result.H, result.x, result.csi, result.mer, result.tps = Y, H, x, csi, mer, tps
-        result.noise = noise
+        result.weights = weights
         return result
 
+    def track_noise(self, seg, cmap, Y, H, data_mask, restarts):
+        """Per-carrier, per-branch noise states in the log domain, and the combining they give.
 
-def combine(Y, H, noise):
-    """Maximal-ratio combining over the branch axis (first axis)."""
-    weight = noise.reshape(noise.shape[0], *([1] * (Y.ndim - 2)), noise.shape[-1])
-    combined = np.sum(np.abs(H) ** 2 / weight, axis=0)
-    x = np.sum(np.conj(H) * Y / weight, axis=0) / np.maximum(combined, 1e-30)
+        A symbol is combined with the states left by the one before it, then its
+        residuals against the decisions move the states by 2^-noise_shift of the
+        log2 difference. A restart symbol takes its own levels and equal weights.
+        """
+        B, S, K = Y.shape
+        x = np.empty((S, K), dtype=complex)
+        combined = np.empty((S, K))
+        weights = np.empty((S, B, K))
+        pilot_value = np.where(cmap.cp, cmap.pilot_value, 0.0)
+        state = None
+        for s in range(S):
+            fresh = state is None or s in restarts
+            weight = np.ones((B, K)) if fresh else 2.0 ** -state
+            weights[s] = weight
+            combined[s] = np.sum(np.abs(H[:, s]) ** 2 * weight, axis=0)
+            x[s] = np.sum(np.conj(H[:, s]) * Y[:, s] * weight, axis=0) / np.maximum(combined[s], 1e-30)
+            sp = cmap.sp[seg.phase(s)]
+            reference = np.where(sp, cmap.pilot_value, pilot_value).astype(complex)
+            data = data_mask[s]
+            reference[data] = nearest_point(x[s, data], seg.constel, seg.alpha)
+            reference[cmap.tps] = np.where(x[s, cmap.tps].real < 0, -1.0, 1.0)
+            level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2, LEVEL_FLOOR))
+            state = level if fresh else state + (level - state) / 2.0 ** self.noise_shift
+        return x, combined, weights
+
+
+def combine(Y, H, weight):
+    """Maximal-ratio combining over the branch axis (first axis) with per-carrier branch weights."""
+    combined = np.sum(np.abs(H) ** 2 * weight, axis=0)
+    x = np.sum(np.conj(H) * Y * weight, axis=0) / np.maximum(combined, 1e-30)
     return x, combined
 
 
