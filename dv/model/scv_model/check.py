@@ -107,8 +107,9 @@ class Checker:
         return self.cache[key]
 
     def running_mean(self, txs):
-        """Symbols whose CSI uses a running mean: the first one and each one after a restart."""
-        skip = ({min(txs)} if txs else set()) | (self.restarts & txs)
+        """Symbols whose CSI uses a running mean: the first two and the two from each restart."""
+        starts = ({min(txs)} if txs else set()) | (self.restarts & txs)
+        skip = (starts | {tx + 1 for tx in starts}) & txs
         return skip if len(skip) < len(txs) else set()
 
     # tuner model

@@ -252,8 +252,9 @@ class Receiver:
         tps = np.full(S, -1, dtype=np.int64)
         for s in range(S):
             data = data_mask[s]
-            reference = data_mask[s - 1] if s > 0 else data
-            mean = combined[s - 1 if s > 0 else s][reference].mean()
+            # a restart and the symbol after it are scaled by their own mean
+            own = s == 0 or s in restarts or s - 1 in restarts
+            mean = combined[s][data].mean() if own else combined[s - 1][data_mask[s - 1]].mean()
             csi[s] = np.clip(np.floor(combined[s] * 64.0 / mean + 0.5), 0, 255)
             mer[s] = mer_db(x[s, data], seg.constel, seg.alpha)
             if s > 0:
