@@ -11,7 +11,7 @@ import time
 
 import numpy as np
 
-from . import cases, cases_sync, fileio
+from . import cases, cases_sync, fileio, tuner
 from . import params as P
 from .check import Checker, occurrences
 
@@ -22,6 +22,25 @@ AGC_SATURATED = 3 << 12
 NOTCH_SHIFT = (14, 17)
 IRQ_LOSS = 1 << 1
 IRQ_LOCK = 1 << 0
+TRACE_POLL = 1024
+
+
+@contextlib.contextmanager
+def genie_lo(folder):
+    """Remove a stepping or drifting LO error from the model receiver's input.
+
+    The model receiver knows one constant frequency offset, so for cases with
+    an LO error it is given the samples without that error, as a genie.
+    """
+    lo = fileio.load_model(os.path.join(folder, "model.npz"))[0]["channel"].get("lo")
+    undo = tuner.undo
+    if lo:
+        tuner.undo = lambda *args: tuner.lo_error(undo(*args), dict(lo, step=-lo.get("step", 0.0),
+                                                                     drift=-lo.get("drift", 0.0)))
+    try:
+        yield
+    finally:
+        tuner.undo = undo
 
 
 class Trial:
@@ -40,7 +59,7 @@ class Trial:
     def load(self):
         self.checker = Checker(self.folder)
         buffer = io.StringIO()
-        with contextlib.redirect_stdout(buffer):
+        with contextlib.redirect_stdout(buffer), genie_lo(self.folder):
             self.report = self.checker.run()
             self.report.print(self.folder)
         with open(os.path.join(self.folder, "check.log"), "w") as handle:
@@ -130,6 +149,8 @@ class Trial:
             self.check_notch()
         if self.checks.get("loss"):
             self.check_loss(valid)
+        if self.checks.get("adc_held"):
+            self.check_adc_held(valid)
         return not self.problems
 
     def check_slip(self, valid):
@@ -195,6 +216,34 @@ class Trial:
             if took > relock_bound:
                 self.problem(f"relock after {took / self.period(1):.2f} symbols, bound "
                              f"{relock_bound / self.period(1):.1f}")
+
+    def check_adc_held(self, valid):
+        """ADC domain held in reset past the starvation timeout, then released."""
+        run = self.model.run
+        start = self.sample_cycle(run["reset_adc_at"])
+        end = self.sample_cycle(run["reset_adc_at"] + run["reset_len"])
+        starve = self.model.config["starve"] * 64
+        period = self.period(0)
+        window = self.model.config.get("loss", 4)
+        relock_bound = 2 * cases_sync.ACQ_LIMIT * period + window * period
+        raised = [cycle for cycle, _, irq in self.trace if irq & IRQ_LOSS and cycle >= start]
+        if not raised:
+            self.problem("IRQ_STATUS.LOSS never set while the ADC domain was held in reset")
+        else:
+            took = raised[0] - start
+            self.notes.append(f"loss {took} cycles after the ADC reset began (starvation timeout {starve}, "
+                              f"trace polled every {TRACE_POLL} cycles)")
+            if took > starve + TRACE_POLL:
+                self.problem(f"loss {took} cycles after the reset began, bound {starve} + {TRACE_POLL}")
+        after = [cycle for _, _, cycle, _ in valid if cycle > end]
+        if not after:
+            self.problem("no valid symbol after the ADC reset")
+        else:
+            took = after[0] - end
+            self.notes.append(f"relock {took / period:.2f} symbols after the reset ended "
+                              f"(bound {relock_bound / period:.0f})")
+            if took > relock_bound:
+                self.problem(f"relock after {took / period:.2f} symbols, bound {relock_bound / period:.0f}")
 
     def line(self, seed):
         chan = self.model.case["channel"]

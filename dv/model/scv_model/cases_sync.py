@@ -4,6 +4,8 @@ import copy
 
 from .cases import CASES, QAM16, case, segment
 
+SPACING_2K = 64e6 / 7 / 2048
+
 # Symbol periods within which the first valid soft bits must leave (2K blind)
 ACQ_LIMIT = 14
 
@@ -55,6 +57,15 @@ SYNC_CASES = {
         case([segment("8k", "g4", QAM16, 16)], {"freq_offset": 64.2, "sco_ppm": 117.0}, min_symbols=2),
         {"rows": SOFT_ROWS}),
 
+    # a frequency step of 0.2 carrier and a drift of 0.5 carrier per 100,000
+    # samples (about 20 symbols), both from symbol 18 while tracking
+    "sync_freq_step_2k": timed(
+        case([segment("2k", "g4", QAM16, 26)], {"lo": {"at": 18 * 5120, "step": 0.2, "spacing_hz": SPACING_2K}}),
+        {"rows": CLEAN_ROWS + ("drop flags",)}),
+    "sync_freq_drift_2k": timed(
+        case([segment("2k", "g4", QAM16, 26)], {"lo": {"at": 18 * 5120, "drift": 0.5, "spacing_hz": SPACING_2K}}),
+        {"rows": CLEAN_ROWS + ("drop flags",)}),
+
     # tuner AFC: the testbench tuner retunes 20,000 samples after a new word,
     # inside TUNER_SETTLE (460 x 1024 cycles, about four symbols), which the
     # sequencer bound adds to the acquisition limit
@@ -69,6 +80,13 @@ SYNC_CASES = {
         case([segment("2k", "g4", QAM16, 20)], {"impulse": {"length": 20, "level_db": 20.0, "period": 5120}},
              min_symbols=1),
         {"rows": ("files", "tuner", "HP whole symbols", "HP order", "LP idle"), "acq_limit": 2 * ACQ_LIMIT}),
+
+    # ADC domain held in reset past the starvation timeout in mid-traffic
+    "sync_adc_held_2k": timed(
+        case([segment("2k", "g4", QAM16, 32)], min_symbols=4),
+        {"rows": ("files", "tuner", "HP whole symbols", "HP order", "HP soft values", "HP BER", "LP idle"),
+         "adc_held": 1},
+        reset_adc_at=14 * 5120 + 2333, reset_len=4000),
 
     # use case 3, bad input: BER within twice the clean figure of the same seed
     "bad_impulse_2k": from_model("impulse_2k", {"rows": SOFT_ROWS + ("HP BER against clean",),

@@ -14,7 +14,7 @@ from .mapping import round_half_away
 from .tables import Tables
 from .tx import Segment, signal_power, transmit
 
-IMPAIRMENTS = ("impulse", "cw", "adjacent", "level_db", "iq")
+IMPAIRMENTS = ("impulse", "cw", "adjacent", "level_db", "iq", "lo")
 BER_SKIP = 4
 
 
@@ -85,7 +85,7 @@ def synthesize(case, seed):
     arrival = len(wave) + 2 * spec.get("delay", 0.0)
     spec["samples"] = int(arrival * (1 + spec.get("sco_ppm", 0.0) * 1e-6)) - 64
     rf, genie = channel.apply(wave, spec, rng)
-    rf = tuner.iq_imbalance(rf, spec.get("iq"))
+    rf = tuner.front_end(rf, spec)
     rf = round_half_away(rf.real) + 1j * round_half_away(rf.imag)
     return rf, genie, tx, starts, segments, tables, spec
 

@@ -62,3 +62,25 @@ def iq_imbalance(rf, iq):
         i, q = rf[:, b].real, rf[:, b].imag
         out[:, b] = i + 1j * gain * (q * np.cos(phase) - i * np.sin(phase))
     return out
+
+
+def lo_error(rf, lo):
+    """Local-oscillator error that steps or drifts during a case.
+
+    From ADC sample lo["at"] on, the spectrum moves up by lo["step"] carrier
+    spacings at once and by lo["drift"] carrier spacings per 100,000 samples.
+    lo["spacing_hz"] is the carrier spacing of the mode.
+    """
+    if not lo:
+        return rf
+    n = np.arange(rf.shape[0], dtype=float)
+    since = np.maximum(n - lo["at"], 0.0)
+    step_hz = lo.get("step", 0.0) * lo["spacing_hz"]
+    drift_hz = lo.get("drift", 0.0) * lo["spacing_hz"] / 1e5
+    turns = (step_hz * since + 0.5 * drift_hz * since ** 2) / (128e6 / 7)
+    return rf * np.exp(2j * np.pi * turns)[:, None]
+
+
+def front_end(rf, spec):
+    """Tuner impairments that the channel model does not carry."""
+    return lo_error(iq_imbalance(rf, spec.get("iq")), spec.get("lo"))
