@@ -89,10 +89,10 @@ def main():
                  local['area']))
     grand = totals(modules, top, memo)
 
-    print(f"{'unit (first instance)':40s} {'inst':>4s} {'cells':>9s} {'flops':>8s} {'macros':>6s} {'area um2':>11s}")
+    print(f"{'unit (first instance)':48s} {'inst':>4s} {'cells':>9s} {'flops':>8s} {'macros':>6s} {'area um2':>11s}")
     for name, count, cells, flops, macros, area in rows:
-        print(f'{name[:40]:40s} {count:4d} {cells:9d} {flops:8d} {macros:6d} {area:11.1f}')
-    print(f"{'total':40s} {'':4s} {grand[0]:9d} {grand[1]:8d} {grand[2]:6d} {grand[3]:11.1f}")
+        print(f'{name[:48]:48s} {count:4d} {cells:9d} {flops:8d} {macros:6d} {area:11.1f}')
+    print(f"{'total':48s} {'':4s} {grand[0]:9d} {grand[1]:8d} {grand[2]:6d} {grand[3]:11.1f}")
 
 
 if __name__ == '__main__':

@@ -583,6 +583,13 @@ module scv_demod
   // A monitor beat after dropped cells may start a new symbol without a tlast
   assign packet_gap = {m_axis_mon_tuser[MON_GAP_BIT], 2'b00};
 
+  // Read-only registers; a write to a statistic clears it and is no error
+  function automatic logic read_only_register(logic [APB_ADDR_W-1:0] addr);
+    return (addr inside {18'h000, 18'h008, 18'h014, 18'h020, 18'h024, 18'h028, 18'h02C,
+                         18'h030, 18'h034, 18'h038, 18'h060})
+        || ((addr >= 18'h180) && (addr <= 18'h1A4));
+  endfunction
+
   // Cycles since rst_n rose, saturating past the reset window
   logic [1:0] release_q;
   logic       reset_window;
@@ -698,6 +705,13 @@ module scv_demod
   assert property (@(posedge clk) disable iff (!rst_n)
     psel && penable && pready && pslverr && !pwrite |-> prdata == '0)
   else $error("failed read at %05h returned %08h", paddr, prdata);
+
+  a_apb_read_only_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && pready && pwrite && read_only_register(
+      paddr
+  ) |-> pslverr)
+  else $error("write to read-only register %05h answered without pslverr", paddr);
 
   a_apb_misaligned_error :
   assert property (@(posedge clk) disable iff (!rst_n)
