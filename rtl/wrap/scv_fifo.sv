@@ -61,6 +61,18 @@ module scv_fifo #(
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty);
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
+
+  // The write pointer leads the read pointer by the count, modulo the depth
+  a_pointers_match_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(write_ptr) == ((32'(read_ptr) + 32'(count) >= DEPTH)
+      ? 32'(read_ptr) + 32'(count) - DEPTH : 32'(read_ptr) + 32'(count)));
+
+  a_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !empty && !pop && !clear |=> $stable(head));
 `endif
 
 endmodule
