@@ -85,6 +85,29 @@ notches remove narrowband co-channel carriers, and a slow level normalization
 after the filter keeps a strong adjacent channel from stealing FFT range. It
 puts each component near 2^11 RMS, the level that the postsync rescale assumes.
 
+Inside r2c, every multiplier is folded over the cycles between samples. The
+halfband and the channel filter are folded symmetric FIRs: each step adds the
+two samples of a tap pair and takes one multiply per component, so the halfband
+needs 23 steps per output and the channel filter 35 steps for both polyphase
+outputs at once. Each delay line is held twice in a 128-word register-file
+macro (one read port per copy), because a step reads both samples of its pair.
+The RAM address, data and enables come from flops, and a job's step tags
+follow the two-cycle read.
+
+The three notches share one datapath with two multipliers and one sine table.
+Every sample that leaves the channel filter starts the same 16-cycle schedule,
+which fits because the filter delivers its two outputs at least 16 cycles
+apart. In the first three cycles we form the errors of notch 0, 1 and 2 in
+turn, where the input of notch k+1 is the error of notch k if that notch is
+locked and its input otherwise. The multipliers then take the three gradient
+products, the three fine-angle corrections of exp(j theta), and finally the
+products a (x - rho e) that the next sample needs. Theta therefore enters the
+filter one sample late, which is harmless at the step sizes used. The table
+is read with 12 bits of theta, and a first-order correction with the remaining
+bits keeps the angle error below 2e-5 rad. Without it the notch zero could sit
+8e-4 rad off the carrier, a tenth of the pole's distance from the unit circle
+(2^-7), and the suppression would stop near 20 dB.
+
 At low IF a real ADC folds an adjacent channel onto the wanted band, where no
 digital filter can reach it, so the tuner's IF filter must reject adjacent
 channels in that case. The testbench tuner model carries such a filter.
@@ -98,8 +121,11 @@ expressed in it.
 ``scv_presync`` correlates each branch with itself at lags 2048 and 8192 on sign
 bits, with a blank bit per sample so that a blanked sample contributes nothing.
 One 8192-deep line per branch gives both lags, and running sums over the four
-guard lengths come from taps of one product delay line per lag. That keeps its
-memory at about 35 kbit per branch. In blind mode the 2K hypotheses are decided
+guard lengths come from taps of one product delay line whose words hold the
+products of both lags, so the short 2K line rides in the spare bits of the 8K
+line's macro. That keeps its memory at about 35 kbit per branch. The eight peak
+trackers share one multiplier, each using it in its own cycle after a window
+closes, and report together. In blind mode the 2K hypotheses are decided
 first, from peaks that repeat at the 2K period, so a 2K signal never waits for
 the 8K line to fill. The angle of the branch-combined correlation gives the
 fractional frequency, and during tracking presync keeps reporting the leading
@@ -164,7 +190,9 @@ move never looks like a phase jump. During acquisition the same pass runs the
 integer-offset correlation over 259 shifts, summing the differential products
 in sub-bands of at most 1024 carriers and adding the magnitudes, because a
 200 ppm clock offset turns the product phase by a whole turn across an 8K band.
-The offset found is applied at once as a carrier-index shift in the drain.
+The offset found is applied at once as a carrier-index shift in the drain, but
+only when its peak reaches three times the mean over all shifts, so an offset
+outside the window is not mistaken for one inside.
 
 ``scv_chest`` keeps a three-symbol data delay per branch. We take the one-symbol
 wait that CPE needs in the FFT buffer, which holds the symbol anyway, and write
@@ -174,6 +202,18 @@ into the pilot store, the data of m into the delay, and symbol m-3 comes out,
 with its read side lagging by the half-length of the frequency interpolator. A
 short FIFO holds the cells of m until the read side has passed their address,
 because m and m-3 share a slot.
+
+Every RAM in chest (data delay, pilot store and power-delay profile) takes its
+enable, write enable, address and write data from flops, so the same-slot
+compare and the address multiplexers end in a register one cycle before the
+macro pins. In the pilot store this places the interpolation read, the update
+read and the write of the previous beat's update in cycles 1, 2 and 3 of each
+four-cycle beat. While a symbol is written into the delay, chest keeps the
+index of its last data cell, and the cell read out at that index carries
+``last_data``, so the demapper knows that the symbol's data has ended without
+waiting for the next symbol. After a flush ctrl starts every deliverable
+symbol with a restart. A deliverable symbol without one that arrives while a
+restart is pending was framed before the flush, so chest skips it whole.
 
 Temporal interpolation is linear between the two pilots around each carrier of
 the every-third-carrier grid, with one-sided use of a single pilot right after
@@ -190,9 +230,12 @@ have moved since acquisition do not alias.
 The CIR is formed from the temporally interpolated grid of one branch, before
 frequency interpolation, so every delay up to Tu/3 stays visible whichever set
 is active. Because the grid repeats the CIR every N/3 samples, chest reads
-delays in an interval of N/3 that starts ahead of the plateau edge reported by
-presync by the span left beyond the guard, and treats delays before the edge as
-negative. From the averaged power-delay profile it derives the first path, the
+delays in an interval of N/3 that starts N/12 before the symbol's window start
+and reaches N/4 after it. At guard 1/4 the late part is exactly the guard, and
+at shorter guards it is longer, so an echo beyond the guard reads as a late
+path and not as a pre-echo. The plan anchors this interval on the plateau edge
+that presync reports. Chest still anchors it on the window start, and the
+plateau edge has no load yet. From the averaged power-delay profile it derives the first path, the
 delay spread and an absolute window target, which ctrl approaches one bounded
 step per symbol.
 

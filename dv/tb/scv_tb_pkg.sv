@@ -251,6 +251,10 @@ package scv_tb_pkg;
     bit                playing;
     bit                done;
     int                edge_offset;
+    int                afc_settle;
+    int                afc_requested;
+    int                afc_applied;
+    longint            afc_since;
 
     function new(virtual scv_adc_if vif, int edge_offset);
       this.vif         = vif;
@@ -258,6 +262,10 @@ package scv_tb_pkg;
       index    = 0;
       playing  = 0;
       done     = 0;
+      afc_settle    = 0;
+      afc_requested = 0;
+      afc_applied   = 0;
+      afc_since     = 0;
     endfunction
 
     function void open(string dir, longint samples, bit zero_if);
@@ -294,7 +302,7 @@ package scv_tb_pkg;
           continue;
         end
         for (int b = 0; b < 2; b++) agc[b] = vif.agc_word[b];
-        afc = signed_field(32'(vif.afc_word), 0, NCO_W);
+        afc = settled_afc(signed_field(32'(vif.afc_word), 0, NCO_W));
         tuner.apply(re, im, agc, afc, adc_i, adc_q);
         for (int b = 0; b < 2; b++) begin
           vif.adc_i[b] = adc_i[b][11:0];
@@ -310,6 +318,18 @@ package scv_tb_pkg;
         end
       end
     endtask
+
+    // A retuning tuner takes a new afc_word only after it has been asked for
+    // it for afc_settle samples. With afc_settle at 0 the word acts at once.
+    function int settled_afc(int word);
+      if (afc_settle == 0) return word;
+      if (word != afc_requested) begin
+        afc_requested = word;
+        afc_since     = index;
+      end
+      if (index - afc_since >= afc_settle) afc_applied = afc_requested;
+      return afc_applied;
+    endfunction
 
     task wait_sample(longint target);
       while (index < target && !done) #(ADC_PERIOD);
@@ -468,9 +488,11 @@ package scv_tb_pkg;
     virtual scv_axis_if vif;
     scv_rng             rng;
     int unsigned        stall_pct;
+    bit                 hold;
 
     function new(virtual scv_axis_if vif, scv_rng rng, int unsigned stall_pct);
       this.vif       = vif;
+      hold           = 0;
       this.rng       = rng;
       this.stall_pct = (stall_pct > 95) ? 95 : stall_pct;
     endfunction
@@ -483,6 +505,10 @@ package scv_tb_pkg;
       if (stall_pct == 0) return;
       ready_mean = 16 * (100 - stall_pct) / stall_pct + 1;
       forever begin
+        while (hold) begin
+          vif.tready = 1'b0;
+          #(CLK_PERIOD);
+        end
         vif.tready = 1'b1;
         #((1 + rng.below(2 * ready_mean)) * CLK_PERIOD);
         vif.tready = 1'b0;
@@ -806,6 +832,8 @@ package scv_tb_pkg;
     else apb_target.post(op);
   endfunction
 
+  `include "scv_tb_chan.svh"
+
   class scv_env;
     virtual scv_adc_if  adc_vif;
     virtual scv_apb_if  apb_vif;
@@ -943,6 +971,7 @@ package scv_tb_pkg;
       if (lp_check != null) lp_check.close();
       if (mon_check != null) mon_check.close();
       if (tps_fd != 0) $fclose(tps_fd);
+      scv_chan_hooks::close();
       if (apb.regs_fd != 0) $fclose(apb.regs_fd);
       $display("%s: %0d cycles, %0.1f s wall, %0.0f cycles/s, %0d APB transfers", test_name, now(),
                wall, rate, apb.transfers);
@@ -1174,6 +1203,7 @@ package scv_tb_pkg;
           $display("%0t symbol %0d: MER %0.2f dB, %0d cycles (%0.1f%% of the symbol period%s)",
                    $time, value & 32'hFFFF, real'(mer) / 16.0, cycles, share,
                    (cycles_limit_pct > 0) ? $sformatf(", limit %0d%%", cycles_limit_pct) : "");
+          scv_chan_hooks::symbol_read(this, value, mer, cycles, status);
         end
         watchdog();
       end
@@ -1335,6 +1365,7 @@ package scv_tb_pkg;
       end
       load_carrier_map({dir, "/tables.txt"});
       tps_fd = $fopen({dir, "/tps.txt"}, "w");
+      scv_chan_hooks::open(dir);
       adc.open(dir, samples, settings.get("input_zif") != 0);
       if (error_count != 0) abort("case files incomplete");
 
@@ -1360,6 +1391,10 @@ package scv_tb_pkg;
           start_acquisition();
         end
         if (formats.size() > 1) run_commits(formats);
+        if (run_info.get_or("tps_hold_to", -1) >= 0)
+          scv_chan_hooks::tps_overflow(this, run_info.get("tps_hold_from"), run_info.get("tps_hold_to"));
+        if (run_info.get_or("fec_hold_from", -1) >= 0)
+          scv_chan_hooks::hold_fec(this, run_info.get("fec_hold_from"), run_info.get("fec_hold_to"));
       join
 
       adc.wait_done();
@@ -1385,8 +1420,13 @@ package scv_tb_pkg;
     task run();
       if (test_name == "regs_basic") run_regs_basic();
       else if (dir == "") abort("no +case_dir given");
+      else if (is_timed_case()) run_sync_case();
       else run_model_case();
     endtask
+
+    // Timed cases, in scv_tb_sync.svh
+    extern function bit is_timed_case();
+    extern task run_sync_case();
 
     task check_irq_pin(bit expected, string when);
       #(4 * CLK_PERIOD);
@@ -1508,5 +1548,7 @@ package scv_tb_pkg;
       finish();
     endtask
   endclass
+
+`include "scv_tb_sync.svh"
 
 endpackage

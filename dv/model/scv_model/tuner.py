@@ -44,3 +44,43 @@ def undo(adc_i, adc_q, agc, afc, zero_if):
         z = np.sqrt(2.0) * adc_i * ((-1j) ** (n % 4))[:, None]
     rotation = np.exp(2j * np.pi * nco_phase(afc))
     return z / gain_linear(agc) * rotation[:, None]
+
+
+def iq_imbalance(rf, iq):
+    """Quadrature error of a zero-IF tuner, per branch.
+
+    iq lists (gain_db, phase_deg) per branch: Q comes out with that gain and
+    rotated by that phase against I. The AGC gain is real and digital AFC
+    leaves afc_word at 0, so applying it before the tuner law is the same.
+    """
+    if not iq:
+        return rf
+    out = rf.copy()
+    for b, (gain_db, phase_deg) in enumerate(iq):
+        gain = 10.0 ** (gain_db / 20.0)
+        phase = np.deg2rad(phase_deg)
+        i, q = rf[:, b].real, rf[:, b].imag
+        out[:, b] = i + 1j * gain * (q * np.cos(phase) - i * np.sin(phase))
+    return out
+
+
+def lo_error(rf, lo):
+    """Local-oscillator error that steps or drifts during a case.
+
+    From ADC sample lo["at"] on, the spectrum moves up by lo["step"] carrier
+    spacings at once and by lo["drift"] carrier spacings per 100,000 samples.
+    lo["spacing_hz"] is the carrier spacing of the mode.
+    """
+    if not lo:
+        return rf
+    n = np.arange(rf.shape[0], dtype=float)
+    since = np.maximum(n - lo["at"], 0.0)
+    step_hz = lo.get("step", 0.0) * lo["spacing_hz"]
+    drift_hz = lo.get("drift", 0.0) * lo["spacing_hz"] / 1e5
+    turns = (step_hz * since + 0.5 * drift_hz * since ** 2) / (128e6 / 7)
+    return rf * np.exp(2j * np.pi * turns)[:, None]
+
+
+def front_end(rf, spec):
+    """Tuner impairments that the channel model does not carry."""
+    return lo_error(iq_imbalance(rf, spec.get("iq")), spec.get("lo"))

@@ -44,6 +44,14 @@ module tb_chain;
     forever #1 clk = ~clk;
   end
 
+  // Reset value of the noise averaging
+  scv_cfg_t chain_cfg;
+
+  always_comb begin
+    chain_cfg             = '0;
+    chain_cfg.noise_shift = 4'd3;
+  end
+
   scv_eq u_eq (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -59,7 +67,8 @@ module tb_chain;
       .m_axis_mon_tuser (mon_user),
       .m_axis_mon_tlast (mon_last),
       .mon_drop         (),
-      .busy_modes       ()
+      .busy_modes       (),
+      .cfg              (chain_cfg)
   );
 
   scv_demap u_demap (
@@ -149,7 +158,7 @@ module tb_chain;
     int    fd;
     int    n;
     int    value;
-    int    v       [18];
+    int    v       [19];
     int    symbols;
     int    cycles;
     int    start;
@@ -190,7 +199,7 @@ module tb_chain;
     start   = 0;
     cycles  = 0;
     for (int i = 0; i < n; i++) begin
-      for (int k = 0; k < 18; k++) void'($fscanf(fd, "%d", v[k]));
+      for (int k = 0; k < 19; k++) void'($fscanf(fd, "%d", v[k]));
       if (v[3] != 0) begin
         while (cycles - start < int'(SYMBOL_PERIOD) && symbols > 0) begin
           @(negedge clk);
@@ -205,6 +214,7 @@ module tb_chain;
       in_cell.hdr.kind = scv_cell_type_e'(v[2]);
       in_cell.hdr.first = v[3][0];
       in_cell.hdr.last = v[4][0];
+      in_cell.hdr.last_data = v[18][0];
       in_cell.hdr.tag.cfg.constel = scv_const_e'(v[5]);
       in_cell.hdr.tag.cfg.alpha = scv_alpha_e'(v[6]);
       in_cell.hdr.tag.cfg.soft4 = v[7][0];
