@@ -3,6 +3,3 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/scv_pkg.sv"
 // The last stage of a reset synchronizer drives asynchronous resets by design
 lint_off -rule SYNCASYNCNET -file "*rtl/wrap/scv_rst_sync.sv"
-// The retry flag for the wider timing window reaches presync before presync
-// uses it, which is listed as not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/presync/scv_presync.sv" -match "*'cmd'\[0\]*"
