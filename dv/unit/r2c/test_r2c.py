@@ -305,7 +305,7 @@ def test_restart(args):
     for cut in cuts:
         gaps[cut] = 1
     run = Run(args, "restart")
-    out, _ = run.simulate(re, im, np.zeros(count, dtype=int), gaps, zif=0, nco=-4321,
+    out, _ = run.simulate(re, im, np.zeros(count, dtype=int), gaps, zif=0, nco=-4321, notch=1,
                           breaks=[(cuts[0], "E", 200), (cuts[1], "X", 100)])
     tables = model.read_tables(TABLES)
     ok = check(len(run.segments) == 2, f"{len(run.segments)} restarts logged")
@@ -320,6 +320,13 @@ def test_restart(args):
                                     f"{lost} still in the pipeline at the break")
         same = np.array_equal(chan[:, 0], exp_re[:len(chan)]) and np.array_equal(chan[:, 1], exp_im[:len(chan)])
         ok &= check(same, f"segment {part}: bit-exact against the model started from zero state")
+        # Notches restart unlocked, so they pass their input until the levels settle. A
+        # notch sample that leaves in the cycle of a break is logged after the marker, so the
+        # notch stream is cut where the filter stream is.
+        notch_start = bounds[part]
+        passed = out["N"][notch_start:notch_start + min(len(chan), 1000), :2]
+        ok &= check(np.array_equal(passed, chan[:len(passed), :2]),
+                    f"segment {part}: notches pass the first {len(passed)} samples unchanged")
     return ok
 
 
