@@ -532,8 +532,10 @@ module scv_postsync
             for (int b = 0; b < NUM_BRANCHES; b++) begin
               result.cpe[b] <= frame_ok ? PHASE_W'(angles[b] >> (ANGLE_W - PHASE_W)) : '0;
             end
-            result.slope      <= PHASE_W'((angles[NUM_BRANCHES] - angles[NUM_BRANCHES+1])
-                                          >> (ANGLE_W - PHASE_W));
+            // The slope compares pilots with the previous symbol, like the CPE, so
+            // it reads 0 where that symbol used another offset or a restart came
+            result.slope <= frame_ok ? PHASE_W'((angles[NUM_BRANCHES] - angles[NUM_BRANCHES+1])
+                                                >> (ANGLE_W - PHASE_W)) : '0;
             result.int_valid <= int_found;
             result.int_offset <= applied_offset;
             result.int_metric <= best_metric;

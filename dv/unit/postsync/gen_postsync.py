@@ -123,7 +123,7 @@ class Scenario:
             prev_ok = (cp_state is not None and cp_state[0] == self.mode and cp_state[1] == applied
                        and not restart)
             increments = np.zeros(2)
-            slope_word = -1
+            slope_word = 0
             if prev_ok:
                 upper = cm.cp_list > c
                 z = sum(pilots[b] * np.conj(cp_state[2][b]) for b in range(2))
