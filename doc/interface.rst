@@ -226,6 +226,31 @@ sequencer reaches ``SEARCH`` or ``TRACK`` within 4 x 10240 resampled samples
 sample arrives, whichever is larger. After a step of ``afc_word`` the bound
 grows by ``TUNER_SETTLE`` x 1024 cycles.
 
+Window placement
+~~~~~~~~~~~~~~~~
+
+After each symbol chest transforms the temporally interpolated pilot grid of
+one branch (branches alternate) into an impulse response of N/3 samples and
+averages its power over symbols. Because the grid repeats the response every
+N/3 samples, delays are read in an interval of that length, from N/12 before
+the symbol's window start to N/4 after it (-171 to +512 samples in 2K). A path
+later than N/4 or earlier than N/12 is read one period off, as an early or a
+late path. A path counts when its averaged power is at least 1/32 of the
+strongest (-15 dB). The spread is the distance from the first to the last
+counted path.
+
+When the counted paths span at most one guard length, the window target puts
+them in the middle of the guard, so the window starts (guard - spread)/2
+samples before the first path. When they span more than the guard (an echo
+longer than the guard, for example 96 samples at 2K guard 1/32), no position
+is free of intersymbol interference, and the target starts the window at the
+start of the guard-length span that holds the most profile energy. Paths
+outside that span then act as interference. For such a channel the
+equalized-cell MER must come within 0.3 dB of the model's MER computed for the
+block's own window positions, the same rule as for every other channel. Ctrl
+moves the window toward the target by at most 16 samples per step and lets
+four results pass between steps.
+
 Configuration
 -------------
 
@@ -450,11 +475,11 @@ Shadow configuration, with the active copy at offset + 0x80 (read-only):
    * - 0x114
      - ``CFG_SPREAD01``
      - 0
-     - [11:0] threshold 0, [27:16] threshold 1, in samples
+     - [11:0] threshold 0, [27:16] threshold 1, in samples of the 8K mode
    * - 0x118
      - ``CFG_SPREAD2``
      - 0
-     - [11:0] threshold 2
+     - [11:0] threshold 2, in samples of the 8K mode
    * - 0x11C
      - ``CFG_LOOPS``
      - 0x00008484
@@ -473,6 +498,16 @@ Shadow configuration, with the active copy at offset + 0x80 (read-only):
 Reset values give 2K, guard 1/4, zero IF, 64-QAM non-hierarchical with 4-bit
 soft bits, AGC target 0x40 and shift 6, 1512 and 6048 data cells, and the
 widest frequency interpolator.
+
+With ``FI_AUTO`` set, each symbol uses the frequency interpolator set chosen
+by the last measured delay spread: set 0 below threshold 0, set 1 below
+threshold 1, set 2 below threshold 2 and set 3 otherwise. The thresholds count
+samples of the 8K mode and a 2K spread counts four times before the compare,
+because the sets are fractions of the grid's alias period (N/3 samples). One
+set of thresholds therefore serves both modes, and a mode change needs no
+rewrite. For example, threshold 1 at 400 selects set 1 for an 8K spread of 399
+samples or a 2K spread of 99. ``SPREAD`` reads the spread in samples of the
+symbol's own mode.
 
 ``AGC_TARGET`` is the wanted RMS level of the ADC input in units of 8 LSB of a
 12-bit ADC word. ``BLANK_FACTOR`` sets the blanker threshold at
@@ -493,7 +528,7 @@ after DC removal) is above the blanker threshold is set to zero and flagged
 when ``BLANK_ENABLE`` is set. A sample exactly at the threshold is kept. The
 flag travels with the sample, the guard correlator ignores flagged samples, and
 the number of samples of an FFT window in which either branch was blanked
-enters the symbol's tag.
+enters the symbol's tag, saturating at 1023.
 
 With ``IQ_ENABLE`` at zero IF the front corrects a gain mismatch of up to
 +-1 dB and a phase error of up to +-5 degrees between the I and Q arms of
@@ -779,6 +814,12 @@ power sum times 2\ :sup:`2 - m`. The symbol mean sums floor(abs(H\
 cells. An interfered carrier of one branch therefore reads a large state there,
 that branch's weight falls by 2\ :sup:`-(N_0 - N_1)/128` against the other
 and the carrier's CSI falls.
+
+Blanked samples lower a symbol's CSI. With B the blank count in the symbol's
+tag and N the FFT size of its mode (2048 or 8192), the cell count that divides
+the mean becomes floor(n (N - 4 B) / N), or 0 when 4 B is N or more, so every
+CSI value of the symbol is scaled by about 1 - 4 B / N. For example, 64 blanked
+samples in a 2K symbol take CSI down by 12.5 %.
 
 ``NOISE_SHIFT`` is read from the active configuration, so a change takes effect
 within one symbol. With S above 4 the average moves in steps coarser than 0.2 dB
