@@ -84,13 +84,13 @@ module scv_ctrl
   scv_guard_e                     guard_q;
   logic                           run_q;
   logic           [    RSI_W-1:0] start_q;
-  logic signed    [INT_OFS_W-1:0] frame_int_q;
   logic           [          1:0] sp_offset_q;
   logic                           restart_q;
   logic                           deliver_q;
   logic                           hold_out_q;
   logic                           transient_once_q;
   logic signed    [INT_OFS_W-1:0] acq_int_q;
+  logic signed    [INT_OFS_W-1:0] shift_int_q;
   logic           [          1:0] attempt_q;
   logic                           presync_skip_q;
 
@@ -233,13 +233,13 @@ module scv_ctrl
       guard_q          <= GUARD_1_32;
       run_q            <= 1'b0;
       start_q          <= '0;
-      frame_int_q      <= '0;
       sp_offset_q      <= '0;
       restart_q        <= 1'b0;
       deliver_q        <= 1'b0;
       hold_out_q       <= 1'b0;
       transient_once_q <= 1'b0;
       acq_int_q        <= '0;
+      shift_int_q      <= '0;
       attempt_q        <= '0;
       presync_skip_q   <= 1'b0;
       locked_q         <= 1'b0;
@@ -317,17 +317,14 @@ module scv_ctrl
       end
 
       // Handover at the window boundaries after lock
-      // The framer drops its carrier shift from the next window on, and the
-      // NCO or tuner step waits for that window's strobe, so only that window
-      // sees the filter transient and it is flagged to stay out of the pilot
-      // store. With no integer shift and no tuner step nothing moves, so the
-      // window keeps its pilots. A tuner step also holds delivery back until
-      // the re-measure.
+      // The integer offset is already in the NCO, so the digital handover only
+      // moves the integrator into the base word and no window sees a step. A
+      // tuner step waits for a window's strobe, flags that window to stay out
+      // of the pilot store and holds delivery back until the re-measure.
       if (handover_wait_q && snapshot) begin
         handover_wait_q  <= 1'b0;
         handover_armed_q <= 1'b1;
-        frame_int_q      <= '0;
-        transient_once_q <= handover_tuner_q || (acq_int_q != '0);
+        transient_once_q <= handover_tuner_q;
         if (handover_tuner_q) begin
           deliver_q  <= 1'b0;
           hold_out_q <= 1'b1;
@@ -388,7 +385,6 @@ module scv_ctrl
           state_q     <= SEQ_FFT_START;
           timer_q     <= '0;
           run_q       <= 1'b1;
-          frame_int_q <= '0;
           sp_offset_q <= '0;
           restart_q   <= 1'b0;
           deliver_q   <= 1'b0;
@@ -397,10 +393,18 @@ module scv_ctrl
 
         SEQ_FFT_START: begin
           if (int_found) begin
-            state_q         <= SEQ_INT_FREQ;
-            timer_q         <= '0;
-            frame_int_q     <= postsync_result.int_offset;
-            acq_int_q       <= postsync_result.int_offset;
+            state_q   <= SEQ_INT_FREQ;
+            timer_q   <= '0;
+            acq_int_q <= postsync_result.int_offset;
+            // The integer offset goes into the NCO at once. Its step lands in
+            // the window being collected, which is held out anyway, so the
+            // pilot-store fill starts on clean samples.
+            if (postsync_result.int_offset != '0) begin
+              handover_req_q   <= 1'b1;
+              handover_full_q  <= 1'b0;
+              handover_tuner_q <= 1'b0;
+              shift_int_q      <= postsync_result.int_offset;
+            end
             sp_offset_q     <= postsync_result.sp_phase - postsync_result.count[1:0];
             preload_req_q   <= !locked_q;
             preload_slope_q <= postsync_result.slope;
@@ -425,6 +429,7 @@ module scv_ctrl
 
         SEQ_TRACK: begin
           if (lock_now) begin
+            shift_int_q      <= '0;
             handover_due_q   <= 1'b0;
             handover_wait_q  <= 1'b1;
             handover_tuner_q <= cfg.afc_tuner && !tuner_done_q;
@@ -464,7 +469,6 @@ module scv_ctrl
         state_q          <= SEQ_RETRY;
         timer_q          <= '0;
         attempt_q        <= attempt_q + 1'b1;
-        frame_int_q      <= '0;
         restart_q        <= 1'b0;
         deliver_q        <= 1'b0;
         hold_out_q       <= 1'b1;
@@ -481,7 +485,6 @@ module scv_ctrl
         mode_q           <= cfg.mode;
         guard_q          <= cfg.guard;
         run_q            <= 1'b0;
-        frame_int_q      <= '0;
         sp_offset_q      <= '0;
         restart_q        <= 1'b0;
         deliver_q        <= 1'b0;
@@ -515,7 +518,6 @@ module scv_ctrl
         state_q          <= SEQ_IDLE;
         timer_q          <= '0;
         run_q            <= 1'b0;
-        frame_int_q      <= '0;
         sp_offset_q      <= '0;
         restart_q        <= 1'b0;
         deliver_q        <= 1'b0;
@@ -601,7 +603,7 @@ module scv_ctrl
       .handover_req    (handover_req_q),
       .handover_tuner  (handover_tuner_q),
       .handover_full   (handover_full_q),
-      .handover_int    (acq_int_q),
+      .handover_int    (shift_int_q),
       .nco_freq        (nco_freq),
       .derot_freq      (derot_freq),
       .afc_word        (afc_word),
@@ -650,7 +652,7 @@ module scv_ctrl
     framer_cmd.mode            = mode_q;
     framer_cmd.guard           = guard_q;
     framer_cmd.start           = start_q;
-    framer_cmd.int_offset      = frame_int_q;
+    framer_cmd.int_offset      = '0;
     framer_cmd.sp_offset       = sp_offset_q;
     framer_cmd.flags           = '0;
     framer_cmd.flags.restart   = restart_q;

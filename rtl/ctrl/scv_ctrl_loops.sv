@@ -189,7 +189,7 @@ module scv_ctrl_loops
       PROG_SHIFT: begin
         case (int'(step))
           0: op = make_op(R_NCO_BASE, R_NCO_BASE, R_IN, SH_INT, 1'b0, 1'b0);
-          default: op = make_op(R_NCO_OUT, R_NCO_BASE, R_ZERO, SH_NONE, 1'b0, 1'b1);
+          default: op = make_op(R_NCO_OUT, R_NCO_OUT, R_IN, SH_INT, 1'b0, 1'b1);
         endcase
       end
       PROG_HANDOVER, PROG_HANDOVER_TUNER: begin

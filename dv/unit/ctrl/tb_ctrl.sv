@@ -77,6 +77,7 @@ package tb_ctrl_pkg;
     bit          transient;
     longint      start_cycle;
     bit          int_search;
+    int          residual;
   } window_t;
 
   // Shared time base and window log
@@ -224,6 +225,7 @@ package tb_ctrl_pkg;
         win.transient = cmd.flags.transient;
         win.start_cycle = snap_start;
         win.int_search = 0;
+        win.residual = w.residual_offset();
         w.windows.push_back(win);
         work.push_back(win);
         work_due.push_back(w.cycle + longint'(1 << fft_log2(cmd.mode)) * CYCLES_PER_RSI);
@@ -442,7 +444,9 @@ package tb_ctrl_pkg;
       check(restart_windows == 1, $sformatf("%0d restart windows", restart_windows));
       if (first_restart >= 0) begin
         win = w.windows[first_restart];
-        check(win.int_offset == w.chan.int_offset, "restart window carries the integer offset");
+        check(win.int_offset == 0 && win.residual == 0, $sformatf(
+              "NCO holds the integer offset before the restart window (shift %0d, residual %0d)",
+              win.int_offset, win.residual));
         check(win.sp_phase == (win.count + w.chan.sp_phase) % 4, "restart window pilot phase");
         check(win.deliver && !win.transient, "restart window delivered and stored");
         for (int i = 0; i < first_restart; i++) begin
@@ -456,23 +460,19 @@ package tb_ctrl_pkg;
         $display("acquisition: restart window %.2f symbols after enable", restart_symbols);
         check(restart_symbols + 4.0 <= 14.0, "first soft bits within 14 symbols");
       end
-      // Handover: the integer offset moves into the NCO at a window boundary
+      // Handover at lock: the integer offset is already in the NCO, so no
+      // window after the restart is flagged and none is held back
       wait_cycles(3 * symbol_cycles());
-      check(vif.framer_cmd.int_offset == '0, "framer shift cleared after the handover");
+      check(vif.framer_cmd.int_offset == '0, "framer never shifts carriers");
       check(w.residual_offset() == 0, $sformatf(
             "NCO holds the integer offset, residual %0d", w.residual_offset()));
       begin
         int transients;
         transients = 0;
         for (int i = first_restart + 1; i < w.windows.size(); i++) begin
-          if (w.windows[i].transient) begin
-            transients++;
-            check(w.windows[i].int_offset == 0, "transient window already without shift");
-            check(w.windows[i-1].int_offset == w.chan.int_offset,
-                  "window before the transient keeps the shift");
-          end
+          if (w.windows[i].transient || !w.windows[i].deliver) transients++;
         end
-        check(transients == 1, $sformatf("%0d transient windows at the handover", transients));
+        check(transients == 0, $sformatf("%0d windows flagged at the handover", transients));
       end
       check(vif.status.locked && vif.status.state == SEQ_TRACK, "still locked after the handover");
       check(vif.status.freq == NCO_W'((longint'(vif.nco_freq) + longint'(vif.afc_word)
