@@ -8,7 +8,7 @@ module scv_ch_fi
   import scv_fi_coeff_pkg::*;
 #(
     parameter  int unsigned TURN_BITS = 24,
-    localparam int unsigned FIR_LAT   = 5,
+    localparam int unsigned FIR_LAT   = FI_TAPS / 2 + 3,
     localparam int unsigned ROT_LAT   = 4,
     localparam int unsigned CELL_LAT  = FIR_LAT + 1 + ROT_LAT
 ) (
@@ -64,12 +64,15 @@ module scv_ch_fi
       .rdata(coeff)
   );
 
+  logic          [    CELL_LAT-1:0] pipe_valid;
   scv_chan_val_t [NUM_BRANCHES-1:0] fir_h;
   scv_chan_val_t [NUM_BRANCHES-1:0] cell_h;
 
   for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_fir
     scv_ch_fir u_fir (
         .clk  (clk),
+        .rst_n(rst_n),
+        .start(pipe_valid[0]),
         .taps (taps[b]),
         .coeff(coeff),
         .h    (fir_h[b])
@@ -100,8 +103,7 @@ module scv_ch_fi
   );
 
   // Header and values alongside
-  pipe_t                cell_pipe  [CELL_LAT];
-  logic  [CELL_LAT-1:0] pipe_valid;
+  pipe_t cell_pipe[CELL_LAT];
 
   always_ff @(posedge clk) begin
     cell_pipe[0] <= '{
