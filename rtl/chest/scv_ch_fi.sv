@@ -30,6 +30,12 @@ module scv_ch_fi
     input scv_chan_val_t  [NUM_BRANCHES-1:0][FI_TAPS-1:0] taps,
     input scv_tag_t                                       tag,
 
+    // The rotation back runs on the rotator that chest shares with the centring
+    output logic                             rotate_valid,
+    output logic          [            11:0] rotate_phase,
+    output scv_chan_val_t [NUM_BRANCHES-1:0] rotate_h,
+    input  scv_chan_val_t [NUM_BRANCHES-1:0] rotated_h,
+
     output logic        out_valid,
     output scv_chcell_t out_cell
 );
@@ -95,12 +101,10 @@ module scv_ch_fi
     end
   end
 
-  scv_ch_rotate u_restore (
-      .clk  (clk),
-      .phase(angle_pipe[FIR_LAT-1][TURN_BITS-1-:12]),
-      .in_h (fir_h),
-      .out_h(cell_h)
-  );
+  assign rotate_valid = pipe_valid[FIR_LAT];
+  assign rotate_phase = angle_pipe[FIR_LAT-1][TURN_BITS-1-:12];
+  assign rotate_h     = fir_h;
+  assign cell_h       = rotated_h;
 
   // Header and values alongside
   pipe_t cell_pipe[CELL_LAT];

@@ -355,12 +355,21 @@ module scv_chest
   logic  [             ROT_LAT-1:0] centre_pipe;
 
   // Centre the channel: grid carrier 3g turns by 3 g centre / N
-  scv_ch_rotate u_centre (
+  // One rotator serves the centring of the grid and, two cycles later in the
+  // beat, the rotation back of each estimate
+  logic                             rotate_back_valid;
+  logic  [                    11:0] rotate_back_phase;
+  grid_t                            rotate_back_h;
+  grid_t                            rotate_out;
+
+  scv_ch_rotate u_rotate (
       .clk  (clk),
-      .phase(grid_phase[TURN_BITS-1-:12]),
-      .in_h (grid_h),
-      .out_h(grid_centred)
+      .phase(grid_valid ? grid_phase[TURN_BITS-1-:12] : rotate_back_phase),
+      .in_h (grid_valid ? grid_h : rotate_back_h),
+      .out_h(rotate_out)
   );
+
+  assign grid_centred = rotate_out;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -577,6 +586,10 @@ module scv_chest
       .step        (step_cell),
       .taps        (taps),
       .tag         (out_tag),
+      .rotate_valid(rotate_back_valid),
+      .rotate_phase(rotate_back_phase),
+      .rotate_h    (rotate_back_h),
+      .rotated_h   (rotate_out),
       .out_valid   (cell_push),
       .out_cell    (cell_out)
   );
@@ -682,6 +695,9 @@ module scv_chest
 
   a_set_range :
   assert property (@(posedge clk) disable iff (!rst_n) out_active |-> (32'(out_set) < FI_SETS));
+
+  a_rotator_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(grid_valid && rotate_back_valid));
 
   a_flush_whole :
   assert property (@(posedge clk) disable iff (!rst_n) (flush && out_active && !out_done) |=> out_active);
