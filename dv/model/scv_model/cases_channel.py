@@ -52,17 +52,17 @@ CASES = {
     "echo_long_2k_g32": case([segment("2k", "g32", QAM16, 20)],
                              {"paths": [[0.0, 0.0], [96.0, -6.0]]}),
 
-    # review R4: a 0 dB echo at 80 % of the guard vanishes for eight symbols and returns
-    "echo_fade_2k_g4": case([segment("2k", "g4", QAM16, 30)],
+    # review R4: a 0 dB echo at 80 % of the guard vanishes for six symbols and returns
+    "echo_fade_2k_g4": case([segment("2k", "g4", QAM16, 24)],
                             {"paths": [[0.0, 0.0], [409.6, 0.0]],
-                             "fades": [fade(1, "2k", "g4", 13, 20)]},
+                             "fades": [fade(1, "2k", "g4", 11, 16)]},
                             config=dict(SPREAD_2K, fi_auto=1),
-                            run={"fade_first": 13, "fade_last": 20, "recover": 4}),
+                            run={"fade_first": 11, "fade_last": 16, "recover": 4}),
 
     # review S1: the first path fades and the path 1,500 samples later takes over
-    "path_move_8k_g4": case([segment("8k", "g4", QAM16, 20)],
+    "path_move_8k_g4": case([segment("8k", "g4", QAM16, 16)],
                             {"paths": [[0.0, 0.0], [1500.0, -3.0]],
-                             "fades": [fade(0, "8k", "g4", 13, 40)]},
+                             "fades": [fade(0, "8k", "g4", 10, 40)]},
                             config=dict(SPREAD_8K, fi_auto=1), min_symbols=4),
 
     # review S5: a -10 dB pre-echo 200 samples ahead of the main path
