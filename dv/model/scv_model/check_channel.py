@@ -14,7 +14,10 @@ MER_REG_DB = 0.5
 CW_REACH = 2
 # CSI of the hit carriers against the mean of every data cell once tracking has settled
 CW_CSI_RATIO = 0.6
+# The hit carriers hold a few dozen cells, so their MER is compared with a wider margin
+# than a whole symbol's
 CW_MER_DB = 1.0
+CSI_FRACTION = 0.95
 WIDEST_SET = 3
 IRQ_OUTBUF_DROP = 1 << 5
 IRQ_MON_DROP = 1 << 6
@@ -100,10 +103,12 @@ def check_cw(checker):
         return checker.report.add("CW carriers", False, "no data cell on a hit carrier after settling")
     hit_mean = np.concatenate(csi_hit).mean()
     all_mean = np.concatenate(csi_all).mean()
-    checker.report.add("CW carriers CSI", hit_mean <= CW_CSI_RATIO * all_mean,
+    rtl_csi, model_csi = np.concatenate(csi_hit), np.concatenate(csi_model)
+    close = np.mean(np.abs(rtl_csi - model_csi) <= np.maximum(8, 0.15 * model_csi))
+    checker.report.add("CW carriers CSI", hit_mean <= CW_CSI_RATIO * all_mean and close >= CSI_FRACTION,
                        f"mean CSI {hit_mean:.1f} on {np.concatenate(csi_hit).size} hit data cells (model "
                        f"{np.concatenate(csi_model).mean():.1f}), every data cell {all_mean:.1f}, "
-                       f"limit {CW_CSI_RATIO} of it")
+                       f"limit {CW_CSI_RATIO} of it; {close:.3f} within max(8, 15%) of the model")
     rtl_mer = mer_db(np.concatenate(rtl), seg.constel, seg.alpha)
     model_mer = mer_db(np.concatenate(ref), seg.constel, seg.alpha)
     checker.report.add("CW carriers cells", rtl_mer >= model_mer - CW_MER_DB,
