@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through it:
 ordinary operation, limits with errors and mode changes, and the budgets. A
-second reading of the plan added the cases S1 to S5. Each row gives the failing
+second reading of the plan added the cases S1 to S5, and cases found later in
+tests and synthesis are numbered from L1. Each row gives the failing
 case as found, its severity, the fix now in the design and what covers it.
 Where the covering test does not exist yet, the row says so.
 
@@ -37,7 +38,7 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - chest outputs an absolute target corrected by the compensated offset,
        ctrl counts committed moves not yet measured
-     - ``unit-chest`` (window target, then a 100-sample window move with unchanged figures). The top-level test starting 300 samples off is not written yet
+     - ``unit-chest`` (window target, then a 100-sample window move with unchanged figures). Ctrl still waits four chest results after each step instead of counting the moves no CIR has measured yet, and the top-level test starting 300 samples off is not written yet
    * - R4
      - an echo fades, the narrow set is chosen, the CIR from
        frequency-interpolated estimates no longer sees the echo and the set
@@ -86,7 +87,7 @@ Where the covering test does not exist yet, the row says so.
      - 2K decided first, integer offset, pilot phase and rate from the same two
        symbols, one-sided interpolation at start-up, deint reads a symbol as
        soon as it is written
-     - ``unit-ctrl`` (acquisition against stub units). The top-level use case 2 trials are not run yet
+     - ``unit-ctrl`` (acquisition against stub units) and the measured column of the acquisition timeline in doc/interface.rst (``top-awgn_2k_g4_qpsk``, 11.6 symbol periods with known mode and guard). The top-level use case 2 trials are not run yet
    * - R11
      - low IF: the real ADC folds the +30 dB adjacent channel into the wanted
        band
@@ -150,3 +151,31 @@ Where the covering test does not exist yet, the row says so.
      - start the N/3 interval ahead of the plateau edge by the span beyond the
        guard and treat earlier delays as negative
      - ``unit-chest`` (-10 dB path 120 samples early moves the window target early)
+   * - L1
+     - a symbol framed before an ADC-domain gap reaches chest after the flush,
+       is stored as the first symbol of a new fill and leaves interpolated
+       against pilots of the new epoch (``top-reset_adc_2k``, 4 % of soft
+       values off)
+     - serious
+     - while a restart is pending, chest skips a deliverable symbol that
+       carries no restart, because ctrl starts every deliverable symbol after a
+       flush with one
+     - ``unit-chest`` (deliverable symbols without a restart after a flush) and
+       ``unit-fd-chain`` (flush case)
+   * - L2
+     - synthesis: the worst path runs from the same-slot FIFO head through the
+       data-delay address into 20 macros without a register
+     - serious
+     - every chest RAM takes its commands and write data from flops
+     - ``unit-chest``. ``make synth`` was not run again after the change
+   * - L3
+     - 2K guard 1/32 with a -6 dB echo 96 samples late: the CIR interval
+       reaches only one guard after the window start, the echo reads as a
+       pre-echo 587 samples early, and the interpolator is centred between the
+       two so that set 3 misses the main path (MER about 2 dB)
+     - serious
+     - the interval runs from N/12 before the window start to N/4 after it,
+       which leaves guard 1/4 unchanged
+     - ``unit-chest`` (110-sample echo at guard 1/32 measured as a late path
+       with the centred estimate). The top-level case ``echo_long_2k_g32`` was
+       not run on this change

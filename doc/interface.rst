@@ -129,28 +129,49 @@ Acquisition timeline
 ~~~~~~~~~~~~~~~~~~~~
 
 Symbols are counted in periods of the received mode and guard, from the first
-sample after ``CTRL.ENABLE`` is set. For 2K blind acquisition the schedule is:
+sample after ``CTRL.ENABLE`` is set. For 2K blind acquisition the schedule is
+given below. The last column is what the block reaches today with known mode
+and guard (2K, guard 1/4, AWGN, case ``awgn_2k_g4_qpsk``), read from the
+sequencer state trace of that test. Window ends are derived from the state
+changes and the symbol period.
 
 .. list-table::
    :header-rows: 1
 
    * - step
      - complete by the end of symbol
+     - measured
    * - AGC settle and correlator line fill
      - 1
+     - 0.38 (AGC), the line fills during the search
    * - 2K confirmed over two peak periods, guard, coarse timing, fractional
        frequency
      - 3
+     - 3.90
    * - fractional frequency in the NCO, first FFT window
      - 4
+     - 5.40 (end of that window)
    * - second FFT symbol, integer offset, pilot phase, rate preload
      - 5
+     - 6.76
    * - first symbol in the pilot store and the data delay
      - 5
+     - 8.40 (end of that window)
    * - that symbol read out of the data delay and the deinterleaver
      - 8
+     - not measured apart from the next step
    * - first soft bits delivered
      - 9
+     - 11.6
+
+The measured schedule loses its symbols in three places. The correlator starts
+only after the AGC has settled, and presync confirms a peak half a period after
+it, so the first window starts two periods after the window of the confirmed peak. The
+symbol on which the integer offset is found, and the one framed while the
+search runs, are not used, because their tags were taken before the offset and
+the pilot phase were known, so the pilot store starts with the third window.
+From there to the first soft bits the block follows the schedule (3.2 symbols
+against 4).
 
 The specification limit is valid soft bits within 14 symbols for 2K blind
 acquisition at 15 dB SNR, with up to +-64 carrier spacings and +-100 ppm of
@@ -161,10 +182,40 @@ confirms a peak whose position repeats one symbol period later within guard/4 +
 10 samples at 2K, guard 1/32). The retry window stays on until the receiver is
 locked.
 
+An integer offset is taken only when its correlation peak reaches three times
+the mean over all shifts of the search window. An offset just outside the
+window therefore yields no result rather than a neighbouring integer, the
+``FFT_START`` state times out after three symbol periods, and the retry searches
++-129 carriers with presync accepting peaks that repeat within twice its usual
+tolerance (``wide`` in the presync command). At the edge of the window plus half
+a carrier (128.5 carriers), the fractional estimate takes the half carrier to
+either side. The residual is then 128, found on the first attempt, or 129,
+found on the retry. With integer offsets beyond +-128 the block must deliver
+valid soft bits within 2 x 14 symbol periods of the enable.
+
+Loss is detected from the same per-symbol judgement as lock. A symbol is bad
+when its continual-pilot correlation falls below a quarter of the running
+reference of the good symbols, or when presync has missed the guard peak twice
+in a row. ``CFG_LOCK.LOSS`` bad symbols in a row, or no postsync result for two
+symbol periods, end the lock, set ``IRQ_STATUS.LOSS`` and restart the search.
+``IRQ_STATUS.LOSS`` must be set within ``CFG_LOCK.LOSS`` + 2 symbol periods of the
+lost mode after the last sample of the signal (one period for the window that
+straddles the end and one for the processing of the last window), and never
+while the signal is present.
+
 The relock bound is the bound within which an enabled receiver, after the
 signal returns in either mode, delivers valid soft bits again: 2 x 14 symbols
 of the returning mode after the first sample of the returning signal, plus the
 loss detection window of ``CFG_LOCK.LOSS`` symbols.
+
+With ``AFC_TUNER`` set, the integer offset and the acquisition integrator move
+into ``afc_word`` at lock. The window that meets the step and every window
+framed until ``TUNER_SETTLE`` x 1024 cycles have passed are not delivered. The
+remaining offset is then measured again and the pilot store restarts. The
+discarded symbols show at the ports only as a gap in the symbol counts of
+``tuser``, without the drop flag, because they were never admitted. Valid soft
+bits must arrive within 14 symbol periods plus ``TUNER_SETTLE`` x 1024 cycles
+of the enable.
 
 Sequencer bound
 ~~~~~~~~~~~~~~~
@@ -174,6 +225,31 @@ sequencer reaches ``SEARCH`` or ``TRACK`` within 4 x 10240 resampled samples
 (four 8K symbols at guard 1/4), or within the starvation timeout when no
 sample arrives, whichever is larger. After a step of ``afc_word`` the bound
 grows by ``TUNER_SETTLE`` x 1024 cycles.
+
+Window placement
+~~~~~~~~~~~~~~~~
+
+After each symbol chest transforms the temporally interpolated pilot grid of
+one branch (branches alternate) into an impulse response of N/3 samples and
+averages its power over symbols. Because the grid repeats the response every
+N/3 samples, delays are read in an interval of that length, from N/12 before
+the symbol's window start to N/4 after it (-171 to +512 samples in 2K). A path
+later than N/4 or earlier than N/12 is read one period off, as an early or a
+late path. A path counts when its averaged power is at least 1/32 of the
+strongest (-15 dB). The spread is the distance from the first to the last
+counted path.
+
+When the counted paths span at most one guard length, the window target puts
+them in the middle of the guard, so the window starts (guard - spread)/2
+samples before the first path. When they span more than the guard (an echo
+longer than the guard, for example 96 samples at 2K guard 1/32), no position
+is free of intersymbol interference, and the target starts the window at the
+start of the guard-length span that holds the most profile energy. Paths
+outside that span then act as interference. For such a channel the
+equalized-cell MER must come within 0.3 dB of the model's MER computed for the
+block's own window positions, the same rule as for every other channel. Ctrl
+moves the window toward the target by at most 16 samples per step and lets
+four results pass between steps.
 
 Configuration
 -------------
@@ -236,7 +312,7 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
      - ``STATUS``
      - RO
      - 0
-     - [3:0] sequencer state, [4] ``LOCKED``, [5] mode in use, [7:6] guard in
+     - [3:0] sequencer state (see below), [4] ``LOCKED``, [5] mode in use, [7:6] guard in
        use, [8] ``ADC_RESET``, [9] commit pending, [10] ``TABLES_FREE``, [11]
        TPS FIFO empty, [13:12] AGC saturated per branch, [16:14] notch locked
        branch 0, [19:17] notch locked branch 1
@@ -350,6 +426,11 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
      - [11:0] measured delay spread in samples, [13:12] frequency interpolator
        set in use
 
+``STATUS[3:0]`` reads the sequencer state: 0 idle, 1 AGC settling, 2 search,
+3 coarse frequency, 4 FFT start and integer search, 5 integer offset taken, 6
+pilot-store fill, 7 tracking, 8 tuner settling, 9 retry. ``LOCKED`` is set only
+in tracking and through the tuner re-measure that follows a lock.
+
 Statistics (``stat``) are 32-bit saturating counters, cleared by any write. An
 event in the cycle of the clearing write leaves the counter at 1. An access to an
 address that is not a multiple of 4 answers ``pslverr``.
@@ -394,11 +475,11 @@ Shadow configuration, with the active copy at offset + 0x80 (read-only):
    * - 0x114
      - ``CFG_SPREAD01``
      - 0
-     - [11:0] threshold 0, [27:16] threshold 1, in samples
+     - [11:0] threshold 0, [27:16] threshold 1, in samples of the 8K mode
    * - 0x118
      - ``CFG_SPREAD2``
      - 0
-     - [11:0] threshold 2
+     - [11:0] threshold 2, in samples of the 8K mode
    * - 0x11C
      - ``CFG_LOOPS``
      - 0x00008484
@@ -417,6 +498,16 @@ Shadow configuration, with the active copy at offset + 0x80 (read-only):
 Reset values give 2K, guard 1/4, zero IF, 64-QAM non-hierarchical with 4-bit
 soft bits, AGC target 0x40 and shift 6, 1512 and 6048 data cells, and the
 widest frequency interpolator.
+
+With ``FI_AUTO`` set, each symbol uses the frequency interpolator set chosen
+by the last measured delay spread: set 0 below threshold 0, set 1 below
+threshold 1, set 2 below threshold 2 and set 3 otherwise. The thresholds count
+samples of the 8K mode and a 2K spread counts four times before the compare,
+because the sets are fractions of the grid's alias period (N/3 samples). One
+set of thresholds therefore serves both modes, and a mode change needs no
+rewrite. For example, threshold 1 at 400 selects set 1 for an 8K spread of 399
+samples or a 2K spread of 99. ``SPREAD`` reads the spread in samples of the
+symbol's own mode.
 
 ``AGC_TARGET`` is the wanted RMS level of the ADC input in units of 8 LSB of a
 12-bit ADC word. ``BLANK_FACTOR`` sets the blanker threshold at
@@ -437,7 +528,7 @@ after DC removal) is above the blanker threshold is set to zero and flagged
 when ``BLANK_ENABLE`` is set. A sample exactly at the threshold is kept. The
 flag travels with the sample, the guard correlator ignores flagged samples, and
 the number of samples of an FFT window in which either branch was blanked
-enters the symbol's tag.
+enters the symbol's tag, saturating at 1023.
 
 With ``IQ_ENABLE`` at zero IF the front corrects a gain mismatch of up to
 +-1 dB and a phase error of up to +-5 degrees between the I and Q arms of
@@ -723,6 +814,12 @@ power sum times 2\ :sup:`2 - m`. The symbol mean sums floor(abs(H\
 cells. An interfered carrier of one branch therefore reads a large state there,
 that branch's weight falls by 2\ :sup:`-(N_0 - N_1)/128` against the other
 and the carrier's CSI falls.
+
+Blanked samples lower a symbol's CSI. With B the blank count in the symbol's
+tag and N the FFT size of its mode (2048 or 8192), the cell count that divides
+the mean becomes floor(n (N - 4 B) / N), or 0 when 4 B is N or more, so every
+CSI value of the symbol is scaled by about 1 - 4 B / N. For example, 64 blanked
+samples in a 2K symbol take CSI down by 12.5 %.
 
 ``NOISE_SHIFT`` is read from the active configuration, so a change takes effect
 within one symbol. With S above 4 the average moves in steps coarser than 0.2 dB
