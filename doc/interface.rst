@@ -900,3 +900,12 @@ with a maximum Doppler frequency of 40 Hz. The equalized-cell MER must come
 within 0.3 dB of the floating-point model on the same samples. The FFT window
 must start inside the span that is free of intersymbol interference for both
 paths, so the receiver must not lock on the second path.
+
+The per-carrier noise test puts a CW carrier 10 dB below the signal on
+branch 0 only, half-way between two carriers, with the notches off (2K, guard
+1/32, 16-QAM, 20 dB). From the fifth delivered symbol on, the data cells within
+two carriers of the CW must have a mean CSI below 0.6 times the mean of every
+data cell, and 95 % of them must be within max(8, 15 %) of the model's. Their
+MER must be within 1 dB of the model's on the same cells, because a few dozen
+cells cannot resolve the 0.3 dB of a whole symbol. The uncoded BER must not
+exceed twice the model's figure without the CW plus 2e-4.
