@@ -23,11 +23,13 @@ module scv_tb_harness #(
   end
 
   // Reset starts high and falls at time zero, because flops with an
-  // asynchronous reset only clear on a falling edge
+  // asynchronous reset only clear on a falling edge. The fall is a
+  // nonblocking assignment, because after a #0 Verilator carries it through
+  // an interface only at the first clock edge.
   initial begin
     rst_n = 1'b1;
     cycle = 0;
-    #0 rst_n = 1'b0;
+    rst_n <= 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
