@@ -473,6 +473,11 @@ module scv_r2c_notch
   a_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid [* SPACING - 1])
   else $error("scv_r2c_notch: input samples closer than %0d cycles", SPACING);
+
+  // One sample in the schedule at a time
+  a_one_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tick))
+  else $error("scv_r2c_notch: two samples in the schedule");
 `endif
 
 endmodule
