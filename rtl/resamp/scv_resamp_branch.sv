@@ -221,8 +221,8 @@ module scv_resamp_branch
   end
 
   // Horner steps in m: h = ((v3 m + v2) m + v1) m + v0
-  logic signed [H_PROD_W-1:0] h_prod_re;
-  logic signed [H_PROD_W-1:0] h_prod_im;
+  logic signed [H_PROD_W-1:0] prod2_re;
+  logic signed [H_PROD_W-1:0] prod2_im;
   logic signed [     V_W-1:0] h_re;
   logic signed [     V_W-1:0] h_im;
   logic signed [     V_W-1:0] h_operand_re;
@@ -249,13 +249,9 @@ module scv_resamp_branch
   end
 
   always_ff @(posedge clk) begin
-    if (tick[T_H0] || tick[T_H2] || tick[T_H4]) begin
-      h_prod_re <= H_PROD_W'(h_operand_re) * H_PROD_W'(h_m);
-      h_prod_im <= H_PROD_W'(h_operand_im) * H_PROD_W'(h_m);
-    end
     if (tick[T_H1] || tick[T_H3] || tick[T_H5]) begin
-      h_re <= V_W'(h_prod_re >>> M_FRAC) + h_addend_re;
-      h_im <= V_W'(h_prod_im >>> M_FRAC) + h_addend_im;
+      h_re <= V_W'(prod2_re >>> M_FRAC) + h_addend_re;
+      h_im <= V_W'(prod2_im >>> M_FRAC) + h_addend_im;
     end
   end
 
@@ -286,27 +282,49 @@ module scv_resamp_branch
     end
   end
 
+  // Horner steps and the derotation share one multiplier per component
+  logic signed [   V_W-1:0] mul_data_re;
+  logic signed [   V_W-1:0] mul_data_im;
+  logic signed [SINE_W-1:0] mul_coef_re;
+  logic signed [SINE_W-1:0] mul_coef_im;
+
+  always_comb begin
+    mul_data_re = h_operand_re;
+    mul_data_im = h_operand_im;
+    mul_coef_re = h_m;
+    mul_coef_im = h_m;
+    if (tick[T_D0]) begin
+      mul_data_re = V_W'(y_re);
+      mul_data_im = V_W'(y_im);
+      mul_coef_re = cos_h;
+      mul_coef_im = cos_h;
+    end else if (tick[T_D1]) begin
+      mul_data_re = V_W'(y_im);
+      mul_data_im = V_W'(y_re);
+      mul_coef_re = sin_h;
+      mul_coef_im = sin_h;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tick[T_H0] || tick[T_H2] || tick[T_H4] || tick[T_D0] || tick[T_D1]) begin
+      prod2_re <= H_PROD_W'(mul_data_re) * H_PROD_W'(mul_coef_re);
+      prod2_im <= H_PROD_W'(mul_data_im) * H_PROD_W'(mul_coef_im);
+    end
+  end
+
   // Derotation by exp(-j phase): (re cos + im sin) + j (im cos - re sin)
-  logic signed [ROT_PROD_W-1:0] rot_prod_a;
-  logic signed [ROT_PROD_W-1:0] rot_prod_b;
-  logic signed [ ROT_ACC_W-1:0] rot_acc_re;
-  logic signed [ ROT_ACC_W-1:0] rot_acc_im;
+  logic signed [ROT_ACC_W-1:0] rot_acc_re;
+  logic signed [ROT_ACC_W-1:0] rot_acc_im;
   localparam logic signed [ROT_ACC_W-1:0] ROT_ROUND = ROT_ACC_W'(1) << (SINE_W - 2);
 
   always_ff @(posedge clk) begin
-    if (tick[T_D0]) begin
-      rot_prod_a <= ROT_PROD_W'(y_re) * ROT_PROD_W'(cos_h);
-      rot_prod_b <= ROT_PROD_W'(y_im) * ROT_PROD_W'(cos_h);
-    end else if (tick[T_D1]) begin
-      rot_prod_a <= ROT_PROD_W'(y_im) * ROT_PROD_W'(sin_h);
-      rot_prod_b <= ROT_PROD_W'(y_re) * ROT_PROD_W'(sin_h);
-    end
     if (tick[T_D1]) begin
-      rot_acc_re <= ROT_ACC_W'(rot_prod_a) + ROT_ROUND;
-      rot_acc_im <= ROT_ACC_W'(rot_prod_b) + ROT_ROUND;
+      rot_acc_re <= ROT_ACC_W'(prod2_re) + ROT_ROUND;
+      rot_acc_im <= ROT_ACC_W'(prod2_im) + ROT_ROUND;
     end else if (tick[T_D2]) begin
-      rot_acc_re <= rot_acc_re + ROT_ACC_W'(rot_prod_a);
-      rot_acc_im <= rot_acc_im - ROT_ACC_W'(rot_prod_b);
+      rot_acc_re <= rot_acc_re + ROT_ACC_W'(prod2_re);
+      rot_acc_im <= rot_acc_im - ROT_ACC_W'(prod2_im);
     end
   end
 
