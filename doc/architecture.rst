@@ -190,9 +190,11 @@ move never looks like a phase jump. During acquisition the same pass runs the
 integer-offset correlation over 259 shifts, summing the differential products
 in sub-bands of at most 1024 carriers and adding the magnitudes, because a
 200 ppm clock offset turns the product phase by a whole turn across an 8K band.
-The offset found is applied at once as a carrier-index shift in the drain, but
-only when its peak reaches three times the mean over all shifts, so an offset
-outside the window is not mistaken for one inside.
+The offset found is applied at once as a carrier-index shift in the drain of
+that symbol, but only when its peak reaches three times the mean over all
+shifts, so an offset outside the window is not mistaken for one inside. The
+phase slope and the CPE read 0 for a symbol whose previous symbol was read at
+another offset, because their pilots do not belong together.
 
 ``scv_chest`` keeps a three-symbol data delay per branch. We take the one-symbol
 wait that CPE needs in the FFT buffer, which holds the symbol anyway, and write
@@ -254,7 +256,11 @@ Control
 fractional frequency, FFT start, integer frequency with scattered-pilot phase
 and a first rate estimate from the same two symbols, pilot-store fill, lock and
 tracking. Every waiting state has a timeout, and a failed attempt retries with
-the integer window widened to +-129 carriers. The frequency and timing loops are
+the integer window widened to +-129 carriers. Ctrl moves the integer offset
+into the r2c NCO as soon as it is found. The step lands in the window being
+collected during the search, which is held out anyway, so the pilot-store fill
+starts on shifted samples and no delivered window meets a frequency step when
+lock is declared later. The frequency and timing loops are
 PI filters behind IIR pre-filters, updated once per symbol on one small shared
 datapath. At the switch from acquisition to tracking each integrator is added
 to its NCO base word and restarts from zero, so the correction does not jump.

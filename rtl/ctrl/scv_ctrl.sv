@@ -91,6 +91,7 @@ module scv_ctrl
   logic                           transient_once_q;
   logic signed    [INT_OFS_W-1:0] acq_int_q;
   logic signed    [INT_OFS_W-1:0] shift_int_q;
+  logic                           preload_due_q;
   logic           [          1:0] attempt_q;
   logic                           presync_skip_q;
 
@@ -240,6 +241,7 @@ module scv_ctrl
       transient_once_q <= 1'b0;
       acq_int_q        <= '0;
       shift_int_q      <= '0;
+      preload_due_q    <= 1'b0;
       attempt_q        <= '0;
       presync_skip_q   <= 1'b0;
       locked_q         <= 1'b0;
@@ -301,6 +303,14 @@ module scv_ctrl
           freq_req_q  <= 1'b1;
           freq_frac_q <= presync_result.frac_freq;
         end
+      end
+
+      // Rate preload deferred from the integer search
+      if (preload_due_q && result_valid && postsync_result.slope_valid
+          && (state_q == SEQ_FILL || state_q == SEQ_TRACK)) begin
+        preload_due_q   <= 1'b0;
+        preload_req_q   <= 1'b1;
+        preload_slope_q <= postsync_result.slope;
       end
 
       // Loop updates from each judged symbol
@@ -406,7 +416,10 @@ module scv_ctrl
               shift_int_q      <= postsync_result.int_offset;
             end
             sp_offset_q     <= postsync_result.sp_phase - postsync_result.count[1:0];
-            preload_req_q   <= !locked_q;
+            // A slope across a change of offset is not valid, so the preload
+            // then waits for the first symbol pair read at the new offset
+            preload_req_q   <= !locked_q && postsync_result.slope_valid;
+            preload_due_q   <= !locked_q && !postsync_result.slope_valid;
             preload_slope_q <= postsync_result.slope;
           end
         end
@@ -500,6 +513,7 @@ module scv_ctrl
         time_req_q       <= 1'b0;
         track_req_q      <= 1'b0;
         preload_req_q    <= 1'b0;
+        preload_due_q    <= 1'b0;
         coarse_req_q     <= 1'b0;
         handover_req_q   <= 1'b0;
         if (locked_q) begin
@@ -534,6 +548,7 @@ module scv_ctrl
         time_req_q       <= 1'b0;
         track_req_q      <= 1'b0;
         preload_req_q    <= 1'b0;
+        preload_due_q    <= 1'b0;
         coarse_req_q     <= 1'b0;
         handover_req_q   <= 1'b0;
         if (enable_q) begin

@@ -536,6 +536,7 @@ module scv_postsync
             // it reads 0 where that symbol used another offset or a restart came
             result.slope <= frame_ok ? PHASE_W'((angles[NUM_BRANCHES] - angles[NUM_BRANCHES+1])
                                                 >> (ANGLE_W - PHASE_W)) : '0;
+            result.slope_valid <= frame_ok;
             result.int_valid <= int_found;
             result.int_offset <= applied_offset;
             result.int_metric <= best_metric;

@@ -289,6 +289,9 @@ package tb_ctrl_pkg;
         vif.postsync_result.cpe[0] = 16'sd3000;
         vif.postsync_result.cpe[1] = 16'sd5000;
         vif.postsync_result.slope = 16'sd8;
+        // A slope across a change of offset or a restart is not valid
+        vif.postsync_result.slope_valid = !win.restart && !(vif.postsync_result.int_valid
+                                                            && residual != win.int_offset);
         prev_int_search = win.int_search;
         prev_count = win.count;
         if (aligned) begin

@@ -163,7 +163,7 @@ class Scenario:
             if counts.min() < 0.9 * counts.max():
                 expected_phase = -1
             results.append((count, cpe_words[0], cpe_words[1], int(int_valid), applied, expected_phase,
-                            slope_word))
+                            slope_word, int(prev_ok)))
 
         with open(os.path.join(out_dir, "stim.txt"), "w") as f:
             f.write(f"{len(stim)}\n")

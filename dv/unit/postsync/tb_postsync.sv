@@ -395,12 +395,23 @@ package tb_postsync_pkg;
       forever begin
         @(posedge vif.clk);
         if (vif.result.valid) begin
-          int count, cpe0, cpe1, int_valid, offset, sp_phase, slope;
+          int count, cpe0, cpe1, int_valid, offset, sp_phase, slope, slope_valid;
           logic signed [INT_OFS_W-1:0] got_offset;
           got_offset = vif.result.int_offset;
           void'($fscanf(
-              fd, "%d %d %d %d %d %d %d", count, cpe0, cpe1, int_valid, offset, sp_phase, slope
+              fd,
+              "%d %d %d %d %d %d %d %d",
+              count,
+              cpe0,
+              cpe1,
+              int_valid,
+              offset,
+              sp_phase,
+              slope,
+              slope_valid
           ));
+          sb.check(int'(vif.result.slope_valid) == slope_valid, $sformatf(
+                   "symbol %0d slope_valid %0d", count, vif.result.slope_valid));
           sb.check(slope < 0 || wrap_distance(int'(vif.result.slope), slope) <= SLOPE_TOL,
                    $sformatf("symbol %0d slope got %0d expected %0d", count, vif.result.slope, slope
                    ));
