@@ -23,6 +23,8 @@ module scv_ch_cir
     input scv_guard_e                    capture_guard,
     input logic          [    BIN_W-1:0] capture_count,
     input logic signed   [WIN_OFS_W-1:0] capture_offset,
+    input logic          [    RSI_W-1:0] capture_index,
+    input logic          [    RSI_W-1:0] capture_edge,
     input logic                          grid_valid,
     input scv_chan_val_t                 grid_h,
 
@@ -166,6 +168,63 @@ module scv_ch_cir
       end
     end
   end
+
+  // Anchor of the interval in the reference frame. The plateau edge marks
+  // the first path, but for a symbol some periods later than this one, so we
+  // bring it into this symbol's period by steps of one period while the grid
+  // is captured. An edge that does not come into range leaves the anchor on
+  // the window start. The anchor moves only by more than N/64, so the average
+  // survives the jitter of the edge.
+  localparam int unsigned PERIOD_W = MAX_FFT_LOG2 + 2;
+
+  logic signed [    RSI_W-1:0] edge_delta;
+  logic        [ PERIOD_W-1:0] period;
+  logic                        edge_high;
+  logic                        edge_low;
+  logic                        edge_ok;
+  logic                        reduce_turn;
+  logic signed [WIN_OFS_W-1:0] offset_q;
+  logic signed [WIN_OFS_W-1:0] anchor_q;
+  logic signed [WIN_OFS_W-1:0] anchor_diff_q;
+  logic                        anchor_moved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_delta    <= '0;
+      period        <= '0;
+      edge_high     <= 1'b0;
+      edge_low      <= 1'b0;
+      edge_ok       <= 1'b0;
+      reduce_turn   <= 1'b0;
+      offset_q      <= '0;
+      anchor_q      <= '0;
+      anchor_diff_q <= '0;
+    end else if (state == CIR_IDLE) begin
+      edge_delta <= capture_edge - capture_index;
+      period <= PERIOD_W'((1 << fft_log2(capture_mode)) + guard_len(capture_mode, capture_guard));
+      offset_q <= capture_offset;
+      edge_ok <= 1'b0;
+      reduce_turn <= 1'b0;
+    end else if (state == CIR_CAPTURE) begin
+      reduce_turn <= !reduce_turn;
+      if (!reduce_turn) begin
+        edge_high <= (edge_delta >= signed'(RSI_W'(period >> 1)));
+        edge_low  <= (edge_delta < -signed'(RSI_W'(period >> 1)));
+      end else begin
+        edge_ok <= !edge_high && !edge_low;
+        if (edge_high) begin
+          edge_delta <= edge_delta - signed'(RSI_W'(period));
+        end else if (edge_low) begin
+          edge_delta <= edge_delta + signed'(RSI_W'(period));
+        end
+      end
+      anchor_q      <= edge_ok ? WIN_OFS_W'(edge_delta) + offset_q : offset_q;
+      anchor_diff_q <= anchor_q - pdp_offset;
+    end
+  end
+
+  assign anchor_moved = pdp_fresh || (anchor_diff_q > signed'(WIN_OFS_W'(size >> 5)))
+                      || (anchor_diff_q < -signed'(WIN_OFS_W'(size >> 5)));
 
   // Power of each CIR sample, averaged into the profile
   logic               power_valid;
@@ -332,11 +391,8 @@ module scv_ch_cir
                 capture_mode, capture_guard
             ) / 2);
             grid_count <= capture_count;
-            pdp_fresh <= pdp_fresh || (pdp_mode != capture_mode) || (pdp_offset != capture_offset);
+            pdp_fresh <= pdp_fresh || (pdp_mode != capture_mode);
             pdp_mode <= capture_mode;
-            pdp_offset <= capture_offset;
-            cir_offset <= capture_offset;
-            offset_bins <= BIN_W'(capture_offset + (capture_offset >>> 1));
             index <= '0;
             state <= CIR_CAPTURE;
           end
@@ -349,6 +405,13 @@ module scv_ch_cir
             index <= index + 1'b1;
             if (index + 1'b1 == grid_count) begin
               state <= CIR_ZERO;
+              // A new anchor restarts the average, because every bin moves
+              if (anchor_moved) begin
+                pdp_fresh   <= 1'b1;
+                pdp_offset  <= anchor_q;
+                cir_offset  <= anchor_q;
+                offset_bins <= BIN_W'(anchor_q + (anchor_q >>> 1));
+              end
             end
           end
         end

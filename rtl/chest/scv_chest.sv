@@ -31,12 +31,7 @@ module scv_chest
     output chcell_t out_cell,
     input  logic    flush,
 
-    // The CIR interval is anchored in the reference frame of the timing ramp.
-    // Converting the plateau edge into that frame needs the window start index,
-    // which this unit does not receive, so the edge has no load here.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic              [RSI_W-1:0] plateau_edge,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                          cir_start_valid,
     input  logic                          cir_start_ready,
     output scv_cir_start_t                cir_start,
@@ -641,6 +636,8 @@ module scv_chest
       .capture_guard  (slot_tag[start_slot].cfg.guard),
       .capture_count  (CIR_BIN_W'(slot_grid[start_slot])),
       .capture_offset (slot_tag[start_slot].win_offset),
+      .capture_index  (slot_tag[start_slot].win_start),
+      .capture_edge   (plateau_edge),
       .grid_valid     (grid_valid),
       .grid_h         (grid_h[out_tag.count[0]]),
       .cir_start_valid(cir_start_valid),
