@@ -16,7 +16,7 @@ SCENARIOS = echo preecho long
 test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/obj_small/V$(TB_TOP) $(BUILD)/obj_cir/Vtb_ch_cir \
       $(foreach s,$(SCENARIOS) small,$(DATA)_$(s)/cells_in.txt)
 	$(BUILD)/obj_cir/Vtb_ch_cir $(SIM_ARGS_COMMON) +done_delay=20
-	$(BUILD)/obj_cir/Vtb_ch_cir $(SIM_ARGS_COMMON) +done_delay=21
+	$(BUILD)/obj_cir/Vtb_ch_cir $(SIM_ARGS_COMMON) +done_delay=21 +edge_shift=300
 	set -e; for s in $(SCENARIOS); do \
 	  echo "chest scenario $$s"; \
 	  $(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +data=$(DATA)_$$s; \

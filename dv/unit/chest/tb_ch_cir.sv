@@ -16,26 +16,30 @@ module tb_ch_cir;
   localparam int STRONG_LEVEL = 30000;
   localparam int WEAK_LEVEL = 20000;
 
-  logic                                clk;
-  logic                                rst_n;
-  longint unsigned                     cycle;
-  logic                                capture_start;
-  logic                                grid_valid;
-  scv_chan_val_t                       grid_h;
-  logic                                cir_start_valid;
-  logic                                cir_start_ready;
-  scv_cir_start_t                      cir_start;
-  logic                                aux_req_valid;
-  logic                                aux_req_ready;
-  scv_aux_req_t                        aux_req;
-  logic                                aux_rsp_valid;
-  scv_aux_rsp_t                        aux_rsp;
-  logic                                cir_done;
-  scv_chest_result_t                   result;
-  logic              [            1:0] auto_set;
-  logic signed       [WIN_OFS_W-1:0]   centre;
-  logic              [READ_LATENCY:1]  read_pipe;
-  logic              [CARRIER_W-1:0]   read_addr [READ_LATENCY+1];
+  // Path delays in thirds of a sample for this run
+  int                                 strong_3;
+  int                                 weak_3;
+
+  logic                               clk;
+  logic                               rst_n;
+  longint unsigned                    cycle;
+  logic                               capture_start;
+  logic                               grid_valid;
+  scv_chan_val_t                      grid_h;
+  logic                               cir_start_valid;
+  logic                               cir_start_ready;
+  scv_cir_start_t                     cir_start;
+  logic                               aux_req_valid;
+  logic                               aux_req_ready;
+  scv_aux_req_t                       aux_req;
+  logic                               aux_rsp_valid;
+  scv_aux_rsp_t                       aux_rsp;
+  logic                               cir_done;
+  scv_chest_result_t                  result;
+  logic              [           1:0] auto_set;
+  logic signed       [ WIN_OFS_W-1:0] centre;
+  logic              [READ_LATENCY:1] read_pipe;
+  logic              [ CARRIER_W-1:0] read_addr       [READ_LATENCY+1];
 
   scv_tb_harness #(
       .RESET_CYCLES    (4),
@@ -56,6 +60,8 @@ module tb_ch_cir;
       .capture_guard  (GUARD_1_4),
       .capture_count  ($bits(u_dut.capture_count)'(GRID_VALUES)),
       .capture_offset ('0),
+      .capture_index  (WINDOW_INDEX),
+      .capture_edge   (edge_index),
       .grid_valid     (grid_valid),
       .grid_h         (grid_h),
       .cir_start_valid(cir_start_valid),
@@ -99,9 +105,9 @@ module tb_ch_cir;
   always_comb begin
     aux_rsp_valid = read_pipe[READ_LATENCY];
     aux_rsp       = '0;
-    if (int'(read_addr[READ_LATENCY]) == bin_of(STRONG_DELAY_3)) begin
+    if (int'(read_addr[READ_LATENCY]) == bin_of(strong_3)) begin
       aux_rsp.data.re = FFT_W'(STRONG_LEVEL);
-    end else if (int'(read_addr[READ_LATENCY]) == bin_of(WEAK_DELAY_3)) begin
+    end else if (int'(read_addr[READ_LATENCY]) == bin_of(weak_3)) begin
       aux_rsp.data.re = FFT_W'(WEAK_LEVEL);
     end
   end
@@ -110,6 +116,24 @@ module tb_ch_cir;
   // an even and an odd delay start the profile scan on either cycle of the
   // free-running read pair.
   int unsigned done_delay;
+
+  // The plateau edge is reported some periods after the window. With
+  // +edge_shift the paths and the edge move together by that many samples, so
+  // the target must move with them. Anchored on the window start instead, the
+  // weak path would fold onto the strong one. The window index sits just below
+  // the wrap of the sample index.
+  localparam logic [RSI_W-1:0] WINDOW_INDEX = RSI_W'(32'hffff_f000);
+  localparam int PERIOD = FFT_SIZE + GUARD;
+
+  int               edge_shift;
+  logic [RSI_W-1:0] edge_index;
+
+  initial begin
+    if (!$value$plusargs("edge_shift=%d", edge_shift)) edge_shift = 0;
+    edge_index = WINDOW_INDEX + RSI_W'(5 * PERIOD + edge_shift);
+    strong_3   = STRONG_DELAY_3 + 3 * edge_shift;
+    weak_3     = WEAK_DELAY_3 + 3 * edge_shift;
+  end
 
   initial begin
     if (!$value$plusargs("done_delay=%d", done_delay)) done_delay = 21;
@@ -156,14 +180,18 @@ module tb_ch_cir;
     target  = result.target;
     start_3 = 3 * int'(target);
     $display("tb_ch_cir: target %0d samples, spread %0d", target, result.spread);
-    if (!(start_3 <= STRONG_DELAY_3 + 3 && STRONG_DELAY_3 - 3 < start_3 + 3 * GUARD)) begin
-      $display("ERROR: window at %0d samples misses the strong path at %0d/3", target,
-               STRONG_DELAY_3);
+    if (!(start_3 <= strong_3 + 3 && strong_3 - 3 < start_3 + 3 * GUARD)) begin
+      $display("ERROR: window at %0d samples misses the strong path at %0d/3", target, strong_3);
       errors++;
     end
-    if (start_3 <= WEAK_DELAY_3 && WEAK_DELAY_3 < start_3 + 3 * GUARD) begin
-      $display("ERROR: window at %0d samples holds the weak path at %0d/3", target,
-               WEAK_DELAY_3);
+    // Both paths must be read at their own delays, not folded onto each other
+    if (int'(result.spread) < (weak_3 - strong_3) / 3 - 1
+        || int'(result.spread) > (weak_3 - strong_3) / 3 + 1) begin
+      $display("ERROR: spread %0d samples, paths %0d/3 apart", result.spread, weak_3 - strong_3);
+      errors++;
+    end
+    if (start_3 <= weak_3 && weak_3 < start_3 + 3 * GUARD) begin
+      $display("ERROR: window at %0d samples holds the weak path at %0d/3", target, weak_3);
       errors++;
     end
     if (errors != 0) begin

@@ -503,7 +503,7 @@ module tb_chest;
       .aux_rsp_t(scv_aux_rsp_t)
   ) u_dut (
       .clk            (clk),
-      .rst_n          (vif.rst_n),
+      .rst_n          (rst_n),
       .cfg            (vif.cfg),
       .in_valid       (vif.in_valid),
       .in_ready       (vif.in_ready),
