@@ -202,12 +202,15 @@ have moved since acquisition do not alias.
 The CIR is formed from the temporally interpolated grid of one branch, before
 frequency interpolation, so every delay up to Tu/3 stays visible whichever set
 is active. Because the grid repeats the CIR every N/3 samples, chest reads
-delays in an interval of N/3 that starts N/12 before the symbol's window start
-and reaches N/4 after it. At guard 1/4 the late part is exactly the guard, and
-at shorter guards it is longer, so an echo beyond the guard reads as a late
-path and not as a pre-echo. The plan anchors this interval on the plateau edge
-that presync reports. Chest still anchors it on the window start, and the
-plateau edge has no load yet. From the averaged power-delay profile it derives the first path, the
+delays in an interval of N/3 that starts N/12 before the first path and
+reaches N/4 after it. The first path is the plateau edge that presync reports.
+The edge belongs to a symbol some periods after the one whose grid is
+transformed, so chest subtracts the symbol's window-start index and brings the
+difference into one symbol period by whole periods while the grid is captured,
+then adds the window offset to land in the reference frame. At guard 1/4 the
+late part of the interval is exactly the guard, and at shorter guards it is
+longer, so an echo beyond the guard reads as a late path and not as a
+pre-echo. From the averaged power-delay profile it derives the first path, the
 delay spread and an absolute window target, which ctrl approaches one bounded
 step per symbol.
 

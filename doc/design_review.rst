@@ -52,7 +52,10 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - presync reports the plateau's leading edge and chest reads the CIR in
        the N/3 interval anchored there
-     - ``unit-chest`` (echo and pre-echo cases). The interval is anchored on the window offset, not yet on the plateau edge, and the cold-acquisition run is not written yet
+     - ``unit-chest`` (echo and pre-echo cases, and ``tb_ch_cir`` with the
+       plateau edge five periods after the window, paths a whole grid period
+       less one bin apart read at their own delays). The cold-acquisition run
+       is not written yet
    * - R6
      - 8K guard 1/4 at +117 ppm: the differential continual-pilot products turn
        a full circle across the band and the integer-offset peak cancels

@@ -182,9 +182,13 @@ After each symbol chest transforms the temporally interpolated pilot grid of
 one branch (branches alternate) into an impulse response of N/3 samples and
 averages its power over symbols. Because the grid repeats the response every
 N/3 samples, delays are read in an interval of that length, from N/12 before
-the symbol's window start to N/4 after it (-171 to +512 samples in 2K). A path
-later than N/4 or earlier than N/12 is read one period off, as an early or a
-late path. A path counts when its averaged power is at least 1/32 of the
+the first path to N/4 after it (-171 to +512 samples in 2K). The first path
+comes from the leading edge of the guard-correlation plateau that presync
+reports. When that edge cannot be related to the symbol's window (no edge yet,
+or one more than a few symbol periods away), the window start takes its place.
+A path later than N/4 or earlier than N/12 is read one period off, as an early
+or a late path. The interval moves only when the edge moves by more than N/64
+samples, and then the average starts again. A path counts when its averaged power is at least 1/32 of the
 strongest (-15 dB). The spread is the distance from the first to the last
 counted path.
 
