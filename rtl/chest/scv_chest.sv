@@ -63,8 +63,8 @@ module scv_chest
   localparam int unsigned FILL_STEPS = FI_TAPS / 2 + 1;
   localparam int unsigned FLUSH_HOLD = 8;
 
+  // The carrier is the cell's index in its symbol, so it is not stored
   typedef struct packed {
-    logic [CARRIER_W-1:0]             carrier;
     scv_cell_type_e                   kind;
     logic                             ref_bit;
     logic                             grid;
@@ -177,7 +177,6 @@ module scv_chest
   assign delay_push = cell_kept;
 
   always_comb begin
-    delay_push_word.carrier = in_cell.hdr.carrier;
     delay_push_word.kind    = in_cell.hdr.kind;
     delay_push_word.ref_bit = in_cell.hdr.ref_bit;
     delay_push_word.grid    = in_cell.hdr.grid;
@@ -568,7 +567,7 @@ module scv_chest
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid    (cell_valid),
-      .in_carrier  (cell_word.carrier),
+      .in_carrier  (CARRIER_W'(read_index_q[READ_LAT-1])),
       .in_kind     (cell_word.kind),
       .in_ref_bit  (cell_word.ref_bit),
       .in_grid     (cell_word.grid),
@@ -597,9 +596,28 @@ module scv_chest
     end
   end
 
-  logic out_empty;
-  logic out_full;
-  logic out_pop;
+  // Output FIFO. The tag is the same for every cell of a symbol, so it waits
+  // in a short queue of its own, entered with the first cell and left with the
+  // last. Four entries cover the shortest symbols of the small build.
+  localparam int unsigned TAG_DEPTH = 4;
+
+  logic                               out_empty;
+  logic                               out_full;
+  logic                               out_pop;
+  chcell_t                            cell_untagged;
+  chcell_t                            out_head;
+  scv_tag_t                           tag_head;
+  logic                               tag_empty;
+  logic                               tag_full;
+  // Room is checked with the full flag, so the count has no load
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [$clog2(TAG_DEPTH+1)-1:0] tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    cell_untagged         = cell_out;
+    cell_untagged.hdr.tag = '0;
+  end
 
   scv_fifo #(
       .data_t(chcell_t),
@@ -609,13 +627,34 @@ module scv_chest
       .rst_n    (rst_n),
       .clear    (1'b0),
       .push     (cell_push),
-      .push_data(cell_out),
+      .push_data(cell_untagged),
       .pop      (out_pop),
-      .head     (out_cell),
+      .head     (out_head),
       .empty    (out_empty),
       .full     (out_full),
       .count    (out_count)
   );
+
+  scv_fifo #(
+      .data_t(scv_tag_t),
+      .DEPTH (TAG_DEPTH)
+  ) u_out_tag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .push     (cell_push && cell_out.hdr.first),
+      .push_data(cell_out.hdr.tag),
+      .pop      (out_pop && out_head.hdr.last),
+      .head     (tag_head),
+      .empty    (tag_empty),
+      .full     (tag_full),
+      .count    (tag_count)
+  );
+
+  always_comb begin
+    out_cell         = out_head;
+    out_cell.hdr.tag = tag_head;
+  end
 
   assign out_valid = !out_empty;
   assign out_pop   = out_valid && out_ready;
@@ -683,6 +722,16 @@ module scv_chest
     (out_valid && !out_ready) |=> (out_valid && $stable(
       out_cell
   )));
+
+  a_tag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (cell_push && cell_out.hdr.first) |-> !tag_full);
+
+  a_tag_present :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !tag_empty);
+
+  a_carrier_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cell_kept |-> (32'(in_cell.hdr.carrier) == 32'(cell_index)));
 
   a_out_credit :
   assert property (@(posedge clk) disable iff (!rst_n) cell_push |-> !out_full);
