@@ -7,4 +7,5 @@ rtl/chest/scv_ch_rotate.sv
 rtl/chest/scv_ch_pdp.sv
 rtl/chest/scv_ch_cir.sv
 rtl/chest/scv_ch_delay.sv
+rtl/chest/scv_ch_out.sv
 rtl/chest/scv_chest.sv

@@ -326,6 +326,7 @@ module scv_chest
       .push       (delay_push),
       .push_slot  (cell_slot),
       .push_index (cell_index),
+      .push_last  (in_cell.hdr.last),
       .push_word  (delay_push_word),
       .fifo_count (ssf_count),
       .write_turn (phase == 2'd2),
@@ -596,68 +597,19 @@ module scv_chest
     end
   end
 
-  // Output FIFO. The tag is the same for every cell of a symbol, so it waits
-  // in a short queue of its own, entered with the first cell and left with the
-  // last. Four entries cover the shortest symbols of the small build.
-  localparam int unsigned TAG_DEPTH = 4;
-
-  logic                               out_empty;
-  logic                               out_full;
-  logic                               out_pop;
-  chcell_t                            cell_untagged;
-  chcell_t                            out_head;
-  scv_tag_t                           tag_head;
-  logic                               tag_empty;
-  logic                               tag_full;
-  // Room is checked with the full flag, so the count has no load
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic     [$clog2(TAG_DEPTH+1)-1:0] tag_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    cell_untagged         = cell_out;
-    cell_untagged.hdr.tag = '0;
-  end
-
-  scv_fifo #(
-      .data_t(chcell_t),
-      .DEPTH (OUT_DEPTH)
+  scv_ch_out #(
+      .chcell_t(chcell_t),
+      .DEPTH   (OUT_DEPTH)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (1'b0),
       .push     (cell_push),
-      .push_data(cell_untagged),
-      .pop      (out_pop),
-      .head     (out_head),
-      .empty    (out_empty),
-      .full     (out_full),
-      .count    (out_count)
+      .push_cell(cell_out),
+      .count    (out_count),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_cell (out_cell)
   );
-
-  scv_fifo #(
-      .data_t(scv_tag_t),
-      .DEPTH (TAG_DEPTH)
-  ) u_out_tag (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .push     (cell_push && cell_out.hdr.first),
-      .push_data(cell_out.hdr.tag),
-      .pop      (out_pop && out_head.hdr.last),
-      .head     (tag_head),
-      .empty    (tag_empty),
-      .full     (tag_full),
-      .count    (tag_count)
-  );
-
-  always_comb begin
-    out_cell         = out_head;
-    out_cell.hdr.tag = tag_head;
-  end
-
-  assign out_valid = !out_empty;
-  assign out_pop   = out_valid && out_ready;
 
   // ---------------------------------------------------------------------------
   // Impulse response and window target
@@ -717,24 +669,9 @@ module scv_chest
   assert property (@(posedge clk) disable iff (!rst_n)
     (in_valid && !in_ready && !flush) |=> in_valid);
 
-  a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (out_valid && !out_ready) |=> (out_valid && $stable(
-      out_cell
-  )));
-
-  a_tag_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (cell_push && cell_out.hdr.first) |-> !tag_full);
-
-  a_tag_present :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !tag_empty);
-
   a_carrier_index :
   assert property (@(posedge clk) disable iff (!rst_n)
     cell_kept |-> (32'(in_cell.hdr.carrier) == 32'(cell_index)));
-
-  a_out_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) cell_push |-> !out_full);
 
   a_grid_room :
   assert property (@(posedge clk) disable iff (!rst_n) grid_push |-> !grid_full);
