@@ -180,7 +180,9 @@ enable, write enable, address and write data from flops, so the same-slot
 compare and the address multiplexers end in a register one cycle before the
 macro pins. In the pilot store this places the interpolation read, the update
 read and the write of the previous beat's update in cycles 1, 2 and 3 of each
-four-cycle beat. While a symbol is written into the delay, chest keeps the
+four-cycle beat. The delay does not store the carrier index, because the drain delivers
+carriers 0 to K-1 in order, so a cell's index in its symbol is its carrier (an
+assertion checks this). While a symbol is written into the delay, chest keeps the
 index of its last data cell, and the cell read out at that index carries
 ``last_data``, so the demapper knows that the symbol's data has ended without
 waiting for the next symbol. After a flush ctrl starts every deliverable
@@ -260,10 +262,17 @@ Memories
      - 1,278 kbit
    * - FFT aux buffer, 4096 x 39
      - 160 kbit
-   * - chest data delay, 2 branches x 3 symbols (20,480 words of 24 bits)
-     - 983 kbit
-   * - chest pilot store, 2 branches x 2 x 2273 x 24
-     - 218 kbit
+   * - chest data delay, 3 symbols x 6817 cells of 53 bits (both branches,
+       cell type, reference and grid bits), two cells per word in 15
+       ``fakeram7_2048x39`` (1,198 kbit of macro)
+     - 1,084 kbit
+   * - chest pilot store, 2273 entries of 114 bits (two pilots of both
+       branches with their symbol counts), in 3 ``fakeram7_2048x39`` and 4
+       ``fakeram7_256x32`` (272 kbit of macro)
+     - 259 kbit
+   * - chest power-delay profile, 4096 x 16, two bins per word in one
+       ``fakeram7_2048x39`` (80 kbit of macro)
+     - 66 kbit
    * - eq noise tracking, 2 x 6817 x 12
      - 164 kbit
    * - deint double buffer and output buffer, 4 x 6048 x 24
