@@ -50,7 +50,7 @@ CASES = {
 
     # echo beyond the guard: 96 samples against a 64-sample guard
     "echo_long_2k_g32": case([segment("2k", "g32", QAM16, 20)],
-                             {"paths": [[0.0, 0.0], [96.0, -6.0]]}),
+                             {"paths": [[0.0, 0.0], [96.0, -6.0]]}, run={"window_energy": 1}),
 
     # review R4: a 0 dB echo at 80 % of the guard vanishes for six symbols and returns
     "echo_fade_2k_g4": case([segment("2k", "g4", QAM16, 24)],

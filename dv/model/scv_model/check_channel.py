@@ -19,6 +19,7 @@ CW_CSI_RATIO = 0.6
 CW_MER_DB = 1.0
 CSI_FRACTION = 0.95
 WIDEST_SET = 3
+WINDOW_STEP = 16
 IRQ_OUTBUF_DROP = 1 << 5
 IRQ_MON_DROP = 1 << 6
 
@@ -77,6 +78,21 @@ def check_windows(checker):
     checker.report.add("window on the first path", ok,
                        f"largest window offset {worst:.1f} samples from the centre of the ISI-free span, "
                        f"limit {limit if limit is not None else 0:.1f}, {len(checker.windows)} symbols")
+
+
+def check_window_energy(checker):
+    """Echo longer than the guard: the window settles where the guard-length span holds most power."""
+    genie = checker.model.genie
+    delays, gains = genie["path_delays"], genie["path_gains"]
+    seg = checker.model.segments[0]
+    energy = [gains[(delays >= a) & (delays <= a + seg.Ng)].sum() for a in delays]
+    start = delays[int(np.argmax(energy))]
+    target = start + seg.Ng - checker.model.receiver.base(0)
+    last = [checker.windows[tx] for tx in sorted(checker.windows)[-3:]]
+    worst = max((abs(w - target) for w in last), default=None)
+    checker.report.add("window on the strongest guard span", worst is not None and worst <= WINDOW_STEP,
+                       f"last windows {' '.join(f'{w:+.1f}' for w in last)}, target {target:+.1f}, "
+                       f"limit one step of {WINDOW_STEP} samples")
 
 
 def check_cw(checker):
@@ -247,6 +263,8 @@ def finish(checker):
     lookup = count_to_tx(checker)
     if run.get("window_isi_free", 0):
         check_windows(checker)
+    if run.get("window_energy", 0):
+        check_window_energy(checker)
     if checker.model.case["channel"].get("cw", {}).get("branches"):
         check_cw(checker)
     if "fade_first" in run:
