@@ -1,6 +1,7 @@
 """Floating-point receiver with genie timing and frequency."""
 
 import numpy as np
+from scipy.signal import lfilter
 
 from . import dsp
 from .channel import envelope
@@ -13,9 +14,11 @@ LPF_STOP_HZ = 4.15e6
 INTERP_HALF = 12
 BLANK_MARGIN = 2
 
-# The block's noise levels start at one cell LSB squared (2^-9 units), which a
-# pilot measured against the estimate it made itself can reach
+# The block's noise levels start at one cell LSB squared (2^-9 units)
 LEVEL_FLOOR = 2.0 ** -18
+
+# Weights never use a noise state below the branch mean plus 3 (9 dB), in log2 units
+WEIGHT_FLOOR = 3.0
 
 # passband of frequency set 0..3 as a fraction of the pilot grid's delay span
 FI_BANDWIDTH = (0.125, 0.25, 0.5, 1.0)
@@ -269,29 +272,50 @@ class Receiver:
     def track_noise(self, seg, cmap, Y, H, data_mask, restarts):
         """Per-carrier, per-branch noise states in the log domain, and the combining they give.
 
-        A symbol is combined with the states left by the one before it, then its
-        residuals against the decisions move the states by 2^-noise_shift of the
-        log2 difference. A restart symbol takes its own levels and equal weights.
+        A symbol is combined with the states left by the one before it, each
+        raised to its branch mean plus WEIGHT_FLOOR. Its data and TPS residuals
+        against the decisions then move the states by 2^-noise_shift of the
+        log2 difference, and every measured cell moves the branch mean by 1/256.
+        A restart symbol takes its own levels and equal weights, and its pilot
+        carriers take the level measured last below them.
         """
         B, S, K = Y.shape
         x = np.empty((S, K), dtype=complex)
         combined = np.empty((S, K))
         weights = np.empty((S, B, K))
-        pilot_value = np.where(cmap.cp, cmap.pilot_value, 0.0)
+        floor_level = np.log2(LEVEL_FLOOR)
         state = None
+        mean = np.full(B, floor_level)
         for s in range(S):
             fresh = state is None or s in restarts
-            weight = np.ones((B, K)) if fresh else 2.0 ** -state
+            if fresh:
+                weight = np.ones((B, K))
+            else:
+                weight = 2.0 ** -np.maximum(state, (mean + WEIGHT_FLOOR)[:, None])
             weights[s] = weight
             combined[s] = np.sum(np.abs(H[:, s]) ** 2 * weight, axis=0)
             x[s] = np.sum(np.conj(H[:, s]) * Y[:, s] * weight, axis=0) / np.maximum(combined[s], 1e-30)
-            sp = cmap.sp[seg.phase(s)]
-            reference = np.where(sp, cmap.pilot_value, pilot_value).astype(complex)
+
             data = data_mask[s]
+            measured = data | cmap.tps
+            reference = np.zeros(K, dtype=complex)
             reference[data] = nearest_point(x[s, data], seg.constel, seg.alpha)
             reference[cmap.tps] = np.where(x[s, cmap.tps].real < 0, -1.0, 1.0)
             level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2, LEVEL_FLOOR))
-            state = level if fresh else state + (level - state) / 2.0 ** self.noise_shift
+
+            cells = level[:, measured]
+            start = cells[:, 0] if fresh else mean
+            mean = lfilter([1 / 256], [1, -(1 - 1 / 256)], cells, axis=1,
+                           zi=(start * (1 - 1 / 256))[:, None])[0][:, -1]
+            if fresh:
+                # pilots carry the level of the nearest measured carrier below them
+                below = np.maximum.accumulate(np.where(measured, np.arange(K), -1))
+                previous = state[:, -1] if state is not None else np.full(B, floor_level)
+                carried = np.where(below >= 0, level[:, np.maximum(below, 0)], previous[:, None])
+                state = np.where(measured, level, carried)
+            else:
+                moved = state + (level - state) / 2.0 ** self.noise_shift
+                state = np.where(measured, moved, state)
         return x, combined, weights
 
 
