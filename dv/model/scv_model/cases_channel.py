@@ -81,7 +81,7 @@ CASES = {
     "monitor_2k_g32": case([segment("2k", "g32", QPSK, 84)],
                            run={"mon_stall_pct": 90, "tps_hold_from": adc_sample("2k", "g32", 64),
                                 "tps_hold_to": adc_sample("2k", "g32", 84),
-                                "tps_frame": 68, "mer_every_symbol": 1},
+                                "tps_frame": 68, "mer_every_symbol": 1, "mon_drops": 1},
                            min_symbols=40),
 
     # use case 4: constellation and alpha change, then 2K to 8K at guard 1/32, with

@@ -277,5 +277,5 @@ def finish(checker):
         check_cycles(checker, log)
     if run.get("fec_hold_from", -1) >= 0:
         check_fec_hold(checker)
-    if run.get("mon_stall_pct", 0) >= 50:
+    if run.get("mon_drops", 0):
         check_monitor_drops(checker)
