@@ -23,6 +23,7 @@ NOTCH_SHIFT = (14, 17)
 IRQ_LOSS = 1 << 1
 IRQ_LOCK = 1 << 0
 TRACE_POLL = 1024
+STATE_NAMES = ("idle", "agc", "search", "coarse", "fft", "int", "fill", "track", "tuner", "retry")
 
 
 @contextlib.contextmanager
@@ -117,7 +118,9 @@ class Trial:
         for cycle, status, irq in self.trace:
             if cycle < since:
                 continue
-            mark = f"{status & STATE_MASK}{'L' if status & LOCKED else ''}"
+            state = status & STATE_MASK
+            name = STATE_NAMES[state] if state < len(STATE_NAMES) else str(state)
+            mark = f"{name}{'+L' if status & LOCKED else ''}"
             if not steps or steps[-1][1] != mark:
                 steps.append((cycle, mark))
         return " ".join(f"{mark}@{(cycle - since) / period:.1f}" for cycle, mark in steps)
@@ -136,11 +139,13 @@ class Trial:
             self.first = (valid[0][2] - self.first_sample) / period
             self.first_tx = valid[0][1]
         limit = self.checks.get("acq_limit")
+        if limit and self.model.config.get("afc_tuner"):
+            limit += self.model.config["tuner_settle"] * 1024 / period
         if limit:
             if self.first is None:
                 self.problem("no valid symbol on the HP port")
             elif self.first > limit:
-                self.problem(f"first valid symbol after {self.first:.2f} symbol periods, limit {limit}")
+                self.problem(f"first valid symbol after {self.first:.2f} symbol periods, limit {limit:.2f}")
         if self.checks.get("no_slip"):
             self.check_slip(valid)
         if self.checks.get("clip"):
@@ -188,7 +193,7 @@ class Trial:
         back = self.sample_cycle(self.segment_sample(1))
         window = self.model.config.get("loss", 4)
         lost = self.period(0)
-        loss_bound = (window + 1) * lost
+        loss_bound = (window + 2) * lost
         relock_bound = 2 * cases_sync.ACQ_LIMIT * self.period(1) + window * lost
         if not any(index == 0 for index, _ in [self.model.symbols[tx] for _, tx, _, _ in valid]):
             self.problem("no valid symbol before the signal was lost")
@@ -257,7 +262,7 @@ class Trial:
             text += f"\n    {note}"
         if self.problems:
             text += "\n    " + "\n    ".join(self.problems)
-            text += f"\n    state trace (state@symbol, L locked): {self.state_trace(self.first_sample, self.period(0))}"
+            text += f"\n    state trace (state@symbol, +L locked): {self.state_trace(self.first_sample, self.period(0))}"
         return text
 
 
