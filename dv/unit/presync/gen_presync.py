@@ -27,15 +27,21 @@ CASES = [
     ("2k_g4_step_track", 0, 3, 0, 15.0, 0.19, 0, False, True, 10, 0, 0, False, 300, True, 0),
     ("2k_g1_impulse_raw_blind", 0, 0, 1, 15.0, -0.21, 0, True, False, 10, 0, 0, False, 0, False, 2),
     ("2k_g1_impulse_wide_blind", 0, 0, 1, 15.0, 0.36, 0, True, False, 7, 0, 0, False, 0, True, 1),
+    # Symbols 15 samples further apart than the guard says: the peak moves by
+    # more than the first attempt's tolerance every period, and only the
+    # retry's wider window confirms it
+    ("2k_g1_spacing_retry", 0, 0, 0, 15.0, 0.07, 0, False, False, 11, 0, 0, False, 0, True, 2, 15),
 ]
-# A first attempt without a confirmed peak is given up after this many periods
-# of the signal, and the retry has as many again
 # The timing step is inserted after this many symbols, once tracking has begun
 STEP_SYMBOL = 6
+# A first attempt without a confirmed peak is given up after this many periods
+# of the signal. The retry must confirm within one search of the sequencer,
+# whose bound is four 8K symbols at guard 1/4.
 ATTEMPT_PERIODS = 5
+SEARCH_SAMPLES = 4 * 10240
 
 
-def ofdm_symbols(rng, mode, guard_len, count):
+def ofdm_symbols(rng, mode, guard_len, count, spacing=0):
     """Random 16-QAM on the active carriers, IFFT and cyclic prefix."""
     n = FFT_SIZE[mode]
     k = CARRIERS[mode]
@@ -47,17 +53,17 @@ def ofdm_symbols(rng, mode, guard_len, count):
         bins = (np.arange(k) - (k - 1) // 2) % n
         spectrum[bins] = cells
         body = np.fft.ifft(spectrum)
-        out.append(np.concatenate([body[-guard_len:], body]))
+        out.append(np.concatenate([body[-guard_len:], body, np.zeros(spacing, complex)]))
     return np.concatenate(out)
 
 
 def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track, symbols,
-              noise_symbols, ppm, reset, step, blanked, retry, out_dir):
+              noise_symbols, ppm, reset, step, blanked, retry, out_dir, spacing=0):
     n = FFT_SIZE[mode]
     guard_len = n >> (5 - guard)
-    period = n + guard_len
+    period = n + guard_len + spacing
     lead = int(rng.integers(300, 1500))
-    signal = ofdm_symbols(rng, mode, guard_len, symbols) if symbols else np.zeros(0, complex)
+    signal = ofdm_symbols(rng, mode, guard_len, symbols, spacing) if symbols else np.zeros(0, complex)
     # A timing step: noise only for `step` samples between two symbols, so
     # every later symbol starts that much later
     step_at = -1
@@ -121,11 +127,13 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
     deadline = lead + (5 if echo or impulses else 4) * period
     retry_at = lead + ATTEMPT_PERIODS * period if retry == 2 else -1
     if retry == 2:
-        deadline = retry_at + ATTEMPT_PERIODS * period
+        deadline = retry_at + SEARCH_SAMPLES
     edge_low = guard_len // 4 + guard_len // 8 + (18 if impulses else 8)
     edge_low += guard_len // 8 if snr_db < 10 else 0
     edge_low += guard_len // 4 if slow_8k else 0
-    start_low = 20 if impulses else (8 if mode else 5) + (guard_len // 16 if snr_db < 10 else 0)
+    # With extra spacing the two-window average of the peak lands half the
+    # spacing early
+    start_low = 20 if impulses or spacing else (8 if mode else 5) + (guard_len // 16 if snr_db < 10 else 0)
     start_low += guard_len // 16 if slow_8k else 0
     start_high = echo + 8 if echo else (8 if mode else 5) + (5 if snr_db < 10 else 0)
     start_high += guard_len // 16 if slow_8k else 0
@@ -138,7 +146,7 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
         f.write(f"{name} {blind} {mode} {guard} {base} {first_start} {period} {frac_word} "
                 f"{deadline} {int(track)} {edge_low} {start_low} {start_high} {int(symbols > 0)} "
                 f"{noise_symbols} {int(round(period * stretch * 1000))} {reset_at} {step_at} {step} "
-                f"{int(retry == 1)} {retry_at} {len(rows)}\n")
+                f"{int(retry == 1)} {retry_at} {int(spacing > 0)} {len(rows)}\n")
         for words in rows:
             f.write(" ".join(f"{w:x}" for w in words) + "\n")
     return path
@@ -151,7 +159,7 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
-    paths = [make_case(rng, *case, args.out) for case in CASES]
+    paths = [make_case(rng, *case[:16], args.out, *case[16:]) for case in CASES]
     with open(os.path.join(args.out, "cases.txt"), "w") as f:
         f.write("\n".join(paths) + "\n")
 

@@ -62,6 +62,7 @@ module tb_presync;
     int     step;
     int     wide;
     int     retry_at;
+    int     must_retry;
     int     length;
     int     fd;
 
@@ -72,7 +73,7 @@ module tb_presync;
       end
       return $fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           name,
           blind,
           mode,
@@ -94,8 +95,9 @@ module tb_presync;
           step,
           wide,
           retry_at,
+          must_retry,
           length
-      ) == 22;
+      ) == 23;
     endfunction
 
     function bit next(output scv_rsample_t sample, input longint index);
@@ -331,6 +333,10 @@ module tb_presync;
         && (board.first_found_sample < 0 || board.first_found_sample > c.deadline)) begin
       $display("ERROR: %s: first confirmed peak at sample %0d, deadline %0d", c.name,
                board.first_found_sample, c.deadline);
+      board.errors++;
+    end
+    if (c.must_retry != 0 && !retried) begin
+      $display("ERROR: %s: peak confirmed in the first attempt, outside its tolerance", c.name);
       board.errors++;
     end
     if (c.retry_at >= 0 && !retried && board.first_found_sample > c.retry_at) begin
