@@ -15,6 +15,9 @@ ABS_FRAC = 2
 GAIN_FRAC = 8
 NOISE_FRAC = 7
 STATE_MAX = 4095
+MEAN_SHIFT = 8
+FLOOR_MARGIN = 3 << NOISE_FRAC
+FFT_LOG2 = {0: 11, 1: 13}
 
 
 def levels(constel, alpha_field):
@@ -62,10 +65,12 @@ def make_symbols(rng, symbols, cells, carriers_max, constel, alpha, hit_share):
         hq = np.clip(np.round(h.real), -CELL_MAX, CELL_MAX) + 1j * np.clip(np.round(h.imag), -CELL_MAX, CELL_MAX)
         yq = np.clip(np.round(y.real), -CELL_MAX, CELL_MAX) + 1j * np.clip(np.round(y.imag), -CELL_MAX, CELL_MAX)
         restart = 1 if s == 3 else 0
+        # Impulses blanked in a few symbols, one of them past the point where CSI reaches 0
+        blank = int(rng.choice([0, 0, 0, 40, 300, 1023]))
         for i in range(cells):
             rows.append(dict(count=100 + s, carrier=int(carriers[i]), kind=int(kinds[i]),
                              first=int(i == 0), last=int(i == cells - 1), restart=restart, mode=mode,
-                             constel=constel, alpha=alpha, ref=int(ref[i]), hit=int(hit[i]),
+                             constel=constel, alpha=alpha, ref=int(ref[i]), hit=int(hit[i]), blank=blank,
                              y=yq[:, i], h=hq[:, i], x=x[i]))
     return rows
 
@@ -128,16 +133,24 @@ def decide(row, x_out):
     return (nearest(ur, row["constel"], row["alpha"]), nearest(ui, row["constel"], row["alpha"])), scale, scale_log
 
 
-def weights(state, init):
+def weights(state, floor, init):
     """Gain, relative and absolute shifts per branch, and the common whole part."""
     if init:
         return [256, 256], [0, 0], [0, 0], 0
-    whole = [s >> NOISE_FRAC for s in state]
+    level = [max(s, f) for s, f in zip(state, floor)]
+    whole = [v >> NOISE_FRAC for v in level]
     least = min(whole)
-    return [GAIN[s & 127] for s in state], [w - least for w in whole], whole, least
+    return [GAIN[v & 127] for v in level], [w - least for w in whole], whole, least
 
 
-def reference(rows, x_out, noise_shift):
+def blank_count(count, blank, mode, small=False):
+    """Cell count after the blank reduction, 4/N less CSI per blanked sample."""
+    log2 = {0: 4, 1: 6}[mode] if small else FFT_LOG2[mode]
+    keep = max(0, (1 << log2) - 4 * blank)
+    return (count * keep) >> log2
+
+
+def reference(rows, x_out, noise_shift, small=False):
     """MRC with tracked noise weights, CSI against the previous symbol's mean, and the states.
 
     Decisions use x_out, the cells that left eq, or the model's own cells when x_out is None.
@@ -149,13 +162,18 @@ def reference(rows, x_out, noise_shift):
     run_sum = run_cnt = 0
     running = True
     init = True
+    recent = [0, 0]
+    mean_acc = [0, 0]
+    fresh = False
+    floor = [0, 0]
     for n, r in enumerate(rows):
         if r["first"]:
             init = bool(r["restart"]) or not ready
             if init:
                 ready = False
+            floor = [min(STATE_MAX, (a >> MEAN_SHIFT) + FLOOR_MARGIN) for a in mean_acc]
         st = state.get(r["carrier"], [0, 0])
-        gain, rel, absolute, least = weights(st, init)
+        gain, rel, absolute, least = weights(st, floor, init)
         num = 0
         den = 0
         den_abs = 0
@@ -171,10 +189,11 @@ def reference(rows, x_out, noise_shift):
             running = init or prev is None
             run_sum = run_cnt = 0
         if running:
-            mean = (run_sum + den_abs) / (run_cnt + 1)
+            total, cells = run_sum + den_abs, run_cnt + 1
         else:
-            mean = prev[0] / prev[1]
-        csi = 0.0 if den == 0 or mean == 0 else 64.0 * den * 2.0 ** (ABS_FRAC - least) / mean
+            total, cells = prev
+        kept = blank_count(cells, r.get("blank", 0), r.get("mode", 0), small)
+        csi = 0.0 if den == 0 or total == 0 else 64.0 * den * 2.0 ** (ABS_FRAC - least) * kept / total
         if r["kind"] == KIND_DATA:
             run_sum += den_abs
             run_cnt += 1
@@ -190,14 +209,33 @@ def reference(rows, x_out, noise_shift):
             xo = x_out[n]
         point, scale, scale_log = decide(r, xo)
         new = []
+        levels_now = []
         for b in range(2):
-            level = residual_level(r["y"][b], r["h"][b], point, scale, scale_log)
+            # Pilots are not measured; starting afresh they take the last data or TPS level of the branch
+            if r["kind"] in (KIND_SP, KIND_CP):
+                level = recent[b]
+            else:
+                level = residual_level(r["y"][b], r["h"][b], point, scale, scale_log)
+                recent[b] = level
+            levels_now.append(level)
             if init:
                 new.append(level)
+            elif r["kind"] in (KIND_SP, KIND_CP):
+                new.append(st[b])
             else:
                 delta = level - st[b]
                 step = delta if noise_shift == 0 else (delta + (1 << (noise_shift - 1))) >> noise_shift
                 new.append(st[b] + step)
+        pilot = r["kind"] in (KIND_SP, KIND_CP)
+        if pilot:
+            fresh = fresh or bool(r["first"] and init)
+        else:
+            for b in range(2):
+                if fresh or (r["first"] and init):
+                    mean_acc[b] = levels_now[b] << MEAN_SHIFT
+                else:
+                    mean_acc[b] = mean_acc[b] + levels_now[b] - (mean_acc[b] >> MEAN_SHIFT)
+            fresh = False
         state[r["carrier"]] = new
         if r["last"]:
             ready = True
@@ -214,6 +252,7 @@ def main():
     parser.add_argument("--constel", type=int, default=QAM64)
     parser.add_argument("--alpha", type=int, default=0)
     parser.add_argument("--hit", type=float, default=0.05)
+    parser.add_argument("--small", action="store_true", help="build with 16-carrier maps")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -226,7 +265,7 @@ def main():
                 vals += [int(r["y"][b].real), int(r["y"][b].imag)]
             for b in range(2):
                 vals += [int(r["h"][b].real), int(r["h"][b].imag)]
-            vals += [r["constel"], r["alpha"], r["ref"], r["hit"],
+            vals += [r["constel"], r["alpha"], r["ref"], r["hit"], r["blank"],
                      int(round(r["x"].real * 4096)), int(round(r["x"].imag * 4096))]
             f.write(" ".join(str(v) for v in vals) + "\n")
 

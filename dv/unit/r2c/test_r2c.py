@@ -63,7 +63,7 @@ class Run:
         cycles = int(np.sum(gaps)) + 5000 + sum(b[2] for b in breaks)
         cmd = [self.binary, *self.sim_args, f"+stim={stim}",
                f"+log={log}", f"+zif={zif}", f"+notch={notch}", f"+nco={nco}",
-               f"+max_cycles={cycles}"]
+               f"+watchdog={cycles}"]
         result = subprocess.run(cmd, capture_output=True, text=True)
         sys.stdout.write(result.stdout[-2000:])
         if result.returncode != 0 or "Assertion failed" in result.stdout + result.stderr \
@@ -305,7 +305,7 @@ def test_restart(args):
     for cut in cuts:
         gaps[cut] = 1
     run = Run(args, "restart")
-    out, _ = run.simulate(re, im, np.zeros(count, dtype=int), gaps, zif=0, nco=-4321,
+    out, _ = run.simulate(re, im, np.zeros(count, dtype=int), gaps, zif=0, nco=-4321, notch=1,
                           breaks=[(cuts[0], "E", 200), (cuts[1], "X", 100)])
     tables = model.read_tables(TABLES)
     ok = check(len(run.segments) == 2, f"{len(run.segments)} restarts logged")
@@ -320,6 +320,13 @@ def test_restart(args):
                                     f"{lost} still in the pipeline at the break")
         same = np.array_equal(chan[:, 0], exp_re[:len(chan)]) and np.array_equal(chan[:, 1], exp_im[:len(chan)])
         ok &= check(same, f"segment {part}: bit-exact against the model started from zero state")
+        # Notches restart unlocked, so they pass their input until the levels settle. A
+        # notch sample that leaves in the cycle of a break is logged after the marker, so the
+        # notch stream is cut where the filter stream is.
+        notch_start = bounds[part]
+        passed = out["N"][notch_start:notch_start + min(len(chan), 1000), :2]
+        ok &= check(np.array_equal(passed, chan[:len(passed), :2]),
+                    f"segment {part}: notches pass the first {len(passed)} samples unchanged")
     return ok
 
 
@@ -370,6 +377,32 @@ def test_weak_cw(args):
     return ok
 
 
+def test_adjacent(args):
+    """Zero IF, an adjacent channel 30 dB above the wanted one at +8 MHz.
+
+    With the 60 dB stopband the adjacent channel must leave at least 30 dB below
+    the wanted signal after the channel filter.
+    """
+    rng = np.random.default_rng(20)
+    count = 12000
+    n = np.arange(count)
+    wanted = band_noise(count, 100.0, rng)
+    adjacent = band_noise(count, 100.0 * np.sqrt(1000.0), rng) * np.exp(2j * np.pi * 8.0 / FS * n)
+    data = wanted + adjacent
+    re = np.round(data.real).astype(int)
+    im = np.round(data.imag).astype(int)
+    out, _ = Run(args, "adjacent").simulate(re, im, np.zeros(count, dtype=int), spacing(count, rng))
+    tables = model.read_tables(TABLES)
+    ok = compare_exact(out, tables, re, im, 1, 0)
+    clean = model.chain_float(tables, np.round(wanted.real), np.round(wanted.imag), 1, 0)
+    start = 1000
+    y = out["C"][start:len(clean), 0] + 1j * out["C"][start:len(clean), 1]
+    ref = clean[start:start + len(y)]
+    margin = 10 * np.log10(np.mean(np.abs(ref) ** 2) / np.mean(np.abs(y - ref) ** 2))
+    ok &= check(margin >= 30, f"adjacent channel at +30 dB leaves {margin:.1f} dB below the wanted signal >= 30 dB")
+    return ok
+
+
 TESTS = {
     "coeffs": test_coeffs,
     "impulse": test_impulse,
@@ -381,6 +414,7 @@ TESTS = {
     "restart": test_restart,
     "two_notches": test_two_notches,
     "weak_cw": test_weak_cw,
+    "adjacent": test_adjacent,
 }
 
 
