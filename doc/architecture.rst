@@ -125,7 +125,9 @@ guard lengths come from taps of one product delay line whose words hold the
 products of both lags, so the short 2K line rides in the spare bits of the 8K
 line's macro. That keeps its memory at about 35 kbit per branch. The eight peak
 trackers share one multiplier, each using it in its own cycle after a window
-closes, and report together. In blind mode the 2K hypotheses are decided
+closes, and report together. Each tracker is only as wide as its guard needs,
+because a running sum never exceeds the number of branches times the guard
+length. In blind mode the 2K hypotheses are decided
 first, from peaks that repeat at the 2K period, so a 2K signal never waits for
 the 8K line to fill. The angle of the branch-combined correlation gives the
 fractional frequency, and during tracking presync keeps reporting the leading

@@ -50,6 +50,15 @@ module scv_presync
     return (length == 0) ? 1 : length;
   endfunction
 
+  // A running sum holds at most NUM_BRANCHES x guard in each component
+  function automatic int unsigned track_width(int unsigned hypothesis);
+    int unsigned guard = guard_samples(hypothesis / NUM_GUARDS, hypothesis % NUM_GUARDS);
+    return $clog2(NUM_BRANCHES * guard) + 2;
+  endfunction
+
+  // Peak magnitude of the widest tracker
+  localparam int unsigned MUL_A_W = track_width(NUM_HYPOTHESES - 1) + 1;
+
   function automatic int unsigned isqrt(int unsigned value);
     int unsigned root = 0;
     while ((root + 1) * (root + 1) <= value) begin
@@ -313,27 +322,40 @@ module scv_presync
   assign restart = cmd.search && !search_last;
 
   // Peak trackers
-  logic        [NUM_HYPOTHESES-1:0]              peak_valid;
-  logic        [NUM_HYPOTHESES-1:0]              peak_confirmed;
-  logic        [NUM_HYPOTHESES-1:0][  MAG_W-1:0] peak_metric;
-  logic        [NUM_HYPOTHESES-1:0][  RSI_W-1:0] peak_index;
-  logic        [NUM_HYPOTHESES-1:0][  RSI_W-1:0] peak_edge;
-  logic signed [NUM_HYPOTHESES-1:0][    SUM_W:0] peak_re;
-  logic signed [NUM_HYPOTHESES-1:0][    SUM_W:0] peak_im;
-  logic        [NUM_HYPOTHESES-1:0]              mul_valid;
-  logic        [NUM_HYPOTHESES-1:0][    SUM_W:0] mul_magnitude;
-  logic        [NUM_HYPOTHESES-1:0][COUNT_W-1:0] mul_count;
-  logic        [   SUM_W+COUNT_W:0]              mul_product;
+  logic        [ NUM_HYPOTHESES-1:0]              peak_valid;
+  logic        [ NUM_HYPOTHESES-1:0]              peak_confirmed;
+  logic        [ NUM_HYPOTHESES-1:0][  MAG_W-1:0] peak_metric;
+  logic        [ NUM_HYPOTHESES-1:0][  RSI_W-1:0] peak_index;
+  logic        [ NUM_HYPOTHESES-1:0][  RSI_W-1:0] peak_edge;
+  logic signed [ NUM_HYPOTHESES-1:0][    SUM_W:0] peak_re;
+  logic signed [ NUM_HYPOTHESES-1:0][    SUM_W:0] peak_im;
+  logic        [ NUM_HYPOTHESES-1:0]              mul_valid;
+  logic        [ NUM_HYPOTHESES-1:0][MUL_A_W-1:0] mul_magnitude;
+  logic        [ NUM_HYPOTHESES-1:0][COUNT_W-1:0] mul_count;
+  logic        [MUL_A_W+COUNT_W-1:0]              mul_product;
 
   for (genvar h = 0; h < NUM_HYPOTHESES; h++) begin : g_hypothesis
     localparam int unsigned MODE = h / NUM_GUARDS;
     localparam int unsigned LAG = (MODE != 0) ? LAG_8K : LAG_2K;
     localparam int unsigned GUARD = guard_samples(MODE, h % NUM_GUARDS);
+    localparam int unsigned TRACK_W = track_width(h);
+
+    logic        [TRACK_W:0] metric;
+    logic signed [TRACK_W:0] correlation_re;
+    logic signed [TRACK_W:0] correlation_im;
+    logic        [TRACK_W:0] magnitude;
+
+    // Each tracker works at the width its guard can reach, and its results
+    // are widened again here
+    assign peak_metric[h]   = MAG_W'(metric);
+    assign peak_re[h]       = (SUM_W + 1)'(correlation_re);
+    assign peak_im[h]       = (SUM_W + 1)'(correlation_im);
+    assign mul_magnitude[h] = MUL_A_W'(magnitude);
 
     scv_presync_peak #(
         .LAG    (LAG),
         .GUARD  (GUARD),
-        .SUM_W  (SUM_W),
+        .SUM_W  (TRACK_W),
         .SLOT   (h),
         .SLOTS  (NUM_HYPOTHESES),
         .COUNT_W(COUNT_W)
@@ -344,26 +366,26 @@ module scv_presync
         .wide          (cmd.wide),
         .in_valid      (stage[PIPE]),
         .in_index      (new_index),
-        .in_sum_re     (sum_re[h]),
-        .in_sum_im     (sum_im[h]),
+        .in_sum_re     (sum_re[h][TRACK_W-1:0]),
+        .in_sum_im     (sum_im[h][TRACK_W-1:0]),
         .in_sums_ready (fill >= FILL_W'(LAG + GUARD)),
         .out_valid     (peak_valid[h]),
         .out_confirmed (peak_confirmed[h]),
-        .out_metric    (peak_metric[h]),
+        .out_metric    (metric),
         .out_peak_index(peak_index[h]),
         .out_edge_index(peak_edge[h]),
-        .out_peak_re   (peak_re[h]),
-        .out_peak_im   (peak_im[h]),
+        .out_peak_re   (correlation_re),
+        .out_peak_im   (correlation_im),
         .mul_valid     (mul_valid[h]),
-        .mul_magnitude (mul_magnitude[h]),
+        .mul_magnitude (magnitude),
         .mul_count     (mul_count[h]),
-        .mul_product   (mul_product)
+        .mul_product   (mul_product[TRACK_W+COUNT_W:0])
     );
   end
 
   // Shared multiplier for the quiet-sample test. Each tracker uses it in its
   // own cycle after a window closes, so at most one request is active.
-  logic [SUM_W:0] mul_a;
+  logic [MUL_A_W-1:0] mul_a;
   logic [COUNT_W-1:0] mul_b;
 
   always_comb begin
@@ -545,6 +567,17 @@ module scv_presync
   assert property (@(posedge clk) disable iff (!checks_on)
     (accept & pending & ~({NUM_HYPOTHESES{cordic_start}} & (NUM_HYPOTHESES'(1) << select))) == '0)
   else $error("scv_presync: event arrived while the previous one was pending");
+
+  for (genvar h = 0; h < NUM_HYPOTHESES; h++) begin : g_sum_range
+    a_sum_range :
+    assert property (@(posedge clk) disable iff (!checks_on)
+      (sum_re[h] == SUM_W'(signed'(sum_re[h][track_width(
+        h
+    )-1:0]))) && (sum_im[h] == SUM_W'(signed'(sum_im[h][track_width(
+        h
+    )-1:0]))))
+    else $error("scv_presync: running sum beyond its tracker's width");
+  end
 
   a_one_multiply :
   assert property (@(posedge clk) disable iff (!checks_on) $onehot0(mul_valid))
