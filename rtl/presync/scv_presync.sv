@@ -43,6 +43,8 @@ module scv_presync
   localparam int unsigned PIPE = 14;
   // Quiet-sample count of the longest window, one and a half 8K periods
   localparam int unsigned COUNT_W = $clog2(2 * (LAG_8K + LAG_8K / 4)) + 1;
+  // Peak and edge offsets from a tracker's last window sample
+  localparam int unsigned OFFSET_W = $clog2(4 * (LAG_8K + LAG_8K / 4)) + 1;
 
   // Guard lengths, at least one sample in the reduced build
   function automatic int unsigned guard_samples(int unsigned mode, int unsigned guard);
@@ -149,6 +151,7 @@ module scv_presync
   // Captured sample
   logic [SIGN_W-1:0] new_signs;
   logic [ RSI_W-1:0] new_index;
+  logic [ RSI_W-1:0] tracker_index;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -160,6 +163,9 @@ module scv_presync
         };
       end
       new_index <= in_sample.index;
+    end
+    if (stage[PIPE]) begin
+      tracker_index <= new_index;
     end
   end
 
@@ -322,17 +328,18 @@ module scv_presync
   assign restart = cmd.search && !search_last;
 
   // Peak trackers
-  logic        [ NUM_HYPOTHESES-1:0]              peak_valid;
-  logic        [ NUM_HYPOTHESES-1:0]              peak_confirmed;
-  logic        [ NUM_HYPOTHESES-1:0][  MAG_W-1:0] peak_metric;
-  logic        [ NUM_HYPOTHESES-1:0][  RSI_W-1:0] peak_index;
-  logic        [ NUM_HYPOTHESES-1:0][  RSI_W-1:0] peak_edge;
-  logic signed [ NUM_HYPOTHESES-1:0][    SUM_W:0] peak_re;
-  logic signed [ NUM_HYPOTHESES-1:0][    SUM_W:0] peak_im;
-  logic        [ NUM_HYPOTHESES-1:0]              mul_valid;
-  logic        [ NUM_HYPOTHESES-1:0][MUL_A_W-1:0] mul_magnitude;
-  logic        [ NUM_HYPOTHESES-1:0][COUNT_W-1:0] mul_count;
-  logic        [MUL_A_W+COUNT_W-1:0]              mul_product;
+  logic        [ NUM_HYPOTHESES-1:0]               peak_valid;
+  logic        [ NUM_HYPOTHESES-1:0]               peak_confirmed;
+  logic        [ NUM_HYPOTHESES-1:0][   MAG_W-1:0] peak_metric;
+  logic        [ NUM_HYPOTHESES-1:0][   RSI_W-1:0] peak_reference;
+  logic signed [ NUM_HYPOTHESES-1:0][OFFSET_W-1:0] peak_offset;
+  logic signed [ NUM_HYPOTHESES-1:0][OFFSET_W-1:0] edge_offset;
+  logic signed [ NUM_HYPOTHESES-1:0][     SUM_W:0] peak_re;
+  logic signed [ NUM_HYPOTHESES-1:0][     SUM_W:0] peak_im;
+  logic        [ NUM_HYPOTHESES-1:0]               mul_valid;
+  logic        [ NUM_HYPOTHESES-1:0][ MUL_A_W-1:0] mul_magnitude;
+  logic        [ NUM_HYPOTHESES-1:0][ COUNT_W-1:0] mul_count;
+  logic        [MUL_A_W+COUNT_W-1:0]               mul_product;
 
   for (genvar h = 0; h < NUM_HYPOTHESES; h++) begin : g_hypothesis
     localparam int unsigned MODE = h / NUM_GUARDS;
@@ -340,10 +347,12 @@ module scv_presync
     localparam int unsigned GUARD = guard_samples(MODE, h % NUM_GUARDS);
     localparam int unsigned TRACK_W = track_width(h);
 
-    logic        [TRACK_W:0] metric;
-    logic signed [TRACK_W:0] correlation_re;
-    logic signed [TRACK_W:0] correlation_im;
-    logic        [TRACK_W:0] magnitude;
+    logic        [                  TRACK_W:0] metric;
+    logic signed [                  TRACK_W:0] correlation_re;
+    logic signed [                  TRACK_W:0] correlation_im;
+    logic        [                  TRACK_W:0] magnitude;
+    logic signed [$clog2(4 * (LAG + GUARD)):0] peak_offset_h;
+    logic signed [$clog2(4 * (LAG + GUARD)):0] edge_offset_h;
 
     // Each tracker works at the width its guard can reach, and its results
     // are widened again here
@@ -351,6 +360,8 @@ module scv_presync
     assign peak_re[h]       = (SUM_W + 1)'(correlation_re);
     assign peak_im[h]       = (SUM_W + 1)'(correlation_im);
     assign mul_magnitude[h] = MUL_A_W'(magnitude);
+    assign peak_offset[h]   = OFFSET_W'(peak_offset_h);
+    assign edge_offset[h]   = OFFSET_W'(edge_offset_h);
 
     scv_presync_peak #(
         .LAG    (LAG),
@@ -360,26 +371,27 @@ module scv_presync
         .SLOTS  (NUM_HYPOTHESES),
         .COUNT_W(COUNT_W)
     ) u_peak (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .restart       (restart),
-        .wide          (cmd.wide),
-        .in_valid      (stage[PIPE]),
-        .in_index      (new_index),
-        .in_sum_re     (sum_re[h][TRACK_W-1:0]),
-        .in_sum_im     (sum_im[h][TRACK_W-1:0]),
-        .in_sums_ready (fill >= FILL_W'(LAG + GUARD)),
-        .out_valid     (peak_valid[h]),
-        .out_confirmed (peak_confirmed[h]),
-        .out_metric    (metric),
-        .out_peak_index(peak_index[h]),
-        .out_edge_index(peak_edge[h]),
-        .out_peak_re   (correlation_re),
-        .out_peak_im   (correlation_im),
-        .mul_valid     (mul_valid[h]),
-        .mul_magnitude (magnitude),
-        .mul_count     (mul_count[h]),
-        .mul_product   (mul_product[TRACK_W+COUNT_W:0])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .restart        (restart),
+        .wide           (cmd.wide),
+        .in_valid       (stage[PIPE]),
+        .in_index       (tracker_index),
+        .in_sum_re      (sum_re[h][TRACK_W-1:0]),
+        .in_sum_im      (sum_im[h][TRACK_W-1:0]),
+        .in_sums_ready  (fill >= FILL_W'(LAG + GUARD)),
+        .out_valid      (peak_valid[h]),
+        .out_confirmed  (peak_confirmed[h]),
+        .out_metric     (metric),
+        .out_reference  (peak_reference[h]),
+        .out_peak_offset(peak_offset_h),
+        .out_edge_offset(edge_offset_h),
+        .out_peak_re    (correlation_re),
+        .out_peak_im    (correlation_im),
+        .mul_valid      (mul_valid[h]),
+        .mul_magnitude  (magnitude),
+        .mul_count      (mul_count[h]),
+        .mul_product    (mul_product[TRACK_W+COUNT_W:0])
     );
   end
 
@@ -527,20 +539,21 @@ module scv_presync
         held.mode       <= scv_mode_e'(select[HYP_W-1]);
         held.guard      <= scv_guard_e'(select[1:0]);
         held.found      <= pending_found[select];
-        held.start      <= peak_index[select] - RSI_W'(select[HYP_W-1] ? LAG_8K - 1 : LAG_2K - 1);
-        held.edge_start <= peak_edge[select] - RSI_W'(select[HYP_W-1] ? LAG_8K - 1 : LAG_2K - 1);
+        held.start      <= peak_reference[select] + RSI_W'(signed'(peak_offset[select]));
+        held.edge_start <= peak_reference[select] + RSI_W'(signed'(edge_offset[select]));
         held.metric     <= METRIC_W'(peak_metric[select]);
       end
 
       if (cordic_done) begin
-        result_valid        <= 1'b1;
-        result.found        <= held.found;
-        result.mode         <= held.mode;
-        result.guard        <= held.guard;
-        result.start        <= held.start;
-        result.frac_freq    <= cordic_angle;
-        result.metric       <= held.metric;
-        result.plateau_edge <= held.edge_start;
+        result_valid <= 1'b1;
+        result.found <= held.found;
+        result.mode <= held.mode;
+        result.guard <= held.guard;
+        result.start <= held.start - RSI_W'((held.mode == MODE_8K) ? LAG_8K - 1 : LAG_2K - 1);
+        result.frac_freq <= cordic_angle;
+        result.metric <= held.metric;
+        result.plateau_edge <= held.edge_start
+            - RSI_W'((held.mode == MODE_8K) ? LAG_8K - 1 : LAG_2K - 1);
         if (cmd.search && held.found) begin
           track_hypothesis <= {held.mode, held.guard};
         end

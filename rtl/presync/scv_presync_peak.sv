@@ -17,18 +17,23 @@
 module scv_presync_peak
   import scv_pkg::*;
 #(
-    parameter int unsigned LAG     = 2048,
-    parameter int unsigned GUARD   = 64,
-    parameter int unsigned SUM_W   = 16,
-    parameter int unsigned SLOT    = 0,
-    parameter int unsigned SLOTS   = 1,
-    parameter int unsigned COUNT_W = 16
+    parameter  int unsigned LAG     = 2048,
+    parameter  int unsigned GUARD   = 64,
+    parameter  int unsigned SUM_W   = 16,
+    parameter  int unsigned SLOT    = 0,
+    parameter  int unsigned SLOTS   = 1,
+    parameter  int unsigned COUNT_W = 16,
+    // Positions inside the tracker keep only the low bits of the sample index,
+    // which is enough because every difference taken spans less than two
+    // periods. Full indices are rebuilt from the window's last sample.
+    localparam int unsigned IDX_W   = $clog2(4 * (LAG + GUARD)) + 1
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    restart,
     input  logic                    wide,
     input  logic                    in_valid,
+    // Held by the caller from in_valid until the next sample's in_valid
     input  logic        [RSI_W-1:0] in_index,
     input  logic signed [SUM_W-1:0] in_sum_re,
     input  logic signed [SUM_W-1:0] in_sum_im,
@@ -36,8 +41,9 @@ module scv_presync_peak
     output logic                    out_valid,
     output logic                    out_confirmed,
     output logic        [  SUM_W:0] out_metric,
-    output logic        [RSI_W-1:0] out_peak_index,
-    output logic        [RSI_W-1:0] out_edge_index,
+    output logic        [RSI_W-1:0] out_reference,
+    output logic signed [IDX_W-1:0] out_peak_offset,
+    output logic signed [IDX_W-1:0] out_edge_offset,
     output logic signed [  SUM_W:0] out_peak_re,
     output logic signed [  SUM_W:0] out_peak_im,
 
@@ -74,10 +80,6 @@ module scv_presync_peak
   localparam logic signed [POS_W-1:0] POS_MIDDLE = POS_W'(PERIOD / 2);
   localparam logic signed [POS_W-1:0] POS_LOW = -POS_W'(PERIOD / 2);
   localparam logic signed [POS_W-1:0] POS_EARLY = POS_W'(PERIOD / 4);
-  // Positions inside the tracker keep only the low bits of the sample index,
-  // which is enough because every difference taken spans less than two
-  // periods. Full indices are rebuilt from the window's last sample.
-  localparam int unsigned IDX_W = $clog2(4 * PERIOD) + 1;
   localparam logic signed [IDX_W-1:0] TOLERANCE_HIGH = IDX_W'(TOLERANCE);
   localparam logic signed [IDX_W-1:0] TOLERANCE_LOW = -IDX_W'(TOLERANCE);
 
@@ -86,10 +88,9 @@ module scv_presync_peak
   logic        [SUM_W-1:0] abs_im_a;
   logic signed [SUM_W-1:0] sum_re_a;
   logic signed [SUM_W-1:0] sum_im_a;
-  logic        [RSI_W-1:0] index_a;
   logic        [IDX_W-1:0] index_low;
 
-  assign index_low = index_a[IDX_W-1:0];
+  assign index_low = in_index[IDX_W-1:0];
   logic ready_a;
   logic valid_a;
 
@@ -99,7 +100,6 @@ module scv_presync_peak
       abs_im_a <= in_sum_im[SUM_W-1] ? SUM_W'(-in_sum_im) : SUM_W'(in_sum_im);
       sum_re_a <= in_sum_re;
       sum_im_a <= in_sum_im;
-      index_a  <= in_index;
       ready_a  <= in_sums_ready;
     end
   end
@@ -258,9 +258,13 @@ module scv_presync_peak
     end
   end
 
-  assign mul_valid     = evaluate[1];
-  assign mul_magnitude = window_mag;
-  assign mul_count     = COUNT_W'(window_quiet_count);
+  assign out_reference   = window_reference;
+  assign out_peak_offset = peak_offset;
+  assign out_edge_offset = edge_offset;
+
+  assign mul_valid       = evaluate[1];
+  assign mul_magnitude   = window_mag;
+  assign mul_count       = COUNT_W'(window_quiet_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,12 +321,10 @@ module scv_presync_peak
       reported           <= 1'b0;
       out_confirmed      <= 1'b0;
       out_metric         <= '0;
-      out_peak_index     <= '0;
       window_reference   <= '0;
       peak_low           <= '0;
       peak_offset        <= '0;
       edge_offset        <= '0;
-      out_edge_index     <= '0;
       out_peak_re        <= '0;
       out_peak_im        <= '0;
     end else begin
@@ -372,7 +374,7 @@ module scv_presync_peak
           window_mag         <= new_peak ? mag_c : peak_mag;
           window_position    <= new_peak ? position : peak_position;
           window_index       <= new_peak ? index_low : peak_index;
-          window_reference   <= index_a;
+          window_reference   <= in_index;
           window_edge        <= new_peak ? edge_now : edge_index;
           window_first       <= new_peak ? first_now : lower_first;
           window_last        <= last_now;
@@ -462,15 +464,14 @@ module scv_presync_peak
         end
       end
 
-      // Evaluations 5 and 6: full sample indices from the window's last sample
+      // Evaluations 5 and 6: offsets from the window's last sample, which
+      // the caller adds to the reference for the result it takes
       if (evaluate[5]) begin
         peak_offset <= signed'(peak_low - window_reference[IDX_W-1:0]);
         edge_offset <= signed'(window_edge - window_reference[IDX_W-1:0]);
       end
       if (evaluate[6] && !restart) begin
-        reported       <= 1'b1;
-        out_peak_index <= window_reference + RSI_W'(peak_offset);
-        out_edge_index <= window_reference + RSI_W'(edge_offset);
+        reported <= 1'b1;
       end
     end
   end
