@@ -2,9 +2,9 @@
 // grid of one branch is written to the FFT aux buffer, transformed back, and
 // its power is averaged into a power-delay profile. A scan of the profile
 // gives the first path, the delay spread and the window target. Delays are
-// read from an interval that starts (N/3 - guard) before the symbol's own
-// window position, so an echo up to the guard length is always taken as a
-// post-echo.
+// read from an interval that starts N/12 before the symbol's own window
+// position and reaches N/4 after it, so every echo up to N/4 late, which
+// covers the guard at every guard length, is taken as a post-echo.
 module scv_ch_cir
   import scv_pkg::*;
 #(
@@ -23,6 +23,8 @@ module scv_ch_cir
     input scv_guard_e                    capture_guard,
     input logic          [    BIN_W-1:0] capture_count,
     input logic signed   [WIN_OFS_W-1:0] capture_offset,
+    input logic          [    RSI_W-1:0] capture_index,
+    input logic          [    RSI_W-1:0] capture_edge,
     input logic                          grid_valid,
     input scv_chan_val_t                 grid_h,
 
@@ -113,18 +115,21 @@ module scv_ch_cir
   assign aux_req       = req_q;
   assign grid_pop      = (state == CIR_CAPTURE) && !grid_empty && !req_valid_q;
 
-  // The interval covers delays from -(M - 1.5 guard) to +1.5 guard bins, so it
-  // starts at bin 1.5 guard modulo M and PDP index i is delay i - pre_bins.
-  // The interval follows the symbol's own window offset, so it moves with
-  // the window and a path that drifts far from the acquisition frame stays
-  // inside it. Results are then shifted back into that frame.
+  // The interval covers delays from -M/4 to +3M/4 bins (-N/12 to +N/4
+  // samples), and PDP index i is delay i - pre_bins. At guard 1/4 the part
+  // after the window start is exactly the guard. At shorter guards we keep the
+  // extra span after the start too, so an echo longer than the guard reads as
+  // a late path and not as a pre-echo 600 samples early. The interval follows
+  // the symbol's own window offset, so it moves with the window and a path
+  // that drifts far from the acquisition frame stays inside it. Results are
+  // then shifted back into that frame.
   logic [BIN_W-1:0] interval_start;
   logic [BIN_W-1:0] pre_bins;
   logic signed [WIN_OFS_W-1:0] cir_offset;
   logic signed [WIN_OFS_W-1:0] pdp_offset;
   logic [BIN_W-1:0] offset_bins;
-  assign interval_start = window_bins + offset_bins;
-  assign pre_bins       = size - window_bins;
+  assign pre_bins       = size >> 2;
+  assign interval_start = offset_bins - pre_bins;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,6 +168,63 @@ module scv_ch_cir
       end
     end
   end
+
+  // Anchor of the interval in the reference frame. The plateau edge marks
+  // the first path, but for a symbol some periods later than this one, so we
+  // bring it into this symbol's period by steps of one period while the grid
+  // is captured. An edge that does not come into range leaves the anchor on
+  // the window start. The anchor moves only by more than N/64, so the average
+  // survives the jitter of the edge.
+  localparam int unsigned PERIOD_W = MAX_FFT_LOG2 + 2;
+
+  logic signed [    RSI_W-1:0] edge_delta;
+  logic        [ PERIOD_W-1:0] period;
+  logic                        edge_high;
+  logic                        edge_low;
+  logic                        edge_ok;
+  logic                        reduce_turn;
+  logic signed [WIN_OFS_W-1:0] offset_q;
+  logic signed [WIN_OFS_W-1:0] anchor_q;
+  logic signed [WIN_OFS_W-1:0] anchor_diff_q;
+  logic                        anchor_moved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_delta    <= '0;
+      period        <= '0;
+      edge_high     <= 1'b0;
+      edge_low      <= 1'b0;
+      edge_ok       <= 1'b0;
+      reduce_turn   <= 1'b0;
+      offset_q      <= '0;
+      anchor_q      <= '0;
+      anchor_diff_q <= '0;
+    end else if (state == CIR_IDLE) begin
+      edge_delta <= capture_edge - capture_index;
+      period <= PERIOD_W'((1 << fft_log2(capture_mode)) + guard_len(capture_mode, capture_guard));
+      offset_q <= capture_offset;
+      edge_ok <= 1'b0;
+      reduce_turn <= 1'b0;
+    end else if (state == CIR_CAPTURE) begin
+      reduce_turn <= !reduce_turn;
+      if (!reduce_turn) begin
+        edge_high <= (edge_delta >= signed'(RSI_W'(period >> 1)));
+        edge_low  <= (edge_delta < -signed'(RSI_W'(period >> 1)));
+      end else begin
+        edge_ok <= !edge_high && !edge_low;
+        if (edge_high) begin
+          edge_delta <= edge_delta - signed'(RSI_W'(period));
+        end else if (edge_low) begin
+          edge_delta <= edge_delta + signed'(RSI_W'(period));
+        end
+      end
+      anchor_q      <= edge_ok ? WIN_OFS_W'(edge_delta) + offset_q : offset_q;
+      anchor_diff_q <= anchor_q - pdp_offset;
+    end
+  end
+
+  assign anchor_moved = pdp_fresh || (anchor_diff_q > signed'(WIN_OFS_W'(size >> 5)))
+                      || (anchor_diff_q < -signed'(WIN_OFS_W'(size >> 5)));
 
   // Power of each CIR sample, averaged into the profile
   logic               power_valid;
@@ -329,11 +391,8 @@ module scv_ch_cir
                 capture_mode, capture_guard
             ) / 2);
             grid_count <= capture_count;
-            pdp_fresh <= pdp_fresh || (pdp_mode != capture_mode) || (pdp_offset != capture_offset);
+            pdp_fresh <= pdp_fresh || (pdp_mode != capture_mode);
             pdp_mode <= capture_mode;
-            pdp_offset <= capture_offset;
-            cir_offset <= capture_offset;
-            offset_bins <= BIN_W'(capture_offset + (capture_offset >>> 1));
             index <= '0;
             state <= CIR_CAPTURE;
           end
@@ -346,6 +405,13 @@ module scv_ch_cir
             index <= index + 1'b1;
             if (index + 1'b1 == grid_count) begin
               state <= CIR_ZERO;
+              // A new anchor restarts the average, because every bin moves
+              if (anchor_moved) begin
+                pdp_fresh   <= 1'b1;
+                pdp_offset  <= anchor_q;
+                cir_offset  <= anchor_q;
+                offset_bins <= BIN_W'(anchor_q + (anchor_q >>> 1));
+              end
             end
           end
         end
@@ -442,7 +508,8 @@ module scv_ch_cir
               target_bins <= (BIN_W + 1)'(first_bin) - (BIN_W + 1)'(pre_bins)
                            - (BIN_W + 1)'((window_bins - (last_bin - first_bin)) >> 1);
             end else begin
-              target_bins <= (BIN_W + 1)'(best_end) + 1'b1 - (BIN_W + 1)'(size);
+              target_bins <= (BIN_W + 1)'(best_end) + 1'b1 - (BIN_W + 1)'(window_bins)
+                           - (BIN_W + 1)'(pre_bins);
             end
           end else if (result_step == 2'd1) begin
             if (to_samples((BIN_W + 1)'(spread_bins)) > WIN_OFS_W'({SPREAD_W{1'b1}})) begin

@@ -8,7 +8,7 @@ module scv_ch_fi
   import scv_fi_coeff_pkg::*;
 #(
     parameter  int unsigned TURN_BITS = 24,
-    localparam int unsigned FIR_LAT   = 5,
+    localparam int unsigned FIR_LAT   = FI_TAPS / 2 + 3,
     localparam int unsigned ROT_LAT   = 4,
     localparam int unsigned CELL_LAT  = FIR_LAT + 1 + ROT_LAT
 ) (
@@ -29,6 +29,12 @@ module scv_ch_fi
     input logic           [   TURN_BITS-1:0]              step,
     input scv_chan_val_t  [NUM_BRANCHES-1:0][FI_TAPS-1:0] taps,
     input scv_tag_t                                       tag,
+
+    // The rotation back runs on the rotator that chest shares with the centring
+    output logic                             rotate_valid,
+    output logic          [            11:0] rotate_phase,
+    output scv_chan_val_t [NUM_BRANCHES-1:0] rotate_h,
+    input  scv_chan_val_t [NUM_BRANCHES-1:0] rotated_h,
 
     output logic        out_valid,
     output scv_chcell_t out_cell
@@ -64,12 +70,15 @@ module scv_ch_fi
       .rdata(coeff)
   );
 
+  logic          [    CELL_LAT-1:0] pipe_valid;
   scv_chan_val_t [NUM_BRANCHES-1:0] fir_h;
   scv_chan_val_t [NUM_BRANCHES-1:0] cell_h;
 
   for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_fir
     scv_ch_fir u_fir (
         .clk  (clk),
+        .rst_n(rst_n),
+        .start(pipe_valid[0]),
         .taps (taps[b]),
         .coeff(coeff),
         .h    (fir_h[b])
@@ -92,16 +101,13 @@ module scv_ch_fi
     end
   end
 
-  scv_ch_rotate u_restore (
-      .clk  (clk),
-      .phase(angle_pipe[FIR_LAT-1][TURN_BITS-1-:12]),
-      .in_h (fir_h),
-      .out_h(cell_h)
-  );
+  assign rotate_valid = pipe_valid[FIR_LAT];
+  assign rotate_phase = angle_pipe[FIR_LAT-1][TURN_BITS-1-:12];
+  assign rotate_h     = fir_h;
+  assign cell_h       = rotated_h;
 
   // Header and values alongside
-  pipe_t                cell_pipe  [CELL_LAT];
-  logic  [CELL_LAT-1:0] pipe_valid;
+  pipe_t cell_pipe[CELL_LAT];
 
   always_ff @(posedge clk) begin
     cell_pipe[0] <= '{

@@ -14,8 +14,12 @@ MER_REG_DB = 0.5
 CW_REACH = 2
 # CSI of the hit carriers against the mean of every data cell once tracking has settled
 CW_CSI_RATIO = 0.6
+# The hit carriers hold a few dozen cells, so their MER is compared with a wider margin
+# than a whole symbol's
 CW_MER_DB = 1.0
+CSI_FRACTION = 0.95
 WIDEST_SET = 3
+WINDOW_STEP = 16
 IRQ_OUTBUF_DROP = 1 << 5
 IRQ_MON_DROP = 1 << 6
 
@@ -76,6 +80,21 @@ def check_windows(checker):
                        f"limit {limit if limit is not None else 0:.1f}, {len(checker.windows)} symbols")
 
 
+def check_window_energy(checker):
+    """Echo longer than the guard: the window settles where the guard-length span holds most power."""
+    genie = checker.model.genie
+    delays, gains = genie["path_delays"], genie["path_gains"]
+    seg = checker.model.segments[0]
+    energy = [gains[(delays >= a) & (delays <= a + seg.Ng)].sum() for a in delays]
+    start = delays[int(np.argmax(energy))]
+    target = start + seg.Ng - checker.model.receiver.base(0)
+    last = [checker.windows[tx] for tx in sorted(checker.windows)[-3:]]
+    worst = max((abs(w - target) for w in last), default=None)
+    checker.report.add("window on the strongest guard span", worst is not None and worst <= WINDOW_STEP,
+                       f"last windows {' '.join(f'{w:+.1f}' for w in last)}, target {target:+.1f}, "
+                       f"limit one step of {WINDOW_STEP} samples")
+
+
 def check_cw(checker):
     model = checker.model
     seg = model.segments[0]
@@ -100,10 +119,12 @@ def check_cw(checker):
         return checker.report.add("CW carriers", False, "no data cell on a hit carrier after settling")
     hit_mean = np.concatenate(csi_hit).mean()
     all_mean = np.concatenate(csi_all).mean()
-    checker.report.add("CW carriers CSI", hit_mean <= CW_CSI_RATIO * all_mean,
+    rtl_csi, model_csi = np.concatenate(csi_hit), np.concatenate(csi_model)
+    close = np.mean(np.abs(rtl_csi - model_csi) <= np.maximum(8, 0.15 * model_csi))
+    checker.report.add("CW carriers CSI", hit_mean <= CW_CSI_RATIO * all_mean and close >= CSI_FRACTION,
                        f"mean CSI {hit_mean:.1f} on {np.concatenate(csi_hit).size} hit data cells (model "
                        f"{np.concatenate(csi_model).mean():.1f}), every data cell {all_mean:.1f}, "
-                       f"limit {CW_CSI_RATIO} of it")
+                       f"limit {CW_CSI_RATIO} of it; {close:.3f} within max(8, 15%) of the model")
     rtl_mer = mer_db(np.concatenate(rtl), seg.constel, seg.alpha)
     model_mer = mer_db(np.concatenate(ref), seg.constel, seg.alpha)
     checker.report.add("CW carriers cells", rtl_mer >= model_mer - CW_MER_DB,
@@ -242,6 +263,8 @@ def finish(checker):
     lookup = count_to_tx(checker)
     if run.get("window_isi_free", 0):
         check_windows(checker)
+    if run.get("window_energy", 0):
+        check_window_energy(checker)
     if checker.model.case["channel"].get("cw", {}).get("branches"):
         check_cw(checker)
     if "fade_first" in run:
@@ -254,5 +277,5 @@ def finish(checker):
         check_cycles(checker, log)
     if run.get("fec_hold_from", -1) >= 0:
         check_fec_hold(checker)
-    if run.get("mon_stall_pct", 0) >= 50:
+    if run.get("mon_drops", 0):
         check_monitor_drops(checker)

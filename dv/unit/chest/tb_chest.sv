@@ -503,7 +503,7 @@ module tb_chest;
       .aux_rsp_t(scv_aux_rsp_t)
   ) u_dut (
       .clk            (clk),
-      .rst_n          (vif.rst_n),
+      .rst_n          (rst_n),
       .cfg            (vif.cfg),
       .in_valid       (vif.in_valid),
       .in_ready       (vif.in_ready),
@@ -630,7 +630,8 @@ module tb_chest;
     vif.cir_done = 1'b0;
     vif.cir_exponent = '0;
     // Four symbols leave before the flush (200 to 203)
-    @(posedge rst_n);
+    // Reset is high for a moment at time zero, so wait for its release later
+    wait ($time > 0 && rst_n === 1'b1);
 
     fork
       aux.run();
