@@ -225,6 +225,8 @@ module scv_eq_order_fv
     end
     if (in_valid) begin
       assume (in_cell.hdr.first == !open_q);
+      // Chest takes the carriers of a symbol consecutively from 0
+      assume (in_cell.hdr.carrier == (open_q ? carrier_q + 1'b1 : '0));
       assume (32'(in_cell.hdr.carrier) < CARRIERS_8K);
       assume (32'(in_cell.hdr.kind) < 32'(CELL_NULL));
       assume (32'(grid_q) + 32'(in_cell.hdr.grid) <= GRID_MAX);
@@ -251,12 +253,23 @@ module scv_eq_order_fv
   assign watch_complete = watch_closed && (watch_out == watch_in);
   assign watch_hit      = watch_out_now && (watch_out == watch_index);
 
+  // Chest sets the last-data flag itself, so it is left out of the comparison
+  scv_cell_hdr_t out_seen;
+  scv_cell_hdr_t watch_seen;
+
+  always_comb begin
+    out_seen             = out_cell.hdr;
+    out_seen.last_data   = 1'b0;
+    watch_seen           = watch_hdr;
+    watch_seen.last_data = 1'b0;
+  end
+
   always_ff @(posedge clk) begin
     if (started_q && rst_n) begin
       // no cell out that did not go in, so no duplicate
       assert (!watch_out_now || watch_out < watch_in);
       // the n-th cell out is the n-th cell in, header and tag included
-      assert (!watch_hit || (watch_recorded && out_cell.hdr == watch_hdr));
+      assert (!watch_hit || (watch_recorded && out_seen == watch_seen));
       // the next symbol starts only after the whole watched one, unless flushed
       assert (!next_out_now || watch_complete || watch_flushed);
       // nothing of the watched symbol after the next one has begun

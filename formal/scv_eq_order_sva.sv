@@ -62,10 +62,21 @@ module scv_eq_order_sva
   a_no_extra :
   assert property (@(posedge clk) disable iff (!rst_n) watch_out_now |-> watch_out < watch_in);
 
-  // Every position at once, where the proof takes one free position
+  // Every position at once, where the proof takes one free position. Chest
+  // sets the last-data flag itself, so it is left out of the comparison.
+  scv_cell_hdr_t out_seen;
+  scv_cell_hdr_t in_seen;
+
+  always_comb begin
+    out_seen           = out_hdr;
+    out_seen.last_data = 1'b0;
+    in_seen            = watch_hdrs[watch_out[POS_W-1:0]];
+    in_seen.last_data  = 1'b0;
+  end
+
   a_cell_in_place :
   assert property (@(posedge clk) disable iff (!rst_n)
-    watch_out_now |-> (32'(watch_out) < CARRIERS_8K && out_hdr == watch_hdrs[watch_out[POS_W-1:0]]));
+    watch_out_now |-> (32'(watch_out) < CARRIERS_8K && out_seen == in_seen));
 
   a_next_after_whole :
   assert property (@(posedge clk) disable iff (!rst_n)

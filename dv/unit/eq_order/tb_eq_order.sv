@@ -48,7 +48,8 @@ package tb_eq_order_pkg;
     scv_cell_t cells[$];
   } symbol_t;
 
-  // Symbols of rising carriers with at most GRID_MAX grid cells, one tag each
+  // Symbols of consecutive carriers from 0, as chest expects them, with at most
+  // GRID_MAX grid cells and one tag each
   class symbol_plan;
     symbol_t symbols[];
 
@@ -56,7 +57,7 @@ package tb_eq_order_pkg;
       symbols = new[count];
       for (int unsigned s = 0; s < count; s++) begin
         int unsigned grid = 0;
-        int unsigned density = 20 + gen.below(81);
+        int unsigned length = 1 + gen.below(CARRIERS_8K);
         scv_tag_t tag;
         for (int w = 0; w < $bits(scv_tag_t); w += 32) begin
           tag = (tag << 32) | scv_tag_t'(gen.next());
@@ -66,7 +67,7 @@ package tb_eq_order_pkg;
         symbols[s].tag = tag;
         symbols[s].cells.delete();
         for (int unsigned k = 0; k < CARRIERS_8K; k++) begin
-          if (gen.chance(density) || (k == CARRIERS_8K - 1 && symbols[s].cells.size() == 0)) begin
+          if (k < length) begin
             scv_cell_t beat;
             beat = '0;
             beat.hdr.tag = tag;
