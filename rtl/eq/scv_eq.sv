@@ -67,12 +67,6 @@ module scv_eq
   localparam int unsigned MODE_CNT_W = OCC_W;
   localparam int signed X_MAX = (1 <<< (EQ_W - 1)) - 1;
 
-  typedef struct packed {
-    logic [AXIS_MON_W-1:0]      data;
-    logic [AXIS_MON_USER_W-1:0] user;
-    logic                       last;
-  } mon_beat_t;
-
   // Admission against output credits and the noise RAM
   // A cell is not taken when its state read would meet a write-back, and after
   // the last cell of a symbol nothing is taken until its states are all
@@ -610,65 +604,21 @@ module scv_eq
 
   assign out_valid = !out_empty;
 
-  // Monitor FIFO, dropping at its input when full
-  localparam int unsigned MON_COUNT_W = $clog2(MON_FIFO_DEPTH + 1);
-
-  mon_beat_t                   mon_beat;
-  mon_beat_t                   mon_head;
-  logic                        mon_push;
-  logic                        mon_empty;
-  logic                        mon_full;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [MON_COUNT_W-1:0] mon_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                        gap_pending;
-
-  always_comb begin
-    mon_beat             = '0;
-    mon_beat.data[11:0]  = x_21.re;
-    mon_beat.data[23:12] = x_21.im;
-    mon_beat.data[31:24] = csi_21;
-    mon_beat.user[15:0]  = hdr_q[LATENCY].tag.count;
-    mon_beat.user[28:16] = 13'(hdr_q[LATENCY].carrier);
-    mon_beat.user[29]    = gap_pending;
-    mon_beat.user[31:30] = hdr_q[LATENCY].kind[1:0];
-    mon_beat.last        = hdr_q[LATENCY].last;
-  end
-
-  assign mon_push = valid_q[LATENCY] && !mon_full;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gap_pending <= 1'b0;
-      mon_drop    <= 1'b0;
-    end else begin
-      mon_drop <= valid_q[LATENCY] && mon_full;
-      if (valid_q[LATENCY]) begin
-        gap_pending <= mon_full;
-      end
-    end
-  end
-
-  scv_fifo #(
-      .data_t(mon_beat_t),
-      .DEPTH (MON_FIFO_DEPTH)
-  ) u_mon_fifo (
-      .clk      (clk),
-      .clear    (1'b0),
-      .rst_n    (rst_n),
-      .push     (mon_push),
-      .push_data(mon_beat),
-      .pop      (m_axis_mon_tvalid && m_axis_mon_tready),
-      .head     (mon_head),
-      .empty    (mon_empty),
-      .full     (mon_full),
-      .count    (mon_count)
+  // Monitor stream
+  scv_eq_mon #(
+      .eqcell_t(eqcell_t)
+  ) u_mon (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cell_valid       (valid_q[LATENCY]),
+      .cell_in          (pipe_cell),
+      .m_axis_mon_tvalid(m_axis_mon_tvalid),
+      .m_axis_mon_tready(m_axis_mon_tready),
+      .m_axis_mon_tdata (m_axis_mon_tdata),
+      .m_axis_mon_tuser (m_axis_mon_tuser),
+      .m_axis_mon_tlast (m_axis_mon_tlast),
+      .mon_drop         (mon_drop)
   );
-
-  assign m_axis_mon_tvalid = !mon_empty;
-  assign m_axis_mon_tdata  = mon_head.data;
-  assign m_axis_mon_tuser  = mon_head.user;
-  assign m_axis_mon_tlast  = mon_head.last;
 
   // Symbols held, per mode
   logic [1:0][MODE_CNT_W-1:0] mode_cells;
@@ -723,16 +673,6 @@ module scv_eq
       out_cell
   ));
 
-  a_mon_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_mon_tvalid && !m_axis_mon_tready |=> m_axis_mon_tvalid
-      && $stable(
-      m_axis_mon_tdata
-  ) && $stable(
-      m_axis_mon_tuser
-  ) && $stable(
-      m_axis_mon_tlast
-  ));
 
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= OCC_W'(OUT_DEPTH));
@@ -740,8 +680,6 @@ module scv_eq
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) valid_q[LATENCY] |-> !out_full);
 
-  a_mon_drop_full :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_q[LATENCY] && !mon_push |-> mon_full);
 
   a_carrier_order :
   assert property (@(posedge clk) disable iff (!rst_n)
