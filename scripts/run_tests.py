@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Run the test list in parallel and compare failures with the known-issues list."""
 import argparse
-import concurrent.futures
 import os
 import re
 import shlex
@@ -91,23 +90,38 @@ def main():
 
     # The top-level tests share one simulation binary, so it is built once
     # before any of them starts, and a failed build fails all of them.
-    top_ready = threading.Event()
-    top_failure = []
+    need_top = any(uses_top_binary(command) for _, _, command in tests)
+    top_state = {'built': not need_top, 'failure': None}
     top_log = os.path.join(LOG_DIR, 'top-build.log')
+    condition = threading.Condition()
+
+    # Longest time-out first, as a guess at the longest run, so the last
+    # test to start is a short one
+    pending = sorted(tests, key=lambda test: -test[1])
+    results = {}
 
     def build_top():
         outcome = run_logged(TOP_BUILD, TOP_BUILD_TIMEOUT, top_log)
-        if outcome != 'pass':
-            top_failure.append('testbench build ' + outcome.replace('fail', 'failed', 1))
-            with print_lock:
-                print_log('top-level testbench build', top_log)
-        top_ready.set()
+        with condition:
+            if outcome != 'pass':
+                top_state['failure'] = 'testbench build ' + outcome.replace('fail', 'failed', 1)
+                with print_lock:
+                    print_log('top-level testbench build', top_log)
+            top_state['built'] = True
+            condition.notify_all()
+
+    def next_test():
+        with condition:
+            while pending:
+                for index, test in enumerate(pending):
+                    if top_state['built'] or not uses_top_binary(test[2]):
+                        return pending.pop(index)
+                condition.wait()
+            return None
 
     def run_test(name, timeout, command):
-        if uses_top_binary(command):
-            top_ready.wait()
-            if top_failure:
-                return name, f'fail ({top_failure[0]})', 0.0
+        if uses_top_binary(command) and top_state['failure']:
+            return name, f"fail ({top_state['failure']})", 0.0
         log_path = os.path.join(LOG_DIR, f'{name}.log')
         start = time.monotonic()
         outcome = run_logged(shlex.split(command), timeout, log_path)
@@ -118,15 +132,22 @@ def main():
                 print_log(name, log_path)
         return name, outcome, seconds
 
+    def worker(builds):
+        if builds:
+            build_top()
+        while (test := next_test()) is not None:
+            results[test[0]] = run_test(*test)
+
     jobs = max(1, args.jobs)
     print(f'running {len(tests)} tests, {jobs} at a time, logs in {os.path.relpath(LOG_DIR, ROOT)}',
           flush=True)
-    need_top = any(uses_top_binary(command) for _, _, command in tests)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        if need_top:
-            pool.submit(build_top)
-        futures = [pool.submit(run_test, *test) for test in tests]
-        results = [future.result() for future in futures]
+    workers = [threading.Thread(target=worker, args=(index == 0 and need_top,))
+               for index in range(jobs)]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    results = [results[name] for name, _, _ in tests]
 
     failed = False
     print('\n%-28s %-34s %8s' % ('test', 'result', 'seconds'))
