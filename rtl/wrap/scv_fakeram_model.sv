@@ -1,8 +1,4 @@
 // Simulation model of the ASAP7 fakeram macros behind scv_ram_sp
-//
-// A read drives the word in the cycle after ce_in is sampled with we_in low.
-// The macro promises nothing in any other cycle, so the model drives an
-// unknown word there (random under Verilator).
 module scv_fakeram_model #(
     parameter  int unsigned DEPTH  = 2048,
     parameter  int unsigned WIDTH  = 39,
@@ -32,6 +28,8 @@ module scv_fakeram_model #(
     return word;
   endfunction
 
+  // Read data lasts one cycle. The macro promises nothing in any other cycle,
+  // so the model drives an unknown word there.
   always_ff @(posedge clk) begin
     if (ce_in && we_in) begin
       mem[addr_in] <= wd_in;
