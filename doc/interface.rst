@@ -173,6 +173,12 @@ the pilot phase were known, so the pilot store starts with the third window.
 From there to the first soft bits the block follows the schedule (3.2 symbols
 against 4).
 
+Delivery starts with the first symbol of the pilot-store fill, before
+``STATUS.LOCKED`` is set. Lock needs ``CFG_LOCK.LOCK`` good symbols after three
+symbols of grace, so it is declared two to three symbols after the first soft
+bits. The integer offset is already in the NCO when the fill starts, so lock
+changes no frequency that a delivered symbol sees.
+
 The specification limit is valid soft bits within 14 symbols for 2K blind
 acquisition at 15 dB SNR, with up to +-64 carrier spacings and +-100 ppm of
 offset. A failed attempt retries with the integer search widened to +-129

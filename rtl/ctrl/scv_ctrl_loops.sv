@@ -176,13 +176,13 @@ module scv_ctrl_loops
           0: op = make_op(R_TMP, R_T_PRE, R_IN, SH_FRAC, 1'b1, 1'b0);
           1: op = make_op(R_T_PRE, R_T_PRE, R_TMP, SH_PRE, 1'b1, 1'b0);
           2: op = make_op(R_T_INT, R_T_INT, R_T_PRE, SH_T_KI, 1'b0, 1'b0);
-          3: op = make_op(R_TMP, R_RATE_BASE, R_T_INT, SH_NONE, 1'b0, 1'b0);
-          default: op = make_op(R_RATE_OUT, R_TMP, R_T_PRE, SH_T_KP, 1'b0, 1'b1);
+          3: op = make_op(R_TMP, R_RATE_BASE, R_T_INT, SH_NONE, 1'b1, 1'b0);
+          default: op = make_op(R_RATE_OUT, R_TMP, R_T_PRE, SH_T_KP, 1'b1, 1'b1);
         endcase
       end
       PROG_PRELOAD: begin
         case (int'(step))
-          0: op = make_op(R_RATE_BASE, R_RATE_BASE, R_IN, SH_PRELOAD, 1'b0, 1'b0);
+          0: op = make_op(R_RATE_BASE, R_RATE_BASE, R_IN, SH_PRELOAD, 1'b1, 1'b0);
           default: op = make_op(R_RATE_OUT, R_RATE_BASE, R_ZERO, SH_NONE, 1'b0, 1'b1);
         endcase
       end
@@ -198,7 +198,7 @@ module scv_ctrl_loops
           1: op = make_op(R_NCO_BASE, R_NCO_BASE, R_F_INT, SH_NONE, 1'b0, 1'b0);
           2: op = make_op(R_F_INT, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
           3: op = make_op(R_F_PRE, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
-          4: op = make_op(R_RATE_BASE, R_RATE_BASE, R_T_INT, SH_NONE, 1'b0, 1'b0);
+          4: op = make_op(R_RATE_BASE, R_RATE_BASE, R_T_INT, SH_NONE, 1'b1, 1'b0);
           5: op = make_op(R_T_INT, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
           6: op = make_op(R_AFC, R_AFC, R_NCO_BASE, SH_NONE, 1'b0, 1'b0);
           7: op = make_op(R_NCO_BASE, R_NCO_BASE, R_NCO_BASE, SH_NONE, 1'b1, 1'b0);
@@ -220,7 +220,8 @@ module scv_ctrl_loops
   // and a pilot phase slope of one turn per symbol is taken as 2^32/N rate
   // LSB, which assumes the two phase vectors sit about N/2.4 carriers apart.
   // Loop terms act on the pre-filter, which holds its input with FRAC fraction
-  // bits, and a gain of k is a further right shift by k.
+  // bits, and a gain of k is a further right shift by k. The rate terms are
+  // subtracted, because a positive slope asks for a lower rate word.
   logic [3:0] fft_bits;
   logic [3:0] afc_kp_acq;
   logic [3:0] afc_ki_acq;

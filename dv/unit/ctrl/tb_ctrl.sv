@@ -429,7 +429,8 @@ package tb_ctrl_pkg;
       check(waited >= 0, "integer offset found");
       while (!vif.resamp_rate_load) @(negedge vif.clk);
       #1;
-      check(vif.resamp_rate == 32'h8000_0000 + (32'd8 << 16 >> fft_log2(MODE_2K)),
+      // A positive slope lowers the rate word
+      check(vif.resamp_rate == 32'h8000_0000 - (32'd8 << 16 >> fft_log2(MODE_2K)),
             $sformatf("rate preload %08h", vif.resamp_rate));
       wait_locked(16 * symbol_cycles(), waited);
       check(waited >= 0, "locked");
