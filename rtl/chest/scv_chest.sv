@@ -31,12 +31,7 @@ module scv_chest
     output chcell_t out_cell,
     input  logic    flush,
 
-    // The CIR interval is anchored in the reference frame of the timing ramp.
-    // Converting the plateau edge into that frame needs the window start index,
-    // which this unit does not receive, so the edge has no load here.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic              [RSI_W-1:0] plateau_edge,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                          cir_start_valid,
     input  logic                          cir_start_ready,
     output scv_cir_start_t                cir_start,
@@ -68,8 +63,8 @@ module scv_chest
   localparam int unsigned FILL_STEPS = FI_TAPS / 2 + 1;
   localparam int unsigned FLUSH_HOLD = 8;
 
+  // The carrier is the cell's index in its symbol, so it is not stored
   typedef struct packed {
-    logic [CARRIER_W-1:0]             carrier;
     scv_cell_type_e                   kind;
     logic                             ref_bit;
     logic                             grid;
@@ -182,7 +177,6 @@ module scv_chest
   assign delay_push = cell_kept;
 
   always_comb begin
-    delay_push_word.carrier = in_cell.hdr.carrier;
     delay_push_word.kind    = in_cell.hdr.kind;
     delay_push_word.ref_bit = in_cell.hdr.ref_bit;
     delay_push_word.grid    = in_cell.hdr.grid;
@@ -332,6 +326,7 @@ module scv_chest
       .push       (delay_push),
       .push_slot  (cell_slot),
       .push_index (cell_index),
+      .push_last  (in_cell.hdr.last),
       .push_word  (delay_push_word),
       .fifo_count (ssf_count),
       .write_turn (phase == 2'd2),
@@ -355,12 +350,21 @@ module scv_chest
   logic  [             ROT_LAT-1:0] centre_pipe;
 
   // Centre the channel: grid carrier 3g turns by 3 g centre / N
-  scv_ch_rotate u_centre (
+  // One rotator serves the centring of the grid and, two cycles later in the
+  // beat, the rotation back of each estimate
+  logic                             rotate_back_valid;
+  logic  [                    11:0] rotate_back_phase;
+  grid_t                            rotate_back_h;
+  grid_t                            rotate_out;
+
+  scv_ch_rotate u_rotate (
       .clk  (clk),
-      .phase(grid_phase[TURN_BITS-1-:12]),
-      .in_h (grid_h),
-      .out_h(grid_centred)
+      .phase(grid_valid ? grid_phase[TURN_BITS-1-:12] : rotate_back_phase),
+      .in_h (grid_valid ? grid_h : rotate_back_h),
+      .out_h(rotate_out)
   );
+
+  assign grid_centred = rotate_out;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -564,7 +568,7 @@ module scv_chest
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid    (cell_valid),
-      .in_carrier  (cell_word.carrier),
+      .in_carrier  (CARRIER_W'(read_index_q[READ_LAT-1])),
       .in_kind     (cell_word.kind),
       .in_ref_bit  (cell_word.ref_bit),
       .in_grid     (cell_word.grid),
@@ -577,6 +581,10 @@ module scv_chest
       .step        (step_cell),
       .taps        (taps),
       .tag         (out_tag),
+      .rotate_valid(rotate_back_valid),
+      .rotate_phase(rotate_back_phase),
+      .rotate_h    (rotate_back_h),
+      .rotated_h   (rotate_out),
       .out_valid   (cell_push),
       .out_cell    (cell_out)
   );
@@ -589,28 +597,19 @@ module scv_chest
     end
   end
 
-  logic out_empty;
-  logic out_full;
-  logic out_pop;
-
-  scv_fifo #(
-      .data_t(chcell_t),
-      .DEPTH (OUT_DEPTH)
+  scv_ch_out #(
+      .chcell_t(chcell_t),
+      .DEPTH   (OUT_DEPTH)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (1'b0),
       .push     (cell_push),
-      .push_data(cell_out),
-      .pop      (out_pop),
-      .head     (out_cell),
-      .empty    (out_empty),
-      .full     (out_full),
-      .count    (out_count)
+      .push_cell(cell_out),
+      .count    (out_count),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_cell (out_cell)
   );
-
-  assign out_valid = !out_empty;
-  assign out_pop   = out_valid && out_ready;
 
   // ---------------------------------------------------------------------------
   // Impulse response and window target
@@ -628,6 +627,8 @@ module scv_chest
       .capture_guard  (slot_tag[start_slot].cfg.guard),
       .capture_count  (CIR_BIN_W'(slot_grid[start_slot])),
       .capture_offset (slot_tag[start_slot].win_offset),
+      .capture_index  (slot_tag[start_slot].win_start),
+      .capture_edge   (plateau_edge),
       .grid_valid     (grid_valid),
       .grid_h         (grid_h[out_tag.count[0]]),
       .cir_start_valid(cir_start_valid),
@@ -668,20 +669,18 @@ module scv_chest
   assert property (@(posedge clk) disable iff (!rst_n)
     (in_valid && !in_ready && !flush) |=> in_valid);
 
-  a_out_hold :
+  a_carrier_index :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (out_valid && !out_ready) |=> (out_valid && $stable(
-      out_cell
-  )));
-
-  a_out_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) cell_push |-> !out_full);
+    cell_kept |-> (32'(in_cell.hdr.carrier) == 32'(cell_index)));
 
   a_grid_room :
   assert property (@(posedge clk) disable iff (!rst_n) grid_push |-> !grid_full);
 
   a_set_range :
   assert property (@(posedge clk) disable iff (!rst_n) out_active |-> (32'(out_set) < FI_SETS));
+
+  a_rotator_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(grid_valid && rotate_back_valid));
 
   a_flush_whole :
   assert property (@(posedge clk) disable iff (!rst_n) (flush && out_active && !out_done) |=> out_active);
