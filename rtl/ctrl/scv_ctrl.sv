@@ -68,6 +68,9 @@ module scv_ctrl
   localparam int unsigned TIMER_W = 28;
   localparam int unsigned GRACE_SYMBOLS = 3;
   localparam int unsigned DELIVERY_SYMBOLS = 4;
+  // Smallest slope worth a rate preload, about 30 ppm in 2K and 7 ppm in 8K.
+  // Noise alone gives a few hundred LSB at 15 dB, and the loop pulls in less.
+  localparam int PRELOAD_MIN = 1024;
 
   function automatic int unsigned period_samples(scv_mode_e format_mode, scv_guard_e format_guard);
     return (1 << fft_log2(format_mode)) + guard_len(format_mode, format_guard);
@@ -185,6 +188,14 @@ module scv_ctrl
   assign presync_match = presync_found && (presync_result.mode == mode_q)
                        && (presync_result.guard == guard_q);
   assign result_valid = postsync_result.valid;
+
+  // Slope magnitude against the preload threshold
+  logic slope_large;
+  assign slope_large = (postsync_result.slope >= $signed(
+      PHASE_W'(PRELOAD_MIN)
+  )) || (postsync_result.slope <= -$signed(
+      PHASE_W'(PRELOAD_MIN)
+  ));
 
   // Lock detector outputs
   logic lock_measure;
@@ -309,7 +320,7 @@ module scv_ctrl
       if (preload_due_q && result_valid && postsync_result.slope_valid
           && (state_q == SEQ_FILL || state_q == SEQ_TRACK)) begin
         preload_due_q   <= 1'b0;
-        preload_req_q   <= 1'b1;
+        preload_req_q   <= slope_large;
         preload_slope_q <= postsync_result.slope;
       end
 
@@ -418,7 +429,7 @@ module scv_ctrl
             sp_offset_q     <= postsync_result.sp_phase - postsync_result.count[1:0];
             // A slope across a change of offset is not valid, so the preload
             // then waits for the first symbol pair read at the new offset
-            preload_req_q   <= !locked_q && postsync_result.slope_valid;
+            preload_req_q   <= !locked_q && postsync_result.slope_valid && slope_large;
             preload_due_q   <= !locked_q && !postsync_result.slope_valid;
             preload_slope_q <= postsync_result.slope;
           end

@@ -288,7 +288,7 @@ package tb_ctrl_pkg;
         vif.postsync_result.cp_metric = aligned ? 24'd4000 : 24'd100;
         vif.postsync_result.cpe[0] = 16'sd3000;
         vif.postsync_result.cpe[1] = 16'sd5000;
-        vif.postsync_result.slope = 16'sd8;
+        vif.postsync_result.slope = 16'sd2000;
         // A slope across a change of offset or a restart is not valid
         vif.postsync_result.slope_valid = !win.restart && !(vif.postsync_result.int_valid
                                                             && residual != win.int_offset);
@@ -424,13 +424,13 @@ package tb_ctrl_pkg;
           longint'(vif.nco_freq) - nco_before == expected_coarse, $sformatf(
           "coarse NCO step %0d, expected %0d", longint'(vif.nco_freq) - nco_before, expected_coarse
           ));
-      // Rate preload from the slope of the integer-search symbols: 8 x 2^16 / N
+      // Rate preload from the slope of the integer-search symbols: 2000 x 2^16 / N
       wait_state(SEQ_INT_FREQ, 8 * symbol_cycles(), waited);
       check(waited >= 0, "integer offset found");
       while (!vif.resamp_rate_load) @(negedge vif.clk);
       #1;
       // A positive slope lowers the rate word
-      check(vif.resamp_rate == 32'h8000_0000 - (32'd8 << 16 >> fft_log2(MODE_2K)),
+      check(vif.resamp_rate == 32'h8000_0000 - (32'd2000 << 16 >> fft_log2(MODE_2K)),
             $sformatf("rate preload %08h", vif.resamp_rate));
       wait_locked(16 * symbol_cycles(), waited);
       check(waited >= 0, "locked");
