@@ -425,7 +425,7 @@ module tb_fd_chain;
       .aux_rsp_t(scv_aux_rsp_t)
   ) u_fft (
       .clk            (clk),
-      .rst_n          (vif.rst_n),
+      .rst_n          (rst_n),
       .cfg            (vif.cfg),
       .in_valid       (vif.rs_valid),
       .in_sample      (vif.rs_sample),
@@ -468,7 +468,7 @@ module tb_fd_chain;
       .tbl_rsp_t(scv_tbl_rsp_t)
   ) u_postsync (
       .clk          (clk),
-      .rst_n        (vif.rst_n),
+      .rst_n        (rst_n),
       .sym_valid    (sym_valid),
       .sym_ready    (sym_ready),
       .sym_info     (sym_info),
@@ -501,7 +501,7 @@ module tb_fd_chain;
       .aux_rsp_t(scv_aux_rsp_t)
   ) u_chest (
       .clk            (clk),
-      .rst_n          (vif.rst_n),
+      .rst_n          (rst_n),
       .cfg            (vif.cfg),
       .in_valid       (ps_cell_valid),
       .in_ready       (ps_cell_ready),
@@ -530,7 +530,7 @@ module tb_fd_chain;
       .eqcell_t(scv_eqcell_t)
   ) u_eq (
       .clk              (clk),
-      .rst_n            (vif.rst_n),
+      .rst_n            (rst_n),
       .cfg              (vif.cfg),
       .in_valid         (ch_cell_valid),
       .in_ready         (ch_cell_ready),
@@ -552,7 +552,7 @@ module tb_fd_chain;
       .softcell_t(scv_softcell_t)
   ) u_demap (
       .clk       (clk),
-      .rst_n     (vif.rst_n),
+      .rst_n     (rst_n),
       .in_valid  (vif.eq_cell_valid),
       .in_ready  (vif.eq_cell_ready),
       .in_cell   (vif.eq_cell),
@@ -569,7 +569,7 @@ module tb_fd_chain;
       .tbl_rsp_t (scv_tbl_rsp_t)
   ) u_deint (
       .clk             (clk),
-      .rst_n           (vif.rst_n),
+      .rst_n           (rst_n),
       .in_valid        (soft_valid),
       .in_ready        (soft_ready),
       .in_cell         (soft_cell),
