@@ -3,6 +3,7 @@
 
 import os
 import sys
+from types import SimpleNamespace
 
 import numpy as np
 
@@ -10,7 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from scv_model import params as P  # noqa: E402
 from scv_model.interleave import deinterleave  # noqa: E402
 from scv_model.mapping import mer_against, mer_db, soft_values  # noqa: E402
-from scv_model.rx import combine, frequency_interpolate, temporal_interpolate  # noqa: E402
+from scv_model.rx import Receiver, frequency_interpolate, temporal_interpolate  # noqa: E402
 from scv_model.tables import Tables  # noqa: E402
 
 MODE = 0
@@ -20,7 +21,8 @@ HELD_SYMBOLS = 3
 MER_TOLERANCE_DB = 0.5
 MER_REGISTER_TOLERANCE_DB = 0.2
 CONSTEL_NAME = {0: "QPSK", 1: "16-QAM", 2: "64-QAM"}
-NOISY_CARRIER = 10.0
+# the testbench programs CFG_CHEST.NOISE_SHIFT = 3
+NOISE_SHIFT = 3
 
 
 def signed(values, width):
@@ -70,7 +72,6 @@ class Reference:
         cells = expect["cells"]
         data_mask = np.stack([cmap.data[(s + sp_start) % 4] for s in range(S)])
         H = np.empty_like(Y)
-        noise = np.empty((Y.shape[0], K))
         for b in range(Y.shape[0]):
             pilots = np.zeros((S, K), dtype=complex)
             for s in range(S):
@@ -78,16 +79,18 @@ class Reference:
                 pilots[s, sp] = Y[b, s, sp] / cmap.pilot_value[sp]
             grid = temporal_interpolate(pilots, cmap, sp_start, restarts)
             H[b] = frequency_interpolate(grid, K, N, 0.0, 1.0)
-            residual = np.where(data_mask, np.abs(Y[b] - H[b] * cells) ** 2, 0.0)
-            per_carrier = residual.sum(axis=0) / np.maximum(data_mask.sum(axis=0), 1)
-            mean = residual.sum() / data_mask.sum()
-            noise[b] = np.where(per_carrier > NOISY_CARRIER * mean, per_carrier, mean)
-        self.x, self.combined = combine(Y, H, noise)
+        # Noise tracking and noise-weighted combining by the model's own rule
+        segment = SimpleNamespace(constel=int(expect["constel"]), alpha=0)
+        tracker = SimpleNamespace(noise_shift=NOISE_SHIFT)
+        self.x, self.combined, _ = Receiver.track_noise(tracker, segment, cmap, Y, H, data_mask, restarts)
+        self.restarts = restarts
         self.Y = Y
         self.data_mask = data_mask
 
     def csi(self, s):
-        reference = s - 1 if s > 0 else s
+        # a restart and the symbol after it are scaled by their own mean
+        own = s == 0 or s in self.restarts or s - 1 in self.restarts
+        reference = s if own else s - 1
         mean = self.combined[reference][self.data_mask[reference]].mean()
         return np.clip(np.floor(self.combined[s] * 64.0 / mean + 0.5), 0, 255)
 
