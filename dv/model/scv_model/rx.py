@@ -17,8 +17,8 @@ BLANK_MARGIN = 2
 # The block's noise levels start at one cell LSB squared (2^-9 units)
 LEVEL_FLOOR = 2.0 ** -18
 
-# Weights never use a noise state below the branch mean plus 3 (9 dB), in log2 units
-WEIGHT_FLOOR = 3.0
+# Weights never use a noise state below the branch mean plus 4 (12 dB), in log2 units
+WEIGHT_FLOOR = 4.0
 
 # passband of frequency set 0..3 as a fraction of the pilot grid's delay span
 FI_BANDWIDTH = (0.125, 0.25, 0.5, 1.0)
