@@ -132,6 +132,8 @@ class Trial:
                 self.problem(f"checker row '{name}' missing")
             elif not rows[0][1]:
                 self.problem(f"{name}: {rows[0][2]}")
+            elif "BER" in name:
+                self.notes.append(f"{name}: {rows[0][2]}")
         delivered = self.symbols()
         valid = [d for d in delivered if d[1] is not None]
         period = self.period(0)
