@@ -156,6 +156,8 @@ class Trial:
             self.check_notch()
         if self.checks.get("loss"):
             self.check_loss(valid)
+        if self.checks.get("image"):
+            self.check_image()
         if self.checks.get("adc_held"):
             self.check_adc_held(valid)
         return not self.problems
@@ -223,6 +225,42 @@ class Trial:
             if took > relock_bound:
                 self.problem(f"relock after {took / self.period(1):.2f} symbols, bound "
                              f"{relock_bound / self.period(1):.1f}")
+
+    def symbol_sample(self, tx):
+        """ADC sample at which transmitted symbol tx begins at the receiver."""
+        index, s = self.model.symbols[tx]
+        seg = self.model.segments[index]
+        genie = self.model.genie
+        position = self.model.starts[index] + s * 2 * (seg.N + seg.Ng)
+        return (position + 2 * genie["delay"]) * (1 + genie["eps"])
+
+    def check_image(self):
+        """Residual I/Q image on the monitor cells, after the correction has settled.
+
+        For a flat channel the image of carrier K-1-k lands on carrier k as
+        nu conj(X[K-1-k]) after equalization, whatever the window position, so
+        nu is fitted to the error of every active cell.
+        """
+        limit_db, settle = self.checks["image"]
+        num, den, used = 0j, 0.0, 0
+        for occ, tx in self.checker.mon_aligned:
+            if self.symbol_sample(tx) < settle:
+                continue
+            index, s = self.model.symbols[tx]
+            sent = self.model.tx[index]["cells"][s]
+            carriers = occ[:, 1]
+            error = (occ[:, 5] + 1j * occ[:, 6]) / 512.0 - sent[carriers]
+            mirror = sent[len(sent) - 1 - carriers]
+            num += np.sum(error * mirror)
+            den += np.sum(np.abs(mirror) ** 2)
+            used += 1
+        if not used:
+            return self.problem(f"no monitor symbol after sample {settle} to measure the image")
+        image_db = 20 * np.log10(max(abs(num / den), 1e-12))
+        self.notes.append(f"residual image {image_db:.1f} dBc over {used} symbols after sample {settle} "
+                          f"(limit {limit_db} dBc)")
+        if image_db > limit_db:
+            self.problem(f"residual image {image_db:.1f} dBc, limit {limit_db} dBc")
 
     def check_adc_held(self, valid):
         """ADC domain held in reset past the starvation timeout, then released."""

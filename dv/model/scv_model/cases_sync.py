@@ -98,8 +98,8 @@ SYNC_CASES = {
                                         {"rows": SOFT_ROWS + ("HP BER against clean",)}),
     "bad_clip_2k": from_model("clip_2k", {"rows": SOFT_ROWS + ("HP BER against clean",), "clip": 1}),
     "bad_iq_2k": timed(
-        case([segment("2k", "g4", QAM16, 20)], {"iq": [[1.0, 5.0], [-0.8, -4.0]]}, config={"iq_enable": 1}),
-        {"rows": CLEAN_ROWS}),
+        case([segment("2k", "g4", QAM16, 20)], {"iq": [[1.0, 5.0], [0.8, 4.0]], "freq_offset": 0.0}, config={"iq_enable": 1}),
+        {"rows": CLEAN_ROWS, "image": (-40.0, 60000)}),
     "bad_loss_2k_8k": from_model("loss_2k_to_8k", {"rows": ("files", "tuner", "HP whole symbols", "HP order",
                                                             "HP soft values", "HP BER", "LP idle"),
                                                    "loss": 1}),
