@@ -125,7 +125,9 @@ guard lengths come from taps of one product delay line whose words hold the
 products of both lags, so the short 2K line rides in the spare bits of the 8K
 line's macro. That keeps its memory at about 35 kbit per branch. The eight peak
 trackers share one multiplier, each using it in its own cycle after a window
-closes, and report together. In blind mode the 2K hypotheses are decided
+closes, and report together. Each tracker is only as wide as its guard needs,
+because a running sum never exceeds the number of branches times the guard
+length. In blind mode the 2K hypotheses are decided
 first, from peaks that repeat at the 2K period, so a 2K signal never waits for
 the 8K line to fill. The angle of the branch-combined correlation gives the
 fractional frequency, and during tracking presync keeps reporting the leading
@@ -190,9 +192,11 @@ move never looks like a phase jump. During acquisition the same pass runs the
 integer-offset correlation over 259 shifts, summing the differential products
 in sub-bands of at most 1024 carriers and adding the magnitudes, because a
 200 ppm clock offset turns the product phase by a whole turn across an 8K band.
-The offset found is applied at once as a carrier-index shift in the drain, but
-only when its peak reaches three times the mean over all shifts, so an offset
-outside the window is not mistaken for one inside.
+The offset found is applied at once as a carrier-index shift in the drain of
+that symbol, but only when its peak reaches three times the mean over all
+shifts, so an offset outside the window is not mistaken for one inside. The
+phase slope and the CPE read 0 for a symbol whose previous symbol was read at
+another offset, because their pilots do not belong together.
 
 ``scv_chest`` keeps a three-symbol data delay per branch. We take the one-symbol
 wait that CPE needs in the FFT buffer, which holds the symbol anyway, and write
@@ -208,7 +212,9 @@ enable, write enable, address and write data from flops, so the same-slot
 compare and the address multiplexers end in a register one cycle before the
 macro pins. In the pilot store this places the interpolation read, the update
 read and the write of the previous beat's update in cycles 1, 2 and 3 of each
-four-cycle beat. While a symbol is written into the delay, chest keeps the
+four-cycle beat. The delay does not store the carrier index, because the drain delivers
+carriers 0 to K-1 in order, so a cell's index in its symbol is its carrier (an
+assertion checks this). While a symbol is written into the delay, chest keeps the
 index of its last data cell, and the cell read out at that index carries
 ``last_data``, so the demapper knows that the symbol's data has ended without
 waiting for the next symbol. After a flush ctrl starts every deliverable
@@ -230,19 +236,33 @@ have moved since acquisition do not alias.
 The CIR is formed from the temporally interpolated grid of one branch, before
 frequency interpolation, so every delay up to Tu/3 stays visible whichever set
 is active. Because the grid repeats the CIR every N/3 samples, chest reads
-delays in an interval of N/3 that starts N/12 before the symbol's window start
-and reaches N/4 after it. At guard 1/4 the late part is exactly the guard, and
-at shorter guards it is longer, so an echo beyond the guard reads as a late
-path and not as a pre-echo. The plan anchors this interval on the plateau edge
-that presync reports. Chest still anchors it on the window start, and the
-plateau edge has no load yet. From the averaged power-delay profile it derives the first path, the
+delays in an interval of N/3 that starts N/12 before the first path and
+reaches N/4 after it. The first path is the plateau edge that presync reports.
+The edge belongs to a symbol some periods after the one whose grid is
+transformed, so chest subtracts the symbol's window-start index and brings the
+difference into one symbol period by whole periods while the grid is captured,
+then adds the window offset to land in the reference frame. At guard 1/4 the
+late part of the interval is exactly the guard, and at shorter guards it is
+longer, so an echo beyond the guard reads as a late path and not as a
+pre-echo. From the averaged power-delay profile it derives the first path, the
 delay spread and an absolute window target, which ctrl approaches one bounded
 step per symbol.
 
 ``scv_eq`` combines the branches as sum(conj(H_b) Y_b / s_b) / sum(abs(H_b)^2 /
 s_b) with reciprocals from a seed table and Newton iterations, and passes each
-equalized cell with its CSI to the demapper and to the monitor FIFO.
-``scv_demap`` produces the soft bits and accumulates MER, and ``scv_deint``
+equalized cell with its CSI to the demapper and to the monitor FIFO. The noise
+s_b of every carrier and branch is tracked across symbols in the log domain, in
+one RAM word per carrier that is read when the cell enters and written back
+about 30 cycles later. We measure it on data cells against the decision of the
+combined cell and on TPS cells, never on pilots, whose channel estimate is
+built from the pilot itself. The weights never go below the branch's mean level
+plus 12 dB, so plain noise leaves every carrier at its branch mean and only a
+carrier hit by an interferer is down-weighted. Because the word is read before
+the previous symbol's update of the same carrier may have landed, eq takes no
+new symbol until the last one's states are written, and it takes no cell in
+the cycle before a write-back, since the RAM is single-port.
+``scv_demap`` produces the soft bits and accumulates MER, closing each symbol on
+the last-data flag that chest sets, and ``scv_deint``
 undoes the symbol and bit interleaving from firmware tables, splits HP and LP
 bits and holds a two-symbol output buffer. A symbol enters that buffer only if a
 whole slot is free, otherwise it is dropped whole.
@@ -254,7 +274,11 @@ Control
 fractional frequency, FFT start, integer frequency with scattered-pilot phase
 and a first rate estimate from the same two symbols, pilot-store fill, lock and
 tracking. Every waiting state has a timeout, and a failed attempt retries with
-the integer window widened to +-129 carriers. The frequency and timing loops are
+the integer window widened to +-129 carriers. Ctrl moves the integer offset
+into the r2c NCO as soon as it is found. The step lands in the window being
+collected during the search, which is held out anyway, so the pilot-store fill
+starts on shifted samples and no delivered window meets a frequency step when
+lock is declared later. The frequency and timing loops are
 PI filters behind IIR pre-filters, updated once per symbol on one small shared
 datapath. At the switch from acquisition to tracking each integrator is added
 to its NCO base word and restarts from zero, so the correction does not jump.
@@ -285,10 +309,17 @@ Memories
      - 1,278 kbit
    * - FFT aux buffer, 4096 x 39
      - 160 kbit
-   * - chest data delay, 2 branches x 3 symbols (20,480 words of 24 bits)
-     - 983 kbit
-   * - chest pilot store, 2 branches x 2 x 2273 x 24
-     - 218 kbit
+   * - chest data delay, 3 symbols x 6817 cells of 53 bits (both branches,
+       cell type, reference and grid bits), two cells per word in 15
+       ``fakeram7_2048x39`` (1,198 kbit of macro)
+     - 1,084 kbit
+   * - chest pilot store, 2273 entries of 114 bits (two pilots of both
+       branches with their symbol counts), in 3 ``fakeram7_2048x39`` and 4
+       ``fakeram7_256x32`` (272 kbit of macro)
+     - 259 kbit
+   * - chest power-delay profile, 4096 x 16, two bins per word in one
+       ``fakeram7_2048x39`` (80 kbit of macro)
+     - 66 kbit
    * - eq noise tracking, 2 x 6817 x 12
      - 164 kbit
    * - deint double buffer and output buffer, 4 x 6048 x 24

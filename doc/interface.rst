@@ -233,9 +233,13 @@ After each symbol chest transforms the temporally interpolated pilot grid of
 one branch (branches alternate) into an impulse response of N/3 samples and
 averages its power over symbols. Because the grid repeats the response every
 N/3 samples, delays are read in an interval of that length, from N/12 before
-the symbol's window start to N/4 after it (-171 to +512 samples in 2K). A path
-later than N/4 or earlier than N/12 is read one period off, as an early or a
-late path. A path counts when its averaged power is at least 1/32 of the
+the first path to N/4 after it (-171 to +512 samples in 2K). The first path
+comes from the leading edge of the guard-correlation plateau that presync
+reports. When that edge cannot be related to the symbol's window (no edge yet,
+or one more than a few symbol periods away), the window start takes its place.
+A path later than N/4 or earlier than N/12 is read one period off, as an early
+or a late path. The interval moves only when the edge moves by more than N/64
+samples, and then the average starts again. A path counts when its averaged power is at least 1/32 of the
 strongest (-15 dB). The spread is the distance from the first to the last
 counted path.
 
@@ -782,12 +786,15 @@ sit in one 24-bit word of a single-port RAM of 6817 words (``scv_ram_sp``, four
 and written back when its residual is known, and only the relative values of
 the states matter, because CSI is normalized per symbol.
 
-Every active cell is measured on every branch. The reference d is the pilot
-value for scattered and continual pilots, +-1 by the sign of Re x for TPS cells,
-and for data cells the constellation point nearest to the equalized cell x on
-each axis (levels alpha + 2j of the symbol's constellation and alpha, as the
-demapper uses them). With the grid scale k (the square root of the mean power,
-3 for pilots, 1 for TPS) and K = round(256 k), the residual per axis is
+Data and TPS cells are measured on every branch. The reference d is +-1 by the
+sign of Re x for TPS cells, and for data cells the constellation point nearest
+to the equalized cell x on each axis (levels alpha + 2j of the symbol's
+constellation and alpha, as the demapper uses them). Pilot cells are not
+measured, because the channel estimate at a pilot is built from that pilot.
+They keep their state, and in a symbol that starts afresh they take the level
+last measured on the same branch (the data or TPS carrier just below them, or
+0 after a reset). With the grid scale k (the square root of the mean power, 1
+for TPS) and K = round(256 k), the residual per axis is
 e = floor((Y K + 128) / 256) - (H a), where a is d on the unnormalized grid, and
 the measured level is l = 128 p + T(f) - round(128 log2 k\ :sup:`2`). Here p is
 the position of the leading one of P = e\ :sub:`re`\ :sup:`2` +
@@ -803,8 +810,19 @@ own running mean, because the scale of the sum changes. Note that the first
 cell of a symbol is taken only after every state of the previous symbol has
 been written, about 30 cycles.
 
-For a carrier with states N\ :sub:`0` and N\ :sub:`1`, let i\ :sub:`b` = N\
-:sub:`b` / 128 (whole part), f\ :sub:`b` the seven fraction bits, m =
+The weights do not use a state below a floor per branch, because a single
+measurement in plain noise scatters by several dB and would move CSI with it.
+The floor is the branch mean M\ :sub:`b` / 256 plus 512 (12 dB), taken when a symbol's first cell
+enters. The branch mean M\ :sub:`b` (in 1/256 of a state unit) moves with
+every measured cell as M = M + l - floor(M / 256), and the first measured cell
+of a symbol that starts afresh sets M = 256 l. In plain noise every carrier
+therefore weighs by its branch mean, and a carrier more than 12 dB above it is
+down-weighted by its own state. Because the mean of the logs lies 0.83 (in log2) below the log of the mean
+power, a single measurement in plain noise crosses the floor only when it
+exceeds 9 times the mean power, in about one cell of 8,000.
+
+For a carrier with states N\ :sub:`0` and N\ :sub:`1` raised to their floors,
+let i\ :sub:`b` = N\ :sub:`b` / 128 (whole part), f\ :sub:`b` the seven fraction bits, m =
 min(i\ :sub:`b`) and G(f) = round(256 x 2\ :sup:`-f/128`). The weighted
 terms are floor(v G(f\ :sub:`b`) / 2\ :sup:`8 + i_b - m`) for each of the
 products Re and Im of conj(H\ :sub:`b`) Y\ :sub:`b` and for abs(H\
@@ -900,3 +918,12 @@ with a maximum Doppler frequency of 40 Hz. The equalized-cell MER must come
 within 0.3 dB of the floating-point model on the same samples. The FFT window
 must start inside the span that is free of intersymbol interference for both
 paths, so the receiver must not lock on the second path.
+
+The per-carrier noise test puts a CW carrier 10 dB below the signal on
+branch 0 only, half-way between two carriers, with the notches off (2K, guard
+1/32, 16-QAM, 20 dB). From the fifth delivered symbol on, the data cells within
+two carriers of the CW must have a mean CSI below 0.6 times the mean of every
+data cell, and 95 % of them must be within max(8, 15 %) of the model's. Their
+MER must be within 1 dB of the model's on the same cells, because a few dozen
+cells cannot resolve the 0.3 dB of a whole symbol. The uncoded BER must not
+exceed twice the model's figure without the CW plus 2e-4.

@@ -123,7 +123,7 @@ class Scenario:
             prev_ok = (cp_state is not None and cp_state[0] == self.mode and cp_state[1] == applied
                        and not restart)
             increments = np.zeros(2)
-            slope_word = -1
+            slope_word = 0
             if prev_ok:
                 upper = cm.cp_list > c
                 z = sum(pilots[b] * np.conj(cp_state[2][b]) for b in range(2))
@@ -163,7 +163,7 @@ class Scenario:
             if counts.min() < 0.9 * counts.max():
                 expected_phase = -1
             results.append((count, cpe_words[0], cpe_words[1], int(int_valid), applied, expected_phase,
-                            slope_word))
+                            slope_word, int(prev_ok)))
 
         with open(os.path.join(out_dir, "stim.txt"), "w") as f:
             f.write(f"{len(stim)}\n")
