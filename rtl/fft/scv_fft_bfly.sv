@@ -1,10 +1,11 @@
-// Radix-4 butterfly with block scaling and twiddle multiply, seven cycles
+// Radix-4 butterfly with block scaling and twiddle multiply, nine cycles
 //
 // Four operands and the twiddles of outputs 1 to 3 enter together. In radix-2
 // mode the unit computes the two 2-point butterflies (op0, op2) and (op1, op3),
 // and the engine feeds unit twiddles. The sums are scaled down by 2^shift
 // before the twiddle multiply, so the caller picks the shift from the headroom
-// of the pass input.
+// of the pass input. A butterfly enters at most every second cycle, so six
+// multipliers form the twelve partial products over two cycles.
 module scv_fft_bfly
   import scv_pkg::*;
   import scv_fft_twiddle_pkg::*;
@@ -21,7 +22,9 @@ module scv_fft_bfly
     output scv_fft_word_t [3:0] result
 );
 
-  localparam int unsigned LATENCY = 7;
+  // Odd, because the engine writes results in the cycles between its reads
+  localparam int unsigned LATENCY = 9;
+  localparam int unsigned MULTIPLIERS = 6;
   localparam int unsigned SUM1_W = FFT_W + 1;
   localparam int unsigned SUM2_W = FFT_W + 2;
   localparam int unsigned ROUND_W = FFT_W + 3;
@@ -174,29 +177,87 @@ module scv_fft_bfly
     end
   end
 
-  // Stage 5: partial products
-  prod_t [3:1] product_q;
-  scv_fft_word_t through_q5;
+  // Stages 5 and 6: partial products, output 1 and half of output 2 in the
+  // first cycle, the rest of output 2 and output 3 in the second
+  prod_t         [       3:1] product_q;
+  scv_fft_word_t              through_q5;
+  scv_fft_word_t              through_q6;
+  logic                       second_half;
+  logic signed   [ FFT_W-1:0] mul_a       [MULTIPLIERS];
+  logic signed   [ FFT_W-1:0] mul_b       [MULTIPLIERS];
+  logic signed   [PROD_W-1:0] mul_p       [MULTIPLIERS];
 
-  always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      through_q5 <= scaled_q[0];
-      for (int j = 1; j < 4; j++) begin
-        product_q[j].re_re <= scaled_q[j].re * twiddle_q4[j].re;
-        product_q[j].im_im <= scaled_q[j].im * twiddle_q4[j].im;
-        product_q[j].re_im <= scaled_q[j].re * twiddle_q4[j].im;
-        product_q[j].im_re <= scaled_q[j].im * twiddle_q4[j].re;
-      end
+  assign second_half = valid_q[5];
+
+  always_comb begin
+    if (!second_half) begin
+      mul_a = '{
+          scaled_q[1].re,
+          scaled_q[1].im,
+          scaled_q[1].re,
+          scaled_q[1].im,
+          scaled_q[2].re,
+          scaled_q[2].im
+      };
+      mul_b = '{
+          twiddle_q4[1].re,
+          twiddle_q4[1].im,
+          twiddle_q4[1].im,
+          twiddle_q4[1].re,
+          twiddle_q4[2].re,
+          twiddle_q4[2].im
+      };
+    end else begin
+      mul_a = '{
+          scaled_q[2].re,
+          scaled_q[2].im,
+          scaled_q[3].re,
+          scaled_q[3].im,
+          scaled_q[3].re,
+          scaled_q[3].im
+      };
+      mul_b = '{
+          twiddle_q4[2].im,
+          twiddle_q4[2].re,
+          twiddle_q4[3].re,
+          twiddle_q4[3].im,
+          twiddle_q4[3].im,
+          twiddle_q4[3].re
+      };
+    end
+    for (int m = 0; m < MULTIPLIERS; m++) begin
+      mul_p[m] = mul_a[m] * mul_b[m];
     end
   end
 
-  // Stage 6: complex product
-  acc_t [3:1]    acc_q;
-  scv_fft_word_t through_q6;
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      through_q5         <= scaled_q[0];
+      product_q[1].re_re <= mul_p[0];
+      product_q[1].im_im <= mul_p[1];
+      product_q[1].re_im <= mul_p[2];
+      product_q[1].im_re <= mul_p[3];
+      product_q[2].re_re <= mul_p[4];
+      product_q[2].im_im <= mul_p[5];
+    end
+    if (valid_q[5]) begin
+      through_q6         <= through_q5;
+      product_q[2].re_im <= mul_p[0];
+      product_q[2].im_re <= mul_p[1];
+      product_q[3].re_re <= mul_p[2];
+      product_q[3].im_im <= mul_p[3];
+      product_q[3].re_im <= mul_p[4];
+      product_q[3].im_re <= mul_p[5];
+    end
+  end
+
+  // Stage 7: complex product
+  acc_t          [3:1] acc_q;
+  scv_fft_word_t       through_q7;
 
   always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      through_q6 <= through_q5;
+    if (valid_q[6]) begin
+      through_q7 <= through_q6;
       for (int j = 1; j < 4; j++) begin
         acc_q[j].re <= ACC_W'(product_q[j].re_re) - ACC_W'(product_q[j].im_im);
         acc_q[j].im <= ACC_W'(product_q[j].re_im) + ACC_W'(product_q[j].im_re);
@@ -204,9 +265,11 @@ module scv_fft_bfly
     end
   end
 
-  // Stage 7: round the product back to the word width
-  logic signed [ROUND_W-1:0] product_re[3:1];
-  logic signed [ROUND_W-1:0] product_im[3:1];
+  // Stage 8: round the product back to the word width
+  logic signed   [ROUND_W-1:0] product_re        [3:1];
+  logic signed   [ROUND_W-1:0] product_im        [3:1];
+  round_t        [        3:1] rounded_product_q;
+  scv_fft_word_t               through_q8;
 
   always_comb begin
     for (int j = 1; j < 4; j++) begin
@@ -216,13 +279,30 @@ module scv_fft_bfly
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[6]) begin
-      result[0] <= through_q6;
+    if (valid_q[7]) begin
+      through_q8 <= through_q7;
       for (int j = 1; j < 4; j++) begin
-        result[j].re <= saturate(product_re[j]);
-        result[j].im <= saturate(product_im[j]);
+        rounded_product_q[j].re <= product_re[j];
+        rounded_product_q[j].im <= product_im[j];
       end
     end
   end
+
+  // Stage 9: saturate
+  always_ff @(posedge clk) begin
+    if (valid_q[8]) begin
+      result[0] <= through_q8;
+      for (int j = 1; j < 4; j++) begin
+        result[j].re <= saturate(rounded_product_q[j].re);
+        result[j].im <= saturate(rounded_product_q[j].im);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_two_cycle_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
+  else $error("scv_fft_bfly: butterflies closer than two cycles share the multipliers");
+`endif
 
 endmodule

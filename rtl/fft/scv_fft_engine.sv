@@ -38,7 +38,7 @@ module scv_fft_engine
   localparam int unsigned READ_STAGE = 3;
   localparam int unsigned DATA_STAGE = 5;
   localparam int unsigned BFLY_STAGE = 6;
-  localparam int unsigned BFLY_LATENCY = 7;
+  localparam int unsigned BFLY_LATENCY = 9;
   localparam int unsigned RESULT_STAGE = BFLY_STAGE + BFLY_LATENCY;
   localparam int unsigned WRITE_STAGE = RESULT_STAGE + 1;
   localparam int unsigned ANGLE_W = TWIDDLE_ANGLE_LOG2;
