@@ -68,7 +68,8 @@ module scv_eq
   localparam int signed X_MAX = (1 <<< (EQ_W - 1)) - 1;
 
   // Admission against output credits and the noise RAM
-  // A cell is not taken when its state read would meet a write-back, and after
+  // Cells are taken at most every other cycle, which the shared reciprocal
+  // needs. A cell is not taken when its state read would meet a write-back, and after
   // the last cell of a symbol nothing is taken until its states are all
   // written, so a carrier is never read before its last update lands.
   logic             in_fire;
@@ -80,9 +81,11 @@ module scv_eq
   logic             noise_write_next;
   logic             pipe_busy;
   logic             draining;
+  logic             just_taken;
 
-  assign in_ready = running && (occupancy < OCC_W'(OUT_DEPTH)) && !noise_write_next && !draining;
-  assign in_fire  = in_valid && in_ready;
+  assign in_ready = running && (occupancy < OCC_W'(OUT_DEPTH)) && !noise_write_next && !draining
+      && !just_taken;
+  assign in_fire = in_valid && in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,10 +116,11 @@ module scv_eq
   logic                      init_now;
 
   assign pipe_busy = (|valid_q) || noise_busy;
+  assign just_taken = valid_q[1];
 
   // A symbol starts the noise states afresh after a restart or before any
   // symbol has been tracked, and is combined with equal weights
-  assign init_now  = in_cell.hdr.first ? (in_cell.hdr.tag.flags.restart || !noise_ready) : init_sym;
+  assign init_now = in_cell.hdr.first ? (in_cell.hdr.tag.flags.restart || !noise_ready) : init_sym;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,27 +402,34 @@ module scv_eq
   logic [  MANT_W-1:0] sum_mant_17;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  scv_eq_recip #(
-      .IN_W(DEN_W)
-  ) u_den_recip (
-      .clk      (clk),
-      .in_value (den_7),
-      .out_zero (den_zero_16),
-      .out_lz   (den_lz_16),
-      .out_mant (den_mant_16),
-      .out_recip(den_recip_16)
-  );
+  // One reciprocal serves both, because cells are at least two cycles apart
+  // and a cell's sum enters one cycle after its power. The power is widened to
+  // the sum, which leaves mantissa and reciprocal unchanged and moves the
+  // leading-zero count by a constant.
+  logic                shared_zero;
+  logic [SUM_LZ_W-1:0] shared_lz;
+  logic [  MANT_W-1:0] shared_mant;
+  logic [ RECIP_W-1:0] shared_recip;
 
   scv_eq_recip #(
       .IN_W(SUM_W)
-  ) u_sum_recip (
+  ) u_recip (
       .clk      (clk),
-      .in_value (sel_sum_8),
-      .out_zero (sum_zero_17),
-      .out_lz   (sum_lz_17),
-      .out_mant (sum_mant_17),
-      .out_recip(sum_recip_17)
+      .in_value (valid_q[8] ? sel_sum_8 : SUM_W'(den_7)),
+      .out_zero (shared_zero),
+      .out_lz   (shared_lz),
+      .out_mant (shared_mant),
+      .out_recip(shared_recip)
   );
+
+  assign den_zero_16  = shared_zero;
+  assign den_lz_16    = DEN_LZ_W'(shared_lz - SUM_LZ_W'(SUM_W - DEN_W));
+  assign den_mant_16  = shared_mant;
+  assign den_recip_16 = shared_recip;
+  assign sum_zero_17  = shared_zero;
+  assign sum_lz_17    = shared_lz;
+  assign sum_mant_17  = shared_mant;
+  assign sum_recip_17 = shared_recip;
 
   // Delay lines to the reciprocal outputs
   logic signed [        NUM_W-1:0]              num_re_dly[RECIP_LATENCY];
@@ -673,6 +684,9 @@ module scv_eq
       out_cell
   ));
 
+
+  a_recip_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(valid_q[7] && valid_q[8]));
 
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= OCC_W'(OUT_DEPTH));
