@@ -90,7 +90,7 @@ Where the covering test does not exist yet, the row says so.
      - 2K decided first, integer offset, pilot phase and rate from the same two
        symbols, one-sided interpolation at start-up, deint reads a symbol as
        soon as it is written
-     - ``unit-ctrl`` (acquisition against stub units) and the measured column of the acquisition timeline in doc/interface.rst (``top-awgn_2k_g4_qpsk``, 11.6 symbol periods with known mode and guard). The top-level use case 2 trials are not run yet
+     - ``unit-ctrl`` (acquisition against stub units) and the measured column of the acquisition timeline in doc/interface.rst (``top-awgn_2k_g4_qpsk``, 11.6 symbol periods with known mode and guard). ``top-sync_blind_2k`` runs the 16 use case 2 trials and fails (1 of 16 pass, see the README)
    * - R11
      - low IF: the real ADC folds the +30 dB adjacent channel into the wanted
        band
