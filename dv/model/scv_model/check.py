@@ -107,9 +107,8 @@ class Checker:
         return self.cache[key]
 
     def running_mean(self, txs):
-        """Symbols whose CSI uses a running mean: the first two and the two from each restart."""
-        starts = ({min(txs)} if txs else set()) | (self.restarts & txs)
-        skip = (starts | {tx + 1 for tx in starts}) & txs
+        """Symbols whose CSI uses a running mean: the first one and each one after a restart."""
+        skip = ({min(txs)} if txs else set()) | (self.restarts & txs)
         return skip if len(skip) < len(txs) else set()
 
     # tuner model

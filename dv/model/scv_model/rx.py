@@ -17,7 +17,7 @@ BLANK_MARGIN = 2
 # The block's noise levels start at one cell LSB squared (2^-9 units)
 LEVEL_FLOOR = 2.0 ** -18
 
-# Weights never use a noise state below the branch mean plus 4 (12 dB), in log2 units
+# A noise state weighs only above the higher branch mean plus 4 (12 dB), in log2 units
 WEIGHT_FLOOR = 4.0
 
 # passband of frequency set 0..3 as a fraction of the pilot grid's delay span
@@ -255,8 +255,8 @@ class Receiver:
         tps = np.full(S, -1, dtype=np.int64)
         for s in range(S):
             data = data_mask[s]
-            # a restart and the symbol after it are scaled by their own mean
-            own = s == 0 or s in restarts or s - 1 in restarts
+            # a restart symbol is scaled by its own mean
+            own = s == 0 or s in restarts
             mean = combined[s][data].mean() if own else combined[s - 1][data_mask[s - 1]].mean()
             csi[s] = np.clip(np.floor(combined[s] * 64.0 / mean + 0.5), 0, 255)
             mer[s] = mer_db(x[s, data], seg.constel, seg.alpha)
@@ -272,8 +272,8 @@ class Receiver:
     def track_noise(self, seg, cmap, Y, H, data_mask, restarts):
         """Per-carrier, per-branch noise states in the log domain, and the combining they give.
 
-        A symbol is combined with the states left by the one before it, each
-        raised to its branch mean plus WEIGHT_FLOOR. Its data and TPS residuals
+        A symbol is combined with the states left by the one before it, and a
+        state weighs only by its excess over the higher branch mean plus WEIGHT_FLOOR. Its data and TPS residuals
         against the decisions then move the states by 2^-noise_shift of the
         log2 difference, and every measured cell moves the branch mean by 1/256.
         A restart symbol takes its own levels and equal weights, and its pilot
@@ -291,7 +291,7 @@ class Receiver:
             if fresh:
                 weight = np.ones((B, K))
             else:
-                weight = 2.0 ** -np.maximum(state, (mean + WEIGHT_FLOOR)[:, None])
+                weight = 2.0 ** -np.maximum(state - (mean.max() + WEIGHT_FLOOR), 0.0)
             weights[s] = weight
             combined[s] = np.sum(np.abs(H[:, s]) ** 2 * weight, axis=0)
             x[s] = np.sum(np.conj(H[:, s]) * Y[:, s] * weight, axis=0) / np.maximum(combined[s], 1e-30)
