@@ -146,7 +146,8 @@ words serves the inverse transform for the channel impulse response.
 
 The engine does one radix-4 butterfly every two cycles (single-port banks, four
 reads and four writes), with a final radix-2 pass for odd powers of two, 18-bit
-I and Q, and a block exponent per pass. Per symbol it runs the forward
+I and Q, and a block exponent per pass. Because a butterfly owns two cycles, six
+multipliers form its twelve twiddle partial products, half in each cycle. Per symbol it runs the forward
 transform of each branch, then the pilot pass and the combined drain read the
 result, and the CIR transform runs when the engine is free.
 
