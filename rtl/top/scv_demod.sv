@@ -536,15 +536,19 @@ module scv_demod
   );
 
   // Quiet ports in reset
-  // The port strobes are also gated with rst_core_n. A simulation from random
+  // The port strobes are also gated with the raw rst_n. A simulation from random
   // state gives rst_core_n no falling edge when its synchronizer starts at 0,
   // and the units' flops would then show their power-up values until the
-  // first clock edge instead of dropping with rst_n.
-  assign m_axis_hp_tvalid  = hp_tvalid && rst_core_n;
-  assign m_axis_lp_tvalid  = lp_tvalid && rst_core_n;
-  assign m_axis_mon_tvalid = mon_tvalid && rst_core_n;
-  assign pready            = regs_pready && rst_core_n;
-  assign irq               = regs_irq && rst_core_n;
+  // first clock edge instead of dropping with rst_n. We gate with the raw port
+  // rather than rst_core_n because rst_core_n is the unbuffered reset net of
+  // every unit, which would put thousands of reset pins on a timed data path to
+  // the ports. The raw reset is a false path, and on release the strobes are
+  // still held low by their own registers until rst_core_n follows.
+  assign m_axis_hp_tvalid  = hp_tvalid && rst_n;
+  assign m_axis_lp_tvalid  = lp_tvalid && rst_n;
+  assign m_axis_mon_tvalid = mon_tvalid && rst_n;
+  assign pready            = regs_pready && rst_n;
+  assign irq               = regs_irq && rst_n;
 
 `ifndef SYNTHESIS
   // Assertion helpers
