@@ -260,7 +260,9 @@ above the higher of the two branch means, so plain noise leaves every weight at
 1 and only a carrier hit by an interferer is down-weighted. Because the word is read before
 the previous symbol's update of the same carrier may have landed, eq takes no
 new symbol until the last one's states are written, and it takes no cell in
-the cycle before a write-back, since the RAM is single-port.
+the cycle before a write-back, since the RAM is single-port. It takes at most
+one cell every other cycle, half the drain's rate margin, so that a cell's
+power and the symbol sum share one reciprocal a cycle apart.
 ``scv_demap`` produces the soft bits and accumulates MER, closing each symbol on
 the last-data flag that chest sets, and ``scv_deint``
 undoes the symbol and bit interleaving from firmware tables, splits HP and LP
