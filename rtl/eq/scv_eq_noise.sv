@@ -52,7 +52,8 @@ module scv_eq_noise
   localparam int unsigned POWER_W = 2 * ERROR_W;
   localparam int unsigned POS_W = $clog2(POWER_W);
   localparam int unsigned LEVEL_W = POS_W + NOISE_FRAC + 2;
-  localparam int unsigned STAGES = 10;
+  localparam int unsigned STAGES = 2;
+  localparam int unsigned ITEM_STAGES = 10;
   localparam int unsigned PENDING_DEPTH = 8;
   localparam int signed STATE_MAX = (1 << STATE_W) - 1;
   // The branch mean moves by 2^-8 per measured cell. States up to FLOOR_MARGIN
@@ -277,116 +278,165 @@ module scv_eq_noise
     endcase
   end
 
+  // Branch items
+  // Cells arrive at least two cycles apart, so the branches go through the
+  // residual and average stages one after the other on one set of multipliers.
+  // Branch 0 follows the decision at once and branch 1 a cycle later.
+  pending_t                    held_cell;
+  logic signed   [POINT_W-1:0] held_point_re;
+  logic signed   [POINT_W-1:0] held_point_im;
+  logic          [SCALE_W-1:0] held_scale;
+  logic          [        9:0] held_scale_log;
+  logic                        second;
+  logic                        item_valid;
+  logic                        item_branch;
+  pending_t                    item_cell;
+  logic signed   [POINT_W-1:0] item_point_re;
+  logic signed   [POINT_W-1:0] item_point_im;
+  logic          [SCALE_W-1:0] item_scale;
+  logic          [        9:0] item_scale_log;
+  scv_cell_val_t               item_y;
+  scv_chan_val_t               item_h;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second <= 1'b0;
+    end else begin
+      second <= valid_q[2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_cell      <= cell_2;
+    held_point_re  <= point_re_2;
+    held_point_im  <= point_im_2;
+    held_scale     <= scale_2;
+    held_scale_log <= scale_log_2;
+  end
+
+  assign item_valid     = valid_q[2] || second;
+  assign item_branch    = second;
+  assign item_cell      = second ? held_cell : cell_2;
+  assign item_point_re  = second ? held_point_re : point_re_2;
+  assign item_point_im  = second ? held_point_im : point_im_2;
+  assign item_scale     = second ? held_scale : scale_2;
+  assign item_scale_log = second ? held_scale_log : scale_log_2;
+  assign item_y         = item_cell.y[item_branch];
+  assign item_h         = item_cell.h[item_branch];
+
+  logic [ITEM_STAGES:3] item_valid_q;
+  logic [ITEM_STAGES:3] item_branch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_valid_q <= '0;
+    end else begin
+      item_valid_q <= {item_valid_q[ITEM_STAGES-1:3], item_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    item_branch_q <= {item_branch_q[ITEM_STAGES-1:3], item_branch};
+  end
+
   // Scaled cell and channel times point
-  logic signed [SCALED_W-1:0] y_re_3      [NUM_BRANCHES];
-  logic signed [SCALED_W-1:0] y_im_3      [NUM_BRANCHES];
-  logic signed [    HA_W-1:0] hr_pr_3     [NUM_BRANCHES];
-  logic signed [    HA_W-1:0] hi_pi_3     [NUM_BRANCHES];
-  logic signed [    HA_W-1:0] hr_pi_3     [NUM_BRANCHES];
-  logic signed [    HA_W-1:0] hi_pr_3     [NUM_BRANCHES];
+  logic signed [SCALED_W-1:0] y_re_3;
+  logic signed [SCALED_W-1:0] y_im_3;
+  logic signed [    HA_W-1:0] hr_pr_3;
+  logic signed [    HA_W-1:0] hi_pi_3;
+  logic signed [    HA_W-1:0] hr_pi_3;
+  logic signed [    HA_W-1:0] hi_pr_3;
   pending_t                   cell_3;
   logic        [         9:0] scale_log_3;
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      y_re_3[b]  <= SCALED_W'(cell_2.y[b].re) * SCALED_W'($signed({1'b0, scale_2}));
-      y_im_3[b]  <= SCALED_W'(cell_2.y[b].im) * SCALED_W'($signed({1'b0, scale_2}));
-      hr_pr_3[b] <= HA_W'(cell_2.h[b].re) * HA_W'(point_re_2);
-      hi_pi_3[b] <= HA_W'(cell_2.h[b].im) * HA_W'(point_im_2);
-      hr_pi_3[b] <= HA_W'(cell_2.h[b].re) * HA_W'(point_im_2);
-      hi_pr_3[b] <= HA_W'(cell_2.h[b].im) * HA_W'(point_re_2);
-    end
-    cell_3      <= cell_2;
-    scale_log_3 <= scale_log_2;
+    y_re_3      <= SCALED_W'(item_y.re) * SCALED_W'($signed({1'b0, item_scale}));
+    y_im_3      <= SCALED_W'(item_y.im) * SCALED_W'($signed({1'b0, item_scale}));
+    hr_pr_3     <= HA_W'(item_h.re) * HA_W'(item_point_re);
+    hi_pi_3     <= HA_W'(item_h.im) * HA_W'(item_point_im);
+    hr_pi_3     <= HA_W'(item_h.re) * HA_W'(item_point_im);
+    hi_pr_3     <= HA_W'(item_h.im) * HA_W'(item_point_re);
+    cell_3      <= item_cell;
+    scale_log_3 <= item_scale_log;
   end
 
   // Round the scaled cell, form H d
-  logic signed [ROUNDED_W-1:0] yr_re_4     [NUM_BRANCHES];
-  logic signed [ROUNDED_W-1:0] yr_im_4     [NUM_BRANCHES];
-  logic signed [       HA_W:0] hd_re_4     [NUM_BRANCHES];
-  logic signed [       HA_W:0] hd_im_4     [NUM_BRANCHES];
+  logic signed [ROUNDED_W-1:0] yr_re_4;
+  logic signed [ROUNDED_W-1:0] yr_im_4;
+  logic signed [       HA_W:0] hd_re_4;
+  logic signed [       HA_W:0] hd_im_4;
   pending_t                    cell_4;
   logic        [          9:0] scale_log_4;
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      yr_re_4[b] <= ROUNDED_W'((y_re_3[b] + SCALED_W'(128)) >>> 8);
-      yr_im_4[b] <= ROUNDED_W'((y_im_3[b] + SCALED_W'(128)) >>> 8);
-      hd_re_4[b] <= (HA_W + 1)'(hr_pr_3[b]) - (HA_W + 1)'(hi_pi_3[b]);
-      hd_im_4[b] <= (HA_W + 1)'(hr_pi_3[b]) + (HA_W + 1)'(hi_pr_3[b]);
-    end
+    yr_re_4     <= ROUNDED_W'((y_re_3 + SCALED_W'(128)) >>> 8);
+    yr_im_4     <= ROUNDED_W'((y_im_3 + SCALED_W'(128)) >>> 8);
+    hd_re_4     <= (HA_W + 1)'(hr_pr_3) - (HA_W + 1)'(hi_pi_3);
+    hd_im_4     <= (HA_W + 1)'(hr_pi_3) + (HA_W + 1)'(hi_pr_3);
     cell_4      <= cell_3;
     scale_log_4 <= scale_log_3;
   end
 
   // Residual
-  logic signed [ERROR_W-1:0] error_re_5  [NUM_BRANCHES];
-  logic signed [ERROR_W-1:0] error_im_5  [NUM_BRANCHES];
+  logic signed [ERROR_W-1:0] error_re_5;
+  logic signed [ERROR_W-1:0] error_im_5;
   pending_t                  cell_5;
   logic        [        9:0] scale_log_5;
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      error_re_5[b] <= ERROR_W'(yr_re_4[b]) - ERROR_W'(hd_re_4[b]);
-      error_im_5[b] <= ERROR_W'(yr_im_4[b]) - ERROR_W'(hd_im_4[b]);
-    end
+    error_re_5  <= ERROR_W'(yr_re_4) - ERROR_W'(hd_re_4);
+    error_im_5  <= ERROR_W'(yr_im_4) - ERROR_W'(hd_im_4);
     cell_5      <= cell_4;
     scale_log_5 <= scale_log_4;
   end
 
   // Squares
-  logic     [POWER_W-1:0] square_re_6 [NUM_BRANCHES];
-  logic     [POWER_W-1:0] square_im_6 [NUM_BRANCHES];
+  logic     [POWER_W-1:0] square_re_6;
+  logic     [POWER_W-1:0] square_im_6;
   pending_t               cell_6;
   logic     [        9:0] scale_log_6;
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      square_re_6[b] <= POWER_W'(error_re_5[b] * error_re_5[b]);
-      square_im_6[b] <= POWER_W'(error_im_5[b] * error_im_5[b]);
-    end
+    square_re_6 <= POWER_W'(error_re_5 * error_re_5);
+    square_im_6 <= POWER_W'(error_im_5 * error_im_5);
     cell_6      <= cell_5;
     scale_log_6 <= scale_log_5;
   end
 
   // Residual power
-  logic     [POWER_W-1:0] power_7     [NUM_BRANCHES];
+  logic     [POWER_W-1:0] power_7;
   pending_t               cell_7;
   logic     [        9:0] scale_log_7;
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      power_7[b] <= square_re_6[b] + square_im_6[b];
-    end
+    power_7     <= square_re_6 + square_im_6;
     cell_7      <= cell_6;
     scale_log_7 <= scale_log_6;
   end
 
   // Leading one and the seven bits below it
-  logic     [       POS_W-1:0] position_8  [NUM_BRANCHES];
-  logic     [  NOISE_FRAC-1:0] index_8     [NUM_BRANCHES];
-  logic     [NUM_BRANCHES-1:0] zero_8;
-  pending_t                    cell_8;
-  logic     [             9:0] scale_log_8;
+  logic     [     POS_W-1:0] position_8;
+  logic     [NOISE_FRAC-1:0] index_8;
+  logic                      zero_8;
+  pending_t                  cell_8;
+  logic     [           9:0] scale_log_8;
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      logic [POS_W-1:0] top;
-      // Only the bits below the leading one are kept
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [POWER_W+NOISE_FRAC-1:0] aligned;
-      /* verilator lint_on UNUSEDSIGNAL */
-      top = '0;
-      for (int i = 0; i < int'(POWER_W); i++) begin
-        if (power_7[b][i]) begin
-          top = POS_W'(i);
-        end
+    logic [POS_W-1:0] top;
+    // Only the bits below the leading one are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [POWER_W+NOISE_FRAC-1:0] aligned;
+    /* verilator lint_on UNUSEDSIGNAL */
+    top = '0;
+    for (int i = 0; i < int'(POWER_W); i++) begin
+      if (power_7[i]) begin
+        top = POS_W'(i);
       end
-      aligned = (POWER_W + NOISE_FRAC)'(power_7[b]) << (NOISE_FRAC + POWER_W - 1 - 32'(top));
-      position_8[b] <= top;
-      index_8[b]    <= aligned[POWER_W+NOISE_FRAC-2-:NOISE_FRAC];
-      zero_8[b]     <= (power_7[b] == '0);
     end
+    aligned = (POWER_W + NOISE_FRAC)'(power_7) << (NOISE_FRAC + POWER_W - 1 - 32'(top));
+    position_8  <= top;
+    index_8     <= aligned[POWER_W+NOISE_FRAC-2-:NOISE_FRAC];
+    zero_8      <= (power_7 == '0);
     cell_8      <= cell_7;
     scale_log_8 <= scale_log_7;
   end
@@ -396,30 +446,30 @@ module scv_eq_noise
   // says nothing about the noise. Pilot cells keep their state, and when the
   // states start afresh they take the level last measured on a data or TPS
   // cell of the branch, the carrier just below in the symbol.
-  logic signed [LEVEL_W-1:0] level_9 [NUM_BRANCHES];
-  logic signed [LEVEL_W-1:0] level_8 [NUM_BRANCHES];
-  logic signed [LEVEL_W-1:0] recent  [NUM_BRANCHES];
+  logic signed [LEVEL_W-1:0] level_8;
+  logic signed [LEVEL_W-1:0] level_9;
+  logic signed [LEVEL_W-1:0] recent   [NUM_BRANCHES];
   logic                      pilot_8;
   logic                      pilot_9;
+  logic                      branch_8;
   // The cell values are spent by now, only state, carrier and flags go on
   /* verilator lint_off UNUSEDSIGNAL */
   pending_t                  cell_9;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pilot_8 = (cell_8.kind == CELL_SP) || (cell_8.kind == CELL_CP);
+  assign pilot_8  = (cell_8.kind == CELL_SP) || (cell_8.kind == CELL_CP);
+  assign branch_8 = item_branch_q[8];
 
   always_comb begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      logic signed [LEVEL_W-1:0] level;
-      level = (LEVEL_W'(position_8[b]) <<< NOISE_FRAC) + LEVEL_W'(NOISE_LOG2[index_8[b]])
-          - LEVEL_W'(scale_log_8);
-      if (zero_8[b] || level < 0) begin
-        level_8[b] = '0;
-      end else if (level > LEVEL_W'(STATE_MAX)) begin
-        level_8[b] = LEVEL_W'(STATE_MAX);
-      end else begin
-        level_8[b] = level;
-      end
+    logic signed [LEVEL_W-1:0] level;
+    level = (LEVEL_W'(position_8) <<< NOISE_FRAC) + LEVEL_W'(NOISE_LOG2[index_8])
+        - LEVEL_W'(scale_log_8);
+    if (zero_8 || level < 0) begin
+      level_8 = '0;
+    end else if (level > LEVEL_W'(STATE_MAX)) begin
+      level_8 = LEVEL_W'(STATE_MAX);
+    end else begin
+      level_8 = level;
     end
   end
 
@@ -428,10 +478,8 @@ module scv_eq_noise
       for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
         recent[b] <= '0;
       end
-    end else if (valid_q[8] && !pilot_8) begin
-      for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-        recent[b] <= level_8[b];
-      end
+    end else if (item_valid_q[8] && !pilot_8) begin
+      recent[branch_8] <= level_8;
     end
   end
 
@@ -444,19 +492,20 @@ module scv_eq_noise
     if (!rst_n) begin
       mean_acc   <= '0;
       mean_fresh <= 1'b0;
-    end else if (valid_q[8]) begin
+    end else if (item_valid_q[8]) begin
       if (pilot_8) begin
         if (cell_8.first && cell_8.init) begin
           mean_fresh <= 1'b1;
         end
       end else begin
-        mean_fresh <= 1'b0;
-        for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-          if (mean_fresh || (cell_8.first && cell_8.init)) begin
-            mean_acc[b] <= MEAN_W'(level_8[b]) << MEAN_SHIFT;
-          end else begin
-            mean_acc[b] <= mean_acc[b] + MEAN_W'(level_8[b]) - (mean_acc[b] >> MEAN_SHIFT);
-          end
+        if (branch_8) begin
+          mean_fresh <= 1'b0;
+        end
+        if (mean_fresh || (cell_8.first && cell_8.init)) begin
+          mean_acc[branch_8] <= MEAN_W'(level_8) << MEAN_SHIFT;
+        end else begin
+          mean_acc[branch_8] <= mean_acc[branch_8] + MEAN_W'(level_8)
+              - (mean_acc[branch_8] >> MEAN_SHIFT);
         end
       end
     end
@@ -482,45 +531,50 @@ module scv_eq_noise
   end
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      level_9[b] <= pilot_8 ? recent[b] : level_8[b];
-    end
+    level_9 <= pilot_8 ? recent[branch_8] : level_8;
     cell_9  <= cell_8;
     pilot_9 <= pilot_8;
   end
 
-  // Move the average, or start it
-  logic [NUM_BRANCHES-1:0][STATE_W-1:0] state_10;
-  logic [      ADDR_W-1:0]              carrier_10;
-  logic                                 last_10;
+  // Move the average, or start it; the word is written with branch 1
+  logic        [NUM_BRANCHES-1:0][STATE_W-1:0] state_10;
+  logic        [      ADDR_W-1:0]              carrier_10;
+  logic                                        last_10;
+  logic                                        branch_9;
+  logic        [     STATE_W-1:0]              old_9;
+  logic signed [       LEVEL_W:0]              delta_9;
+  logic signed [       LEVEL_W:0]              step_9;
+  logic        [     STATE_W-1:0]              new_9;
+
+  assign branch_9 = item_branch_q[9];
+  assign old_9 = cell_9.state[branch_9];
+  assign delta_9 = (LEVEL_W + 1)'(level_9) - (LEVEL_W + 1)'({1'b0, old_9});
+  assign step_9   = (noise_shift == '0) ? delta_9 :
+      (delta_9 + ((LEVEL_W + 1)'(1) <<< (noise_shift - 4'd1))) >>> noise_shift;
+
+  always_comb begin
+    if (cell_9.init) begin
+      new_9 = STATE_W'(level_9);
+    end else if (pilot_9) begin
+      new_9 = old_9;
+    end else begin
+      new_9 = STATE_W'((LEVEL_W + 1)'({1'b0, old_9}) + step_9);
+    end
+  end
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      logic signed [LEVEL_W:0] delta;
-      logic signed [LEVEL_W:0] step;
-      delta = (LEVEL_W + 1)'(level_9[b]) - (LEVEL_W + 1)'({1'b0, cell_9.state[b]});
-      if (noise_shift == '0) begin
-        step = delta;
-      end else begin
-        step = (delta + ((LEVEL_W + 1)'(1) <<< (noise_shift - 4'd1))) >>> noise_shift;
-      end
-      if (cell_9.init) begin
-        state_10[b] <= STATE_W'(level_9[b]);
-      end else if (pilot_9) begin
-        state_10[b] <= cell_9.state[b];
-      end else begin
-        state_10[b] <= STATE_W'((LEVEL_W + 1)'({1'b0, cell_9.state[b]}) + step);
-      end
+    if (item_valid_q[9]) begin
+      state_10[branch_9] <= new_9;
     end
     carrier_10 <= cell_9.carrier;
     last_10    <= cell_9.last;
   end
 
-  assign write_valid = valid_q[STAGES];
+  assign write_valid = item_valid_q[ITEM_STAGES] && item_branch_q[ITEM_STAGES];
   assign write_addr  = carrier_10;
   assign ram_wdata   = state_10;
-  assign write_next  = valid_q[STAGES-1];
-  assign busy        = !pending_empty || (|valid_q);
+  assign write_next  = item_valid_q[ITEM_STAGES-1] && item_branch_q[ITEM_STAGES-1];
+  assign busy        = !pending_empty || (|valid_q) || second || (|item_valid_q);
 
   // The state is usable once a whole symbol has been written
   always_ff @(posedge clk or negedge rst_n) begin
