@@ -152,50 +152,61 @@ module scv_eq
   // Input register
   scv_cell_val_t [NUM_BRANCHES-1:0] y_1;
   scv_chan_val_t [NUM_BRANCHES-1:0] h_1;
+  scv_cell_val_t [NUM_BRANCHES-1:0] y_2;
+  scv_chan_val_t [NUM_BRANCHES-1:0] h_2;
 
   always_ff @(posedge clk) begin
     y_1 <= in_cell.y;
     h_1 <= in_cell.h;
   end
 
-  // Products
-  logic signed [PROD_W-1:0] hr_yr_2[NUM_BRANCHES];
-  logic signed [PROD_W-1:0] hi_yi_2[NUM_BRANCHES];
-  logic signed [PROD_W-1:0] hr_yi_2[NUM_BRANCHES];
-  logic signed [PROD_W-1:0] hi_yr_2[NUM_BRANCHES];
-  logic signed [PROD_W-1:0] hr_hr_2[NUM_BRANCHES];
-  logic signed [PROD_W-1:0] hi_hi_2[NUM_BRANCHES];
+  // Products, branch 0 then branch 1 on one set of multipliers
+  // Cells are at least two cycles apart, so branch 1 takes the multipliers in
+  // the cycle after branch 0, from the next input stage. Its terms go straight
+  // to the weight stage, where branch 0's wait for the noise state anyway.
+  logic signed   [PROD_W-1:0] hr_yr_2;
+  logic signed   [PROD_W-1:0] hi_yi_2;
+  logic signed   [PROD_W-1:0] hr_yi_2;
+  logic signed   [PROD_W-1:0] hi_yr_2;
+  logic signed   [PROD_W-1:0] hr_hr_2;
+  logic signed   [PROD_W-1:0] hi_hi_2;
+  scv_cell_val_t              y_pick;
+  scv_chan_val_t              h_pick;
+
+  assign y_pick = valid_q[2] ? y_2[1] : y_1[0];
+  assign h_pick = valid_q[2] ? h_2[1] : h_1[0];
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      hr_yr_2[b] <= h_1[b].re * y_1[b].re;
-      hi_yi_2[b] <= h_1[b].im * y_1[b].im;
-      hr_yi_2[b] <= h_1[b].re * y_1[b].im;
-      hi_yr_2[b] <= h_1[b].im * y_1[b].re;
-      hr_hr_2[b] <= h_1[b].re * h_1[b].re;
-      hi_hi_2[b] <= h_1[b].im * h_1[b].im;
-    end
+    hr_yr_2 <= h_pick.re * y_pick.re;
+    hi_yi_2 <= h_pick.im * y_pick.im;
+    hr_yi_2 <= h_pick.re * y_pick.im;
+    hi_yr_2 <= h_pick.im * y_pick.re;
+    hr_hr_2 <= h_pick.re * h_pick.re;
+    hi_hi_2 <= h_pick.im * h_pick.im;
   end
 
-  // Per-branch terms
-  logic signed [NUM_W-1:0] num_re_3[NUM_BRANCHES];
-  logic signed [NUM_W-1:0] num_im_3[NUM_BRANCHES];
-  logic        [DEN_W-1:0] pow_3   [NUM_BRANCHES];
+  // Terms of the branch in the product registers
+  logic signed [NUM_W-1:0] num_re_term;
+  logic signed [NUM_W-1:0] num_im_term;
+  logic        [DEN_W-1:0] pow_term;
+  logic signed [NUM_W-1:0] num_re_3;
+  logic signed [NUM_W-1:0] num_im_3;
+  logic        [DEN_W-1:0] pow_3;
+
+  assign num_re_term = NUM_W'(hr_yr_2) + NUM_W'(hi_yi_2);
+  assign num_im_term = NUM_W'(hr_yi_2) - NUM_W'(hi_yr_2);
+  assign pow_term    = DEN_W'($unsigned(hr_hr_2)) + DEN_W'($unsigned(hi_hi_2));
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      num_re_3[b] <= NUM_W'(hr_yr_2[b]) + NUM_W'(hi_yi_2[b]);
-      num_im_3[b] <= NUM_W'(hr_yi_2[b]) - NUM_W'(hi_yr_2[b]);
-      pow_3[b]    <= DEN_W'($unsigned(hr_hr_2[b])) + DEN_W'($unsigned(hi_hi_2[b]));
-    end
+    num_re_3 <= num_re_term;
+    num_im_3 <= num_im_term;
+    pow_3    <= pow_term;
   end
 
   // Noise state of the cell's carrier
   scv_eq_val_t                                          x_19;
   logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] noise_state;
   logic          [NOISE_STATE_W-1:0]                    noise_floor;
-  scv_cell_val_t [ NUM_BRANCHES-1:0]                    y_2;
-  scv_chan_val_t [ NUM_BRANCHES-1:0]                    h_2;
   scv_cell_val_t [ NUM_BRANCHES-1:0]                    y_3;
   scv_chan_val_t [ NUM_BRANCHES-1:0]                    h_3;
 
@@ -247,10 +258,13 @@ module scv_eq
         gain_4[b]  <= NOISE_GAIN[excess[NOISE_FRAC-1:0]];
         shift_4[b] <= excess[NOISE_STATE_W-1:NOISE_FRAC];
       end
-      num_re_4[b] <= num_re_3[b];
-      num_im_4[b] <= num_im_3[b];
-      pow_4[b]    <= pow_3[b];
     end
+    num_re_4[0] <= num_re_3;
+    num_im_4[0] <= num_im_3;
+    pow_4[0]    <= pow_3;
+    num_re_4[1] <= num_re_term;
+    num_im_4[1] <= num_im_term;
+    pow_4[1]    <= pow_term;
   end
 
   // Weighted terms
