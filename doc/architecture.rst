@@ -105,8 +105,14 @@ products a (x - rho e) that the next sample needs. Theta therefore enters the
 filter one sample late, which is harmless at the step sizes used. The table
 is read with 12 bits of theta, and a first-order correction with the remaining
 bits keeps the angle error below 2e-5 rad. Without it the notch zero could sit
-8e-4 rad off the carrier, a tenth of the pole's distance from the unit circle
-(2^-7), and the suppression would stop near 20 dB.
+8e-4 rad off the carrier, a fifth of the pole's distance from the unit circle
+(2^-8), and the suppression would stop near 14 dB.
+
+A later notch starts measuring its levels only once the notch before it has
+locked. Until then both see the same carrier, so both would converge on one CW
+and lock at the end of the settling time. The pole sits at 1 - 2^-8, which
+keeps the 3 dB width of the dip at about 11 kHz on each side of the carrier,
+so fewer carriers next to a CW are lost.
 
 At low IF a real ADC folds an adjacent channel onto the wanted band, where no
 digital filter can reach it, so the tuner's IF filter must reject adjacent

@@ -11,7 +11,7 @@ module scv_r2c_notch
   import scv_sine_pkg::SINE_W;
   import scv_sine_pkg::SINE_QUARTER;
 #(
-    parameter  int unsigned POLE_SHIFT   = 7,
+    parameter  int unsigned POLE_SHIFT   = 8,
     parameter  int unsigned STEP_ACQUIRE = 1 << 12,
     parameter  int unsigned STEP_TRACK   = 1 << 4,
     parameter  int unsigned LEVEL_SHIFT  = 8,
@@ -434,7 +434,13 @@ module scv_r2c_notch
         if (at_rotated[k]) begin
           rotated[k] <= rotated_next;
         end
-        if (at_level[k]) begin
+        // A later notch starts measuring only once the one before it has locked. While
+        // that one is still searching, both see the same carrier, and both would lock on it.
+        if (at_level[k] && k > 0 && !locked[k-1]) begin
+          level_in[k]     <= '0;
+          level_out[k]    <= '0;
+          settle_count[k] <= '0;
+        end else if (at_level[k]) begin
           level_in[k]  <= level_in_next;
           level_out[k] <= level_out_next;
           if (!settle_count[k][SETTLE_W]) begin
@@ -443,7 +449,7 @@ module scv_r2c_notch
         end
         // Both levels start from zero, so no lock until they have run four time constants
         if (at_compare[k]) begin
-          locked[k] <= locked_next;
+          locked[k] <= locked_next && (k == 0 || locked[k-1]);
         end
         if (at_update[k] && !grad_zero) begin
           theta[k] <= theta_next;

@@ -226,7 +226,7 @@ def notch_residual(out, wanted, start, stop):
     clean = model.chain_float(tables, wanted.real, wanted.imag, 1, 0)
     theta = out["T"][:len(clean), 0].astype(float)
     a = np.exp(2j * np.pi * theta / 2.0 ** model.NCO_W)
-    rho = 1.0 - 2.0 ** -7
+    rho = 1.0 - 2.0 ** -8
     notched = np.zeros(len(clean), dtype=complex)
     prev_x = 0.0
     prev_e = 0.0
