@@ -253,10 +253,15 @@ When the counted paths span at most one guard length, the window target puts
 them in the middle of the guard, so the window starts (guard - spread)/2
 samples before the first path. When they span more than the guard (an echo
 longer than the guard, for example 96 samples at 2K guard 1/32), no position
-is free of intersymbol interference, and the target starts the window at the
-start of the guard-length span that holds the most profile energy. Paths
-outside that span then act as interference. For such a channel the
-equalized-cell MER must come within 0.3 dB of the model's MER computed for the
+is free of intersymbol interference. The target then considers only the
+guard-length spans that begin at a counted path, takes the one that holds the
+most profile energy, and starts the window on the first useful sample of that
+path. Paths outside that span act as interference, and starting at a path
+rather than anywhere in an equally strong span keeps the later paths as close
+to the guard as possible. With paths at 0 (0 dB) and 96 samples (-6 dB) and a
+64-sample guard, the window starts on the first path, so the echo reaches 32
+samples past the guard. For such a channel the equalized-cell MER must come
+within 0.3 dB of the model's MER computed for the
 block's own window positions, the same rule as for every other channel. Ctrl
 moves the window toward the target by at most 16 samples per step and lets
 four results pass between steps.

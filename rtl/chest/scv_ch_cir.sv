@@ -2,9 +2,10 @@
 // grid of one branch is written to the FFT aux buffer, transformed back, and
 // its power is averaged into a power-delay profile. A scan of the profile
 // gives the first path, the delay spread and the window target. Delays are
-// read from an interval that starts N/12 before the symbol's own window
-// position and reaches N/4 after it, so every echo up to N/4 late, which
-// covers the guard at every guard length, is taken as a post-echo.
+// read from an interval that starts N/12 before the first path, which
+// presync's plateau edge marks, and reaches N/4 after it, so every echo up to
+// N/4 late, which covers the guard at every guard length, is taken as a
+// post-echo.
 module scv_ch_cir
   import scv_pkg::*;
 #(
@@ -485,7 +486,7 @@ module scv_ch_cir
             if (!read_turn) begin
               scan_read <= 1'b1;
             end else begin
-              scan_lag_read <= (scan_index >= window_bins);
+              scan_lag_read <= (scan_index > window_bins);
               if (scan_index + 1'b1 == size) begin
                 scan_done <= 1'b1;
               end else begin
@@ -508,7 +509,7 @@ module scv_ch_cir
               target_bins <= (BIN_W + 1)'(first_bin) - (BIN_W + 1)'(pre_bins)
                            - (BIN_W + 1)'((window_bins - (last_bin - first_bin)) >> 1);
             end else begin
-              target_bins <= (BIN_W + 1)'(best_end) + 1'b1 - (BIN_W + 1)'(window_bins)
+              target_bins <= (BIN_W + 1)'(best_end) - (BIN_W + 1)'(window_bins)
                            - (BIN_W + 1)'(pre_bins);
             end
           end else if (result_step == 2'd1) begin

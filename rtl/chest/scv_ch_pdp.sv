@@ -1,9 +1,9 @@
 // Power-delay profile of the CIR. Each new power sample is averaged into its
 // bin by a read-modify-write, and after a transform the profile is scanned
 // once for the threshold crossings and for the strongest window of one guard
-// length. The scan reads two bins per step, the one entering the window and
-// the one leaving it. Two bins share a RAM word, so the profile fills one
-// macro width.
+// length that begins at a counted path. The scan reads two bins per step, the
+// one entering the window and the one leaving it. Two bins share a RAM word,
+// so the profile fills one macro width.
 module scv_ch_pdp
   import scv_pkg::*;
 #(
@@ -217,7 +217,9 @@ module scv_ch_pdp
         window_updated <= 1'b1;
         window_index <= scan_value_index;
       end
-      if (window_updated && (window_sum > best_sum)) begin
+      // A window counts only when it begins at a counted path. Its first bin
+      // is the one leaving on the next step, so we judge the held sum then
+      if (lag_pipe[READ_LAT-1] && (rdata >= threshold) && (window_sum > best_sum)) begin
         best_sum <= window_sum;
         best_end <= window_index;
       end

@@ -237,8 +237,12 @@ def main():
     with open(os.path.join(args.out, "exp_cir.txt"), "w") as f:
         guard = (1 << cm.log2) >> (5 - guard_code)
         if args.scenario == "long":
-            # Anywhere in the span that keeps the main path free of the previous symbol
-            f.write(f"{spread} {-guard // 2} {guard // 2} -1 1\n")
+            # Window on the path that opens the strongest guard-length span
+            power = sum(np.abs(np.array(g)) ** 2 for g in scenario["gains"])
+            energy = [power[(np.array(delays) >= a) & (np.array(delays) <= a + guard)].sum()
+                      for a in delays]
+            target = delays[int(np.argmax(energy))]
+            f.write(f"{spread} {target} 4 -1 1\n")
         elif auto_set is None:
             f.write("-1 0 100000 -1 0\n")
         else:
