@@ -54,8 +54,11 @@ Where the covering test does not exist yet, the row says so.
        the N/3 interval anchored there
      - ``unit-chest`` (echo and pre-echo cases, and ``tb_ch_cir`` with the
        plateau edge five periods after the window, paths a whole grid period
-       less one bin apart read at their own delays). The cold-acquisition run
-       is not written yet
+       less one bin apart read at their own delays). ``top-mobile_8k_g4``
+       from cold acquisition reads the paths at their own delays and reports
+       the right target, but fails because the window starts on the later path
+       and the 16-sample steps do not reach the first path before the test
+       ends
    * - R6
      - 8K guard 1/4 at +117 ppm: the differential continual-pilot products turn
        a full circle across the band and the integer-offset peak cancels
@@ -180,5 +183,5 @@ Where the covering test does not exist yet, the row says so.
      - the interval runs from N/12 before the window start to N/4 after it,
        which leaves guard 1/4 unchanged
      - ``unit-chest`` (110-sample echo at guard 1/32 measured as a late path
-       with the centred estimate). The top-level case ``echo_long_2k_g32`` was
-       not run on this change
+       with the centred estimate, window on the first path) and
+       ``top-echo_long_2k_g32`` (window within one step of the first path)
