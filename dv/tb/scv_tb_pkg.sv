@@ -1278,8 +1278,14 @@ package scv_tb_pkg;
       if (lp_check.in_packet)
         fail("lp", $sformatf("symbol %0d left unfinished after %0d beats", lp_check.packet_symbol,
                              lp_check.packet_beats));
-      if (mon_check.in_packet)
+      // The monitor may drop any cell when its FIFO is full, the last one included,
+      // and after the last symbol no beat is left to carry the gap flag
+      apb.read("MON_DROPS", mon_drops);
+      if (mon_check.in_packet && mon_drops == 0)
         fail("mon", $sformatf("symbol %0d left unfinished", mon_check.packet_symbol));
+      else if (mon_check.in_packet)
+        $display("%0t monitor symbol %0d ends without tlast after %0d monitor drops", $time,
+                 mon_check.packet_symbol, mon_drops);
 
       // Statistics against what the ports carried since the last core reset
       apb.read("DELIVERED", delivered);
