@@ -78,9 +78,9 @@ CASES = {
 
     # use case 5: a TPS frame of 68 symbols read in order, then the FIFO left
     # unread until it overflows, with the monitor sink stalled into drops
-    "monitor_2k_g32": case([segment("2k", "g32", QPSK, 84)],
-                           run={"mon_stall_pct": 90, "tps_hold_from": adc_sample("2k", "g32", 64),
-                                "tps_hold_to": adc_sample("2k", "g32", 84),
+    "monitor_2k_g32": case([segment("2k", "g32", QPSK, 86)],
+                           run={"mon_stall_pct": 90, "tps_hold_from": adc_sample("2k", "g32", 66),
+                                "tps_hold_to": adc_sample("2k", "g32", 86),
                                 "tps_frame": 68, "mer_every_symbol": 1, "mon_drops": 1},
                            min_symbols=40),
 
