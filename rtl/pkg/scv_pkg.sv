@@ -102,37 +102,37 @@ package scv_pkg;
 
   // The one configuration struct, held as shadow and active copy in scv_regs
   typedef struct packed {
-    logic                     blind;
-    logic                     parity;
-    scv_mode_e                mode;
-    scv_guard_e               guard;
-    logic                     input_zif;
-    logic                     afc_tuner;
-    scv_const_e               constel;
-    scv_alpha_e               alpha;
-    logic                     soft4;
-    logic                     iq_enable;
-    logic                     blank_enable;
-    logic [3:0]               blank_factor;
-    logic                     notch_enable;
-    logic [7:0]               agc_target;
-    logic [3:0]               agc_shift;
-    logic [CARRIER_W-1:0]     data_cells_2k;
-    logic [CARRIER_W-1:0]     data_cells_8k;
-    logic                     fi_auto;
-    logic [1:0]               fi_set;
-    logic [3:0]               noise_shift;
-    logic [SPREAD_W-1:0]      spread_thr0;
-    logic [SPREAD_W-1:0]      spread_thr1;
-    logic [SPREAD_W-1:0]      spread_thr2;
-    logic [3:0]               afc_kp;
-    logic [3:0]               afc_ki;
-    logic [3:0]               tim_kp;
-    logic [3:0]               tim_ki;
-    logic [15:0]              tuner_settle;
-    logic [15:0]              starve_timeout;
-    logic [3:0]               lock_symbols;
-    logic [3:0]               loss_symbols;
+    logic                 blind;
+    logic                 parity;
+    scv_mode_e            mode;
+    scv_guard_e           guard;
+    logic                 input_zif;
+    logic                 afc_tuner;
+    scv_const_e           constel;
+    scv_alpha_e           alpha;
+    logic                 soft4;
+    logic                 iq_enable;
+    logic                 blank_enable;
+    logic [3:0]           blank_factor;
+    logic                 notch_enable;
+    logic [7:0]           agc_target;
+    logic [3:0]           agc_shift;
+    logic [CARRIER_W-1:0] data_cells_2k;
+    logic [CARRIER_W-1:0] data_cells_8k;
+    logic                 fi_auto;
+    logic [1:0]           fi_set;
+    logic [3:0]           noise_shift;
+    logic [SPREAD_W-1:0]  spread_thr0;
+    logic [SPREAD_W-1:0]  spread_thr1;
+    logic [SPREAD_W-1:0]  spread_thr2;
+    logic [3:0]           afc_kp;
+    logic [3:0]           afc_ki;
+    logic [3:0]           tim_kp;
+    logic [3:0]           tim_ki;
+    logic [15:0]          tuner_settle;
+    logic [15:0]          starve_timeout;
+    logic [3:0]           lock_symbols;
+    logic [3:0]           loss_symbols;
   } scv_cfg_t;
 
   // Per-symbol configuration snapshot taken by the framer at the window start
@@ -149,11 +149,11 @@ package scv_pkg;
   } scv_sym_cfg_t;
 
   typedef struct packed {
-    logic overrun;     // an earlier symbol was dropped at the framer
-    logic gap;         // the sample stream broke before this symbol
-    logic transient;   // keep out of the pilot store
-    logic restart;     // first symbol of a new pilot-store fill
-    logic deliver;     // soft bits of this symbol are valid for the FEC
+    logic overrun;    // an earlier symbol was dropped at the framer
+    logic gap;        // the sample stream broke before this symbol
+    logic transient;  // keep out of the pilot store
+    logic restart;    // first symbol of a new pilot-store fill
+    logic deliver;    // soft bits of this symbol are valid for the FEC
   } scv_sym_flags_t;
 
   typedef struct packed {
@@ -200,16 +200,12 @@ package scv_pkg;
     logic signed [FFT_W-1:0] im;
   } scv_fft_word_t;
 
-  typedef struct packed {
-    logic [CARRIER_W-1:0] bin;
-  } scv_buf_req_t;
+  typedef struct packed {logic [CARRIER_W-1:0] bin;} scv_buf_req_t;
+
+  typedef struct packed {scv_fft_word_t [NUM_BRANCHES-1:0] branch;} scv_buf_rsp_t;
 
   typedef struct packed {
-    scv_fft_word_t [NUM_BRANCHES-1:0] branch;
-  } scv_buf_rsp_t;
-
-  typedef struct packed {
-    scv_tag_t                          tag;
+    scv_tag_t                           tag;
     logic [NUM_BRANCHES-1:0][EXP_W-1:0] exponent;
   } scv_sym_ready_t;
 
@@ -220,13 +216,9 @@ package scv_pkg;
     scv_fft_word_t        data;
   } scv_aux_req_t;
 
-  typedef struct packed {
-    scv_fft_word_t data;
-  } scv_aux_rsp_t;
+  typedef struct packed {scv_fft_word_t data;} scv_aux_rsp_t;
 
-  typedef struct packed {
-    logic [3:0] log2_size;
-  } scv_cir_start_t;
+  typedef struct packed {logic [3:0] log2_size;} scv_cir_start_t;
 
   // Carrier map entry, one per carrier index and mode
   typedef struct packed {
@@ -255,7 +247,7 @@ package scv_pkg;
     logic [CARRIER_W-1:0] carrier;
     scv_cell_type_e       kind;
     logic                 ref_bit;
-    logic                 grid;   // carrier lies on the every-third-carrier pilot grid
+    logic                 grid;       // carrier lies on the every-third-carrier pilot grid
     logic                 first;
     logic                 last;
     logic                 last_data;  // last data cell of the symbol
@@ -263,8 +255,8 @@ package scv_pkg;
 
   // postsync to chest
   typedef struct packed {
-    scv_cell_hdr_t                      hdr;
-    scv_cell_val_t [NUM_BRANCHES-1:0]   y;
+    scv_cell_hdr_t                    hdr;
+    scv_cell_val_t [NUM_BRANCHES-1:0] y;
   } scv_cell_t;
 
   typedef struct packed {
@@ -274,9 +266,9 @@ package scv_pkg;
 
   // chest to eq
   typedef struct packed {
-    scv_cell_hdr_t                      hdr;
-    scv_cell_val_t [NUM_BRANCHES-1:0]   y;
-    scv_chan_val_t [NUM_BRANCHES-1:0]   h;
+    scv_cell_hdr_t                    hdr;
+    scv_cell_val_t [NUM_BRANCHES-1:0] y;
+    scv_chan_val_t [NUM_BRANCHES-1:0] h;
   } scv_chcell_t;
 
   typedef struct packed {
@@ -293,11 +285,11 @@ package scv_pkg;
 
   // demap to deint, data cells only
   typedef struct packed {
-    scv_tag_t                                     tag;
-    logic [CARRIER_W-1:0]                         index;
-    logic signed [BITS_PER_CELL-1:0][SOFT_W-1:0]  soft_bits;
-    logic                                         first;
-    logic                                         last;
+    scv_tag_t                                    tag;
+    logic [CARRIER_W-1:0]                        index;
+    logic signed [BITS_PER_CELL-1:0][SOFT_W-1:0] soft_bits;
+    logic                                        first;
+    logic                                        last;
   } scv_softcell_t;
 
   // Table access from scv_regs to the owning unit
@@ -316,19 +308,17 @@ package scv_pkg;
     logic [TBL_DATA_W-1:0] wdata;
   } scv_tbl_req_t;
 
-  typedef struct packed {
-    logic [TBL_DATA_W-1:0] rdata;
-  } scv_tbl_rsp_t;
+  typedef struct packed {logic [TBL_DATA_W-1:0] rdata;} scv_tbl_rsp_t;
 
   // Synchronization results and commands
   typedef struct packed {
-    logic                       found;
-    scv_mode_e                  mode;
-    scv_guard_e                 guard;
-    logic [RSI_W-1:0]           start;       // index of the first useful sample after the peak guard
-    logic signed [PHASE_W-1:0]  frac_freq;   // carrier spacings, full scale +-0.5
-    logic [METRIC_W-1:0]        metric;
-    logic [RSI_W-1:0]           plateau_edge;
+    logic found;
+    scv_mode_e mode;
+    scv_guard_e guard;
+    logic [RSI_W-1:0] start;  // index of the first useful sample after the peak guard
+    logic signed [PHASE_W-1:0] frac_freq;  // carrier spacings, full scale +-0.5
+    logic [METRIC_W-1:0] metric;
+    logic [RSI_W-1:0] plateau_edge;
   } scv_presync_result_t;
 
   typedef struct packed {
@@ -336,53 +326,53 @@ package scv_pkg;
     logic       blind;
     scv_mode_e  mode;
     scv_guard_e guard;
-    logic       wide;        // retry: peak repeat tolerance doubled
+    logic       wide;    // retry: peak repeat tolerance doubled
   } scv_presync_cmd_t;
 
   typedef struct packed {
-    logic                       run;
-    scv_mode_e                  mode;
-    scv_guard_e                 guard;
-    logic [RSI_W-1:0]           start;
+    logic                        run;
+    scv_mode_e                   mode;
+    scv_guard_e                  guard;
+    logic [RSI_W-1:0]            start;
     logic signed [INT_OFS_W-1:0] int_offset;
-    logic [1:0]                 sp_offset;
-    scv_sym_flags_t             flags;
+    logic [1:0]                  sp_offset;
+    scv_sym_flags_t              flags;
   } scv_framer_cmd_t;
 
   typedef struct packed {
-    logic                                     valid;
-    logic [SYM_CNT_W-1:0]                     count;
+    logic valid;
+    logic [SYM_CNT_W-1:0] count;
     logic signed [NUM_BRANCHES-1:0][PHASE_W-1:0] cpe;
-    logic signed [PHASE_W-1:0]                slope;
-    logic                                     slope_valid;  // previous symbol read at the same offset
-    logic                                     int_valid;
-    logic signed [INT_OFS_W-1:0]              int_offset;
-    logic [METRIC_W-1:0]                      int_metric;
-    logic                                     sp_valid;
-    logic [1:0]                               sp_phase;
-    logic [METRIC_W-1:0]                      cp_metric;
+    logic signed [PHASE_W-1:0] slope;
+    logic slope_valid;  // previous symbol read at the same offset
+    logic int_valid;
+    logic signed [INT_OFS_W-1:0] int_offset;
+    logic [METRIC_W-1:0] int_metric;
+    logic sp_valid;
+    logic [1:0] sp_phase;
+    logic [METRIC_W-1:0] cp_metric;
   } scv_postsync_result_t;
 
   typedef struct packed {
-    logic                        valid;
-    logic [SYM_CNT_W-1:0]        count;
-    logic signed [METRIC_W-1:0]  value;
-    logic                        last;
+    logic                       valid;
+    logic [SYM_CNT_W-1:0]       count;
+    logic signed [METRIC_W-1:0] value;
+    logic                       last;
   } scv_tps_cell_t;
 
   typedef struct packed {
-    logic                          valid;
-    logic signed [WIN_OFS_W-1:0]   target;
-    logic [SPREAD_W-1:0]           spread;
-    logic [1:0]                    fi_set;
+    logic                        valid;
+    logic signed [WIN_OFS_W-1:0] target;
+    logic [SPREAD_W-1:0]         spread;
+    logic [1:0]                  fi_set;
   } scv_chest_result_t;
 
   typedef struct packed {
-    logic                  valid;
-    logic [SYM_CNT_W-1:0]  count;
-    logic [31:0]           signal;
-    logic [31:0]           error;
-    logic [15:0]           mer_db;
+    logic                 valid;
+    logic [SYM_CNT_W-1:0] count;
+    logic [31:0]          signal;
+    logic [31:0]          error;
+    logic [15:0]          mer_db;
   } scv_mer_result_t;
 
   // Sequencer status and events towards scv_regs

@@ -1,10 +1,10 @@
 // Reset synchronizer, asynchronous assertion and synchronous release
 module scv_rst_sync #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  input  logic clk,
-  input  logic rst_in_n,
-  output logic rst_out_n
+    input  logic clk,
+    input  logic rst_in_n,
+    output logic rst_out_n
 );
 
   logic [STAGES-1:0] chain;

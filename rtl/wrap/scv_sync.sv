@@ -1,12 +1,12 @@
 // Two-flop synchronizer for single-bit level signals
 module scv_sync #(
-  parameter int unsigned STAGES = 2,
-  parameter logic RESET_VALUE = 1'b0
+    parameter int unsigned STAGES = 2,
+    parameter logic RESET_VALUE = 1'b0
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic d,
-  output logic q
+    input  logic clk,
+    input  logic rst_n,
+    input  logic d,
+    output logic q
 );
 
   logic [STAGES-1:0] chain;
