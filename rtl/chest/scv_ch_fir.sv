@@ -123,6 +123,11 @@ module scv_ch_fir
 `ifndef SYNTHESIS
   a_start_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) start |=> !start [* (STEPS - 1)]);
+
+  a_done_after_last_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) total_done |-> $past(
+      pair_valid && pair_last
+  ));
 `endif
 
 endmodule
