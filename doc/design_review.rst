@@ -24,7 +24,9 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - channel filter delivers a 2x stream and the Farrow interpolates that,
        with the band edge at 0.21 fs and under 0.1 dB ripple
-     - ``unit-resamp`` (band-edge gain swept over the fractional delay). Use case 1 at a clock offset is not run yet
+     - ``unit-resamp`` (band-edge gain swept over the fractional delay) and
+       ``top-mobile_8k_g4`` (use case 1 at 12 ppm, which fails on window
+       placement, see the README)
    * - R2
      - 8K window moved by 2 samples: CPE formed from raw pilots comes out about
        pi wrong and six symbols are equalized from inverted pilots
@@ -45,7 +47,9 @@ Where the covering test does not exist yet, the row says so.
        never widens again
      - serious
      - CIR formed from the temporally interpolated grid
-     - ``unit-chest`` (every CIR input is compared with the temporally interpolated grid). The fading-echo top-level test is not written yet
+     - ``unit-chest`` (every CIR input is compared with the temporally
+       interpolated grid) and ``top-echo_fade_2k_g4`` (the set narrows and
+       widens again and MER recovers, but the test fails on its late window)
    * - R5
      - 8K guard 1/4 with paths 1638 samples apart: the CIR repeats every 2731
        samples and the window can lock on the later path
@@ -64,7 +68,9 @@ Where the covering test does not exist yet, the row says so.
        a full circle across the band and the integer-offset peak cancels
      - serious
      - products summed in sub-bands of at most 1024 carriers, magnitudes added
-     - ``unit-postsync`` (8K, +64 carriers with a 200 ppm slip)
+     - ``unit-postsync`` (8K, +64 carriers with a 200 ppm slip) and
+       ``top-sync_8k_g4_117ppm``, which finds the offset but delivers its first
+       symbols before the rate loop settles (fails, see the README)
    * - R7
      - ADC reset alone with the FIFO reader at 8 and the writer at 10: several
        Gray bits change at once and the reader pops stale words
@@ -79,7 +85,10 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - ctrl alone writes mode and guard into the framer and tag, tables follow
        the tag, write protection covers every region in flight or selectable
-     - ``unit-regs`` (protection rules) and ``unit-ctrl`` (loss and relock in 8K blind). The top-level loss-and-return test is not run yet
+     - ``unit-regs`` (protection rules), ``unit-ctrl`` (loss and relock in 8K
+       blind) and ``top-bad_loss_2k_8k`` (loss and relock in time, but noise
+       windows leave as valid symbols, so it fails). Table writes during a mode
+       switch are not tested at the top level
    * - R9
      - AFC mode committed while locked: front and r2c would switch in the
        middle of a window and the symbol would be delivered as valid
@@ -100,7 +109,8 @@ Where the covering test does not exist yet, the row says so.
      - serious for the test
      - the tuner IF filter rejects adjacent channels at low IF, and the
        testbench tuner model carries it
-     - the model case ``adjacent_2k_lowif`` exists, but it is not yet in the top-level test list
+     - ``top-bad_adjacent_lowif_2k`` (passes) and ``top-bad_adjacent_zif_2k``
+       (fails on BER, see the README)
    * - R12
      - a 20-sample impulse in a 64-sample 2K guard: blanked samples add noise
        to 20 of the 64 peak terms through their lagged partners
@@ -109,18 +119,23 @@ Where the covering test does not exist yet, the row says so.
        blanked
      - ``unit-presync`` (impulse straddling the guard correlation during a
        blind search, blanked and not blanked, and with the wide retry window)
+       and ``top-sync_impulse_noblank_2k`` (passes)
    * - R13
      - a monitor beat not taken is dropped while presented, breaking
        AXI4-Stream
      - minor
      - monitor FIFO with drop at its input and a gap flag
-     - ``unit-eq`` (monitor sink stalled in bursts, AXI4-Stream assertions)
+     - ``unit-eq`` (monitor sink stalled in bursts, AXI4-Stream assertions) and
+       ``top-monitor_2k_g32`` (sink stalled 90 %, gap flags, ``MON_DROPS`` and
+       the interrupt)
    * - R14
      - TPS FIFO unread or a symbol dropped: bits vanish without a marker
      - minor
      - entries carry the symbol count, overflow drops the newest bit with a
        sticky flag and an interrupt
-     - ``unit-ctrl`` (TPS FIFO overflow). A symbol dropped during TPS reception is not tested yet
+     - ``unit-ctrl`` (TPS FIFO overflow) and ``top-monitor_2k_g32`` (FIFO left
+       unread for 20 symbols: oldest 16 kept, sticky flag, interrupt). A symbol
+       dropped during TPS reception is not tested yet
    * - S1
      - 8K guard 1/4: the first path fades and a path 1,500 samples later takes
        over; the ramp removes the window moves, so the grid keeps a 1,500-sample
@@ -128,7 +143,9 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - rotate the grid by the measured centre delay before frequency
        interpolation and back afterwards
-     - ``unit-chest`` (window moved by 100 samples after acquisition)
+     - ``unit-chest`` (window moved by 100 samples after acquisition) and
+       ``top-path_move_8k_g4`` (fails on its first delivered symbol, see the
+       README)
    * - S2
      - searching for 2K while the channel carries 8K: no window is framed, so
        no boundary strobe comes and a commit of 8K or blind never applies
@@ -149,14 +166,17 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - ``TUNER_SETTLE``: symbols are discarded until it expires, then the
        offset is measured again and the pilot store restarts
-     - ``unit-ctrl`` (tuner settling)
+     - ``unit-ctrl`` (tuner settling) and ``top-sync_afc_tuner_2k`` (fails: the
+       window that meets the step is delivered, see the README)
    * - S5
      - 8K guard 1/4 with a -10 dB pre-echo 200 samples early: the pre-echo wraps
        to +2,530 in the CIR interval and the window stays late (-23 dB ISI)
      - moderate
      - start the N/3 interval ahead of the plateau edge by the span beyond the
        guard and treat earlier delays as negative
-     - ``unit-chest`` (-10 dB path 120 samples early moves the window target early)
+     - ``unit-chest`` (-10 dB path 120 samples early moves the window target
+       early) and ``top-preecho_8k_g4`` (fails, the window starts past the
+       pre-echo's guard)
    * - L1
      - a symbol framed before an ADC-domain gap reaches chest after the flush,
        is stored as the first symbol of a new fill and leaves interpolated
