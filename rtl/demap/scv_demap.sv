@@ -68,17 +68,6 @@ module scv_demap
     endcase
   endfunction
 
-  function automatic logic [2:0] alpha_value(input scv_const_e constel, input scv_alpha_e alpha);
-    if (constel == CONST_QPSK) begin
-      return 3'd1;
-    end
-    case (alpha)
-      ALPHA_2: return 3'd2;
-      ALPHA_4: return 3'd4;
-      default: return 3'd1;
-    endcase
-  endfunction
-
   typedef struct packed {
     scv_const_e constel;
     logic [2:0] alpha;

@@ -130,17 +130,6 @@ module scv_eq_noise
     endcase
   endfunction
 
-  function automatic logic [2:0] alpha_value(input scv_const_e constel, input scv_alpha_e alpha);
-    if (constel == CONST_QPSK) begin
-      return 3'd1;
-    end
-    case (alpha)
-      ALPHA_2: return 3'd2;
-      ALPHA_4: return 3'd4;
-      default: return 3'd1;
-    endcase
-  endfunction
-
   // Nearest level alpha + 2 j of one grid coordinate, with its sign
   function automatic logic signed [POINT_W-1:0] nearest(
       input logic signed [GRID_W-1:0] coord, input logic [2:0] alpha, input scv_const_e constel);

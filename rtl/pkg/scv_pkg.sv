@@ -430,4 +430,16 @@ package scv_pkg;
     return (1 << fft_log2(mode)) >> (5 - int'(guard));
   endfunction
 
+  // Inner level alpha of a constellation, 1 without hierarchy and for QPSK
+  function automatic logic [2:0] alpha_value(scv_const_e constel, scv_alpha_e alpha);
+    if (constel == CONST_QPSK) begin
+      return 3'd1;
+    end
+    case (alpha)
+      ALPHA_2: return 3'd2;
+      ALPHA_4: return 3'd4;
+      default: return 3'd1;
+    endcase
+  endfunction
+
 endpackage
