@@ -3,7 +3,9 @@
 // Every input sample is rotated by exp(-j phase) with the current NCO phase, then the
 // phase advances by the IF step (a quarter turn at low IF) plus nco_freq. The table
 // points sit half an index above the truncated phase, which only adds a constant
-// rotation of 2 pi / 8192.
+// rotation of 2 pi / 8192. The rotated sample is scaled by 1/2, so a full-scale input
+// at any angle fits the sample width and the filters keep 6 dB of headroom for a clipped
+// or adjacent-heavy ADC stream.
 module scv_r2c_mixer
   import scv_pkg::*;
   import scv_sine_pkg::*;
@@ -26,7 +28,7 @@ module scv_r2c_mixer
   localparam int unsigned ACC_W = PROD_W + 1;
   localparam int unsigned STEPS = 4;
   localparam logic [NCO_W-1:0] QUARTER_TURN = NCO_W'(1) << (NCO_W - 2);
-  localparam logic signed [ACC_W-1:0] ROUND = ACC_W'(1) << (SINE_W - 2);
+  localparam logic signed [ACC_W-1:0] ROUND = ACC_W'(1) << (SINE_W - 1);
 
   // Phase accumulator
   logic      [      NCO_W-1:0] phase;
@@ -171,20 +173,12 @@ module scv_r2c_mixer
     endcase
   end
 
-  // Round and saturate
-  logic signed [ACC_W-SINE_W:0] scaled_re;
-  logic signed [ACC_W-SINE_W:0] scaled_im;
+  // Round and halve
+  logic signed [ACC_W-SINE_W-1:0] scaled_re;
+  logic signed [ACC_W-SINE_W-1:0] scaled_im;
 
-  assign scaled_re = (ACC_W - SINE_W + 1)'((acc_re + ROUND) >>> (SINE_W - 1));
-  assign scaled_im = (ACC_W - SINE_W + 1)'((acc_im + ROUND) >>> (SINE_W - 1));
-
-  // Saturate when the bits above the sample width disagree with its sign
-  function automatic logic signed [SAMPLE_W-1:0] saturate(logic [ACC_W-SINE_W:0] value);
-    if (value[ACC_W-SINE_W:SAMPLE_W-1] == '0 || value[ACC_W-SINE_W:SAMPLE_W-1] == '1) begin
-      return value[SAMPLE_W-1:0];
-    end
-    return value[ACC_W-SINE_W] ? {1'b1, {(SAMPLE_W - 1) {1'b0}}} : {1'b0, {(SAMPLE_W - 1) {1'b1}}};
-  endfunction
+  assign scaled_re = (ACC_W - SINE_W)'((acc_re + ROUND) >>> SINE_W);
+  assign scaled_im = (ACC_W - SINE_W)'((acc_im + ROUND) >>> SINE_W);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,8 +190,8 @@ module scv_r2c_mixer
 
   always_ff @(posedge clk) begin
     if (acc_done) begin
-      out_value.re <= saturate(scaled_re);
-      out_value.im <= saturate(scaled_im);
+      out_value.re <= SAMPLE_W'(scaled_re);
+      out_value.im <= SAMPLE_W'(scaled_im);
       out_blank    <= sample_blank;
     end
   end
@@ -211,6 +205,13 @@ module scv_r2c_mixer
   a_single_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({lookup[0], lookup[1], lookup[2]}))
   else $error("scv_r2c_mixer: overlapping table lookups");
+
+  // |re cos + im sin| stays below sqrt(2) 2^30, so the halved sum needs no saturation
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_done |-> (scaled_re[ACC_W-SINE_W-1:SAMPLE_W-1] inside {'0, '1})
+              && (scaled_im[ACC_W-SINE_W-1:SAMPLE_W-1] inside {'0, '1}))
+  else $error("scv_r2c_mixer: halved product out of the sample range");
 `endif
 
 endmodule

@@ -93,7 +93,7 @@ def mix_exact(re, im, zif, nco_freq):
     cos_v = sin12((phase12 + 1024) & 4095, table)
     acc_re = re * cos_v + im * sin_v
     acc_im = im * cos_v - re * sin_v
-    return saturate(round_shift(acc_re, 15)), saturate(round_shift(acc_im, 15))
+    return round_shift(acc_re, 16), round_shift(acc_im, 16)
 
 
 def chain_exact(tables, re, im, zif, nco_freq):
@@ -120,7 +120,7 @@ def chain_float(tables, re, im, zif, nco_freq):
     im = np.asarray(im, dtype=float)
     count = len(re) - len(re) % 2
     phase = nco_phases(count, zif, nco_freq) >> (NCO_W - 12)
-    mixed = (re[:count] + 1j * im[:count]) * np.exp(-2j * np.pi * (phase + 0.5) / 4096)
+    mixed = 0.5 * (re[:count] + 1j * im[:count]) * np.exp(-2j * np.pi * (phase + 0.5) / 4096)
     hb = halfband_taps(tables) / float(1 << COEF_FRAC)
     half = signal.lfilter(hb, 1.0, mixed)[1::2]
     ch = channel_taps(tables) / float(1 << COEF_FRAC)

@@ -187,7 +187,8 @@ def test_tone(args):
     y = out["C"][2000:, 0] + 1j * out["C"][2000:, 1]
     tone = np.exp(-2j * np.pi * 1.2 / FS * np.arange(2000, 2000 + len(y)))
     amplitude = np.abs(np.mean(y * tone[:len(y)]))
-    ok &= check(abs(amplitude - 4000) < 40, f"low-IF tone at 1.2 MHz, amplitude {amplitude:.1f} ~ 4000")
+    # half of the real tone lands at +1.2 MHz, and the mixer halves it again
+    ok &= check(abs(amplitude - 2000) < 20, f"low-IF tone at 1.2 MHz, amplitude {amplitude:.1f} ~ 2000")
     return ok
 
 
