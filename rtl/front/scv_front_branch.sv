@@ -31,12 +31,14 @@ module scv_front_branch
 
   localparam int unsigned STAGES = 14;
   localparam int unsigned MIN_SPACING = 16;
-  // The DC loop settles fast for the first 2^15 samples after enable and then
-  // tracks slowly, because its corner at the fast gain would notch the
-  // carriers next to the centre once the frequency offset is removed.
-  localparam int unsigned DC_SHIFT = 16;
+  // The DC loop starts at a gain of 2^-12 and halves its gain each time the
+  // sample count since enable doubles, from 2^13 samples on, down to 2^-17. It
+  // then averages like a running mean over everything seen so far, because any
+  // faster gear leaves the centre carriers' own content in the estimate.
+  localparam int unsigned DC_SHIFT = 17;
   localparam int unsigned DC_FAST_SHIFT = 12;
-  localparam int unsigned DC_FAST_LOG2 = 15;
+  localparam int unsigned DC_GEARS = DC_SHIFT - DC_FAST_SHIFT;
+  localparam int unsigned DC_COUNT_W = DC_SHIFT + 1;
   localparam int unsigned ENV_SHIFT = 10;
   localparam int unsigned IQ_FRAC = 15;
   localparam int unsigned PHASE_MU_SHIFT = 8;
@@ -89,8 +91,9 @@ module scv_front_branch
   // Adaptive state
   logic signed   [   DC_ACC_W-1:0] dc_acc_re;
   logic signed   [   DC_ACC_W-1:0] dc_acc_im;
-  logic          [ DC_FAST_LOG2:0] dc_settle_count;
-  logic                            dc_fast;
+  logic          [ DC_COUNT_W-1:0] dc_settle_count;
+  logic                            dc_settled;
+  logic          [            2:0] dc_gear;
   logic          [  ENV_ACC_W-1:0] env_acc;
   logic signed   [ COEF_ACC_W-1:0] phase_acc;
   logic signed   [ COEF_ACC_W-1:0] gain_acc;
@@ -104,7 +107,7 @@ module scv_front_branch
   sample_value_t                   gain_coef;
   logic                            iq_active;
 
-  assign dc_fast       = !dc_settle_count[DC_FAST_LOG2];
+  assign dc_settled    = dc_settle_count[DC_COUNT_W-1];
   assign dc_re         = sample_value_t'(dc_acc_re >>> DC_SHIFT);
   assign dc_im         = sample_value_t'(dc_acc_im >>> DC_SHIFT);
   assign envelope      = env_acc[ENV_ACC_W-1-:MAG_W];
@@ -112,6 +115,16 @@ module scv_front_branch
   assign gain_coef     = gain_acc[COEF_ACC_W-1-:SAMPLE_W];
   assign iq_active     = cfg.input_zif && cfg.iq_enable;
   assign threshold_raw = (THRESHOLD_W'(envelope) * THRESHOLD_W'(cfg.blank_factor)) >> 1;
+
+  // DC gear: 0 below 2^13 samples, one more per doubling, DC_GEARS from 2^17 on
+  always_comb begin
+    dc_gear = 3'(DC_GEARS);
+    for (int g = DC_GEARS - 1; g >= 0; g--) begin
+      if ((dc_settle_count >> (DC_FAST_SHIFT + 1 + g)) == '0) begin
+        dc_gear = 3'(g);
+      end
+    end
+  end
 
   // Stage 1: ADC word to sample scale, DC offset removed
   logic signed [DIFF_W-1:0] diff_re_1;
@@ -273,15 +286,13 @@ module scv_front_branch
     end else begin
       // DC, frozen on blanked samples
       if (stage_valid[4] && !(cfg.blank_enable && over_5)) begin
-        dc_acc_re <= dc_acc_re + (dc_fast ? DC_ACC_W'(diff_re_1) <<< (DC_SHIFT - DC_FAST_SHIFT)
-                                          : DC_ACC_W'(diff_re_1));
-        dc_acc_im <= dc_acc_im + (dc_fast ? DC_ACC_W'(diff_im_1) <<< (DC_SHIFT - DC_FAST_SHIFT)
-                                          : DC_ACC_W'(diff_im_1));
+        dc_acc_re <= dc_acc_re + ((DC_ACC_W'(diff_re_1) <<< DC_GEARS) >>> dc_gear);
+        dc_acc_im <= dc_acc_im + ((DC_ACC_W'(diff_im_1) <<< DC_GEARS) >>> dc_gear);
       end
 
       if (!enable) begin
         dc_settle_count <= '0;
-      end else if (stage_valid[4] && dc_fast) begin
+      end else if (stage_valid[4] && !dc_settled) begin
         dc_settle_count <= dc_settle_count + 1'b1;
       end
 
