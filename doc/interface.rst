@@ -525,12 +525,13 @@ samples or a 2K spread of 99. ``SPREAD`` reads the spread in samples of the
 symbol's own mode.
 
 ``AGC_TARGET`` is the wanted RMS level of the ADC input in units of 8 LSB of a
-12-bit ADC word. ``BLANK_FACTOR`` sets the blanker threshold at
+12-bit ADC word. At zero IF the level is that of the complex sample I + jQ, so
+each component settles 3 dB below it. ``BLANK_FACTOR`` sets the blanker threshold at
 ``BLANK_FACTOR``/2 times the tracked envelope.
 
-The AGC measures the mean square of each component over blocks of 256 ADC
-samples and moves ``agc_word`` by the error to the target, shifted right by
-``AGC_SHIFT``. The word reads 2048 after a processing-domain reset, holds while
+The AGC measures the mean of I\ :sup:`2` + Q\ :sup:`2` (I\ :sup:`2` alone at
+low IF) over blocks of 256 ADC samples and moves ``agc_word`` by the error to
+the square of the target, shifted right by ``AGC_SHIFT``. The word reads 2048 after a processing-domain reset, holds while
 the receiver is disabled and moves only at the end of a measured block. When a
 block clips with the word at 0 or 4095, ``STATUS`` shows the branch as AGC
 saturated until a block ends without that condition. The word then stays at its

@@ -1,7 +1,8 @@
 // Digital AGC measurement and tuner gain word for one branch
 //
-// The mean square per component is measured over blocks of 256 samples in
-// 12-bit ADC units and compared with (agc_target x 8)^2. The error, shifted
+// The mean power of the sample (I^2 + Q^2 at zero IF, I^2 at low IF) is
+// measured over blocks of 256 samples in 12-bit ADC units and compared with
+// (agc_target x 8)^2. The error, shifted
 // right by agc_shift, moves an accumulator whose top GAIN_W bits are the gain
 // word, so more gain is asked for while the level is below the target. The
 // word starts at mid-scale and holds while the receiver is disabled, and
@@ -38,8 +39,10 @@ module scv_front_agc
   localparam logic [ACC_W-1:0] ACC_RESET = ACC_W'(1) << (ACC_W - 1);
   localparam logic [GAIN_W-1:0] WORD_MAX = '1;
 
-  // Stage 1: power per component in ADC units. The squares come from the
-  // branch at sample scale, which is 2^8 above ADC scale.
+  // Stage 1: sample power in ADC units. The squares come from the branch at
+  // sample scale, which is 2^8 above ADC scale. At zero IF both components
+  // count, so each sits 3 dB below the target and Gaussian peaks of an
+  // adjacent channel clip less often.
   logic [SQUARE_W:0] power_1;
   logic              clip_1;
   logic [       1:1] stage_valid;
@@ -50,7 +53,7 @@ module scv_front_agc
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      power_1 <= cfg.input_zif ? square_sum >> 1 : (SQUARE_W + 1)'(in_square_re >> (2 * ADC_SHIFT));
+      power_1 <= cfg.input_zif ? square_sum : (SQUARE_W + 1)'(in_square_re >> (2 * ADC_SHIFT));
       clip_1 <= in_clip;
     end
   end

@@ -77,11 +77,11 @@ def check_zif(out_dir, res):
 
 
 def settle_samples(adc, start, length, branch, target, window=1024):
-    """Samples from a level step until the RMS stays within 1 dB of the target."""
+    """Samples from a level step until the RMS of I + jQ stays within 1 dB of the target."""
     x = adc[start:start + length, 2 * branch:2 * branch + 2].astype(float)
     count = len(x) // window
     blocks = x[:count * window].reshape(count, window, 2)
-    error = 20 * np.log10(np.sqrt(np.mean(blocks ** 2, axis=(1, 2))) / target + 1e-12)
+    error = 20 * np.log10(np.sqrt(np.sum(np.mean(blocks ** 2, axis=1), axis=1)) / target + 1e-12)
     inside = np.abs(error) < 1.0
     for i in range(count):
         if inside[i:].all():
@@ -102,7 +102,7 @@ def check_agc(out_dir, res):
         end = (seg + 1) * 20000
         for b in range(2):
             window = adc[end - 5000:end]
-            rms = np.sqrt(np.mean(window[:, 2 * b] ** 2 + window[:, 2 * b + 1] ** 2) / 2)
+            rms = np.sqrt(np.mean(window[:, 2 * b] ** 2 + window[:, 2 * b + 1] ** 2))
             error = 20 * np.log10(rms / target)
             res.add("agc", f"branch {b} level after {label} step", f"{error:+.2f} dB", "+-1 dB",
                     abs(error) <= 1.0)
