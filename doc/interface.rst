@@ -526,18 +526,18 @@ symbol's own mode.
 
 ``AGC_TARGET`` is the wanted RMS level of the ADC input in units of 8 LSB of a
 12-bit ADC word. At zero IF the level is that of the complex sample I + jQ, so
-each component settles 3 dB below it. ``BLANK_FACTOR`` sets the blanker threshold at
-``BLANK_FACTOR``/2 times the tracked envelope.
+each component settles 3 dB below it. ``BLANK_FACTOR`` sets the blanker
+threshold at ``BLANK_FACTOR``/2 times the tracked envelope.
 
 The AGC measures the mean of I\ :sup:`2` + Q\ :sup:`2` (I\ :sup:`2` alone at
 low IF) over blocks of 256 ADC samples and moves ``agc_word`` by the error to
-the square of the target, shifted right by ``AGC_SHIFT``. The word reads 2048 after a processing-domain reset, holds while
-the receiver is disabled and moves only at the end of a measured block. When a
-block clips with the word at 0 or 4095, ``STATUS`` shows the branch as AGC
-saturated until a block ends without that condition. The word then stays at its
-limit, ``CLIP0`` or ``CLIP1`` counts every clipped ADC word of an enabled
-receiver, and the samples keep flowing, so the receiver carries on with the
-clipped signal.
+the square of the target, shifted right by ``AGC_SHIFT``. The word reads 2048
+after a processing-domain reset, holds while the receiver is disabled and moves
+only at the end of a measured block. When a block clips with the word at 0 or
+4095, ``STATUS`` shows the branch as AGC saturated until a block ends without
+that condition. The word then stays at its limit, ``CLIP0`` or ``CLIP1`` counts
+every clipped ADC word of an enabled receiver, and the samples keep flowing, so
+the receiver carries on with the clipped signal.
 
 A sample whose L1 magnitude (abs(I) + abs(Q) at zero IF, abs(I) at low IF,
 after DC removal) is above the blanker threshold is set to zero and flagged
@@ -545,6 +545,15 @@ when ``BLANK_ENABLE`` is set. A sample exactly at the threshold is kept. The
 flag travels with the sample, the guard correlator ignores flagged samples, and
 the number of samples of an FFT window in which either branch was blanked
 enters the symbol's tag, saturating at 1023.
+
+The front removes a DC offset from each ADC component with a first-order loop
+whose gain starts at 2\ :sup:`-12` when the receiver is enabled and halves each
+time the number of samples since then doubles, from 2\ :sup:`13` samples on,
+down to 2\ :sup:`-17` from 2\ :sup:`17` samples on. The estimate is then close
+to a running mean of everything received, so it takes little of the centre
+carriers' own content. Note that at a frequency offset of exactly zero the
+centre carrier falls on 0 Hz of the ADC, and the mean of its scattered pilot
+(a third of a carrier's amplitude) is removed with the offset.
 
 With ``IQ_ENABLE`` at zero IF the front corrects a gain mismatch of up to
 +-1 dB and a phase error of up to +-5 degrees between the I and Q arms of
