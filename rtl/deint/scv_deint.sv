@@ -24,6 +24,7 @@ module scv_deint
     input  logic                             in_valid,
     output logic                             in_ready,
     input  softcell_t                        in_cell,
+    input  logic      [    NUM_VERDICTS-1:0] deliver_ok,
     output logic                             m_axis_hp_tvalid,
     input  logic                             m_axis_hp_tready,
     output logic      [     AXIS_SOFT_W-1:0] m_axis_hp_tdata,
@@ -129,7 +130,8 @@ module scv_deint
   logic      [    CARRIER_W:0] cell_limit;
 
   assign starts = in_cell.first;
-  assign deliver = in_cell.tag.flags.deliver;
+  // A symbol refused by the verdict map is treated like one not to be delivered
+  assign deliver = in_cell.tag.flags.deliver && deliver_ok[in_cell.tag.count[VERDICT_W-1:0]];
   // A first cell while an admitted symbol is still open cuts that symbol
   // short. It is cancelled, and the new symbol reuses its slot and half.
   assign reuse = open && admitted;

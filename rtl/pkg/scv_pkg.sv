@@ -75,6 +75,10 @@ package scv_pkg;
   localparam int unsigned TPS_FIFO_DEPTH = 16;
   localparam int unsigned AFIFO_DEPTH = 16;
 
+  // Delivery verdicts from ctrl, indexed by the low symbol-count bits
+  localparam int unsigned VERDICT_W = 4;
+  localparam int unsigned NUM_VERDICTS = 1 << VERDICT_W;
+
   typedef enum logic {
     MODE_2K = 1'b0,
     MODE_8K = 1'b1

@@ -153,6 +153,7 @@ module scv_demod
   scv_softcell_t                                soft_cell;
   scv_mer_result_t                              mer_result;
 
+  logic                 [NUM_VERDICTS-1:0]      deliver_ok;
   logic                                         outbuf_drop;
   logic                                         cell_count_err;
   logic                                         sym_delivered;
@@ -409,6 +410,8 @@ module scv_demod
   );
 
   // Deinterleaving and output buffer
+  assign deliver_ok = '1;
+
   scv_deint #(
       .softcell_t(scv_softcell_t),
       .tbl_req_t (scv_tbl_req_t),
@@ -419,6 +422,7 @@ module scv_demod
       .in_valid        (soft_valid),
       .in_ready        (soft_ready),
       .in_cell         (soft_cell),
+      .deliver_ok      (deliver_ok),
       .m_axis_hp_tvalid(hp_tvalid),
       .m_axis_hp_tready(m_axis_hp_tready),
       .m_axis_hp_tdata (m_axis_hp_tdata),

@@ -43,6 +43,7 @@ def make_symbols(rng, count):
     faults[int(special[6])] = "nodeliver_gap"
     layouts = [(0, 0), (1, 0), (2, 0), (1, 2), (2, 3), (0, 1)]
     faults[int(special[7])] = "skip"
+    faults[int(special[8])] = "refused"
     for k, p in enumerate(plan):
         mode = p["mode"]
         d = CELLS[mode]
@@ -69,7 +70,9 @@ def make_symbols(rng, count):
         soft = np.zeros((sent, 6), dtype=int)
         soft[:, :bits] = rng.integers(-7, 8, (sent, bits))
         symbols.append(dict(count=1000 + k, mode=mode, constel=constel, alpha=alpha,
-                            odd=int(rng.integers(2)), deliver=int(not fault.startswith("nodeliver")),
+                            odd=int(rng.integers(2)),
+                            deliver=int(not fault.startswith("nodeliver") and fault != "refused"),
+                            refused=int(fault == "refused"),
                             overrun=int(fault == "overrun"), gap=int(fault == "nodeliver_gap"),
                             data_cells=data_cells, sent=sent, send_last=int(send_last), phase=p["phase"],
                             skip=int(fault == "skip"), fault=fault, soft=soft))
@@ -114,9 +117,11 @@ def write_files(prefix, tables, symbols):
     with open(prefix + "symbols.txt", "w") as f:
         f.write(f"{len(symbols)}\n")
         for s in symbols:
+            # The tag asks for delivery of a refused symbol, its verdict says no
             keys = ["count", "mode", "constel", "alpha", "odd", "deliver", "overrun", "gap", "data_cells",
-                    "sent", "send_last", "phase", "skip"]
-            f.write(" ".join(str(s[k]) for k in keys) + "\n")
+                    "sent", "send_last", "phase", "skip", "refused"]
+            row = dict(s, deliver=s["deliver"] or s["refused"])
+            f.write(" ".join(str(row[k]) for k in keys) + "\n")
             for row in s["soft"]:
                 f.write(" ".join(str(v) for v in row) + "\n")
 

@@ -90,6 +90,7 @@ module tb_chain;
       .in_valid        (soft_valid),
       .in_ready        (soft_ready),
       .in_cell         (soft_cell),
+      .deliver_ok      ('1),
       .m_axis_hp_tvalid(hp_valid),
       .m_axis_hp_tready(hp_ready),
       .m_axis_hp_tdata (hp_data),

@@ -6,6 +6,7 @@ interface deint_if (
   logic                                 in_valid;
   logic                                 in_ready;
   scv_softcell_t                        in_cell;
+  logic          [    NUM_VERDICTS-1:0] deliver_ok;
   logic                                 hp_valid;
   logic                                 hp_ready;
   logic          [     AXIS_SOFT_W-1:0] hp_data;
@@ -39,6 +40,7 @@ package tb_deint_pkg;
     bit                                   send_last;
     int                                   phase;
     bit                                   skip;
+    bit                                   refused;
     logic [BITS_PER_CELL-1:0][SOFT_W-1:0] values[$];
   } symbol_t;
 
@@ -68,7 +70,7 @@ package tb_deint_pkg;
     function void load(string prefix);
       int fd;
       int n;
-      int v[13];
+      int v[14];
       int value;
       fd = $fopen({prefix, "tables.txt"}, "r");
       if (fd == 0) $fatal(1, "cannot open tables");
@@ -90,7 +92,7 @@ package tb_deint_pkg;
       void'($fscanf(fd, "%d", n));
       for (int k = 0; k < n; k++) begin
         symbol_t s;
-        for (int i = 0; i < 13; i++) void'($fscanf(fd, "%d", v[i]));
+        for (int i = 0; i < 14; i++) void'($fscanf(fd, "%d", v[i]));
         s.tag = '0;
         s.tag.count = SYM_CNT_W'(v[0]);
         s.tag.cfg.mode = scv_mode_e'(v[1][0]);
@@ -105,6 +107,7 @@ package tb_deint_pkg;
         s.send_last = v[10][0];
         s.phase = v[11];
         s.skip = v[12][0];
+        s.refused = v[13][0];
         for (int i = 0; i < s.sent; i++) begin
           logic [BITS_PER_CELL-1:0][SOFT_W-1:0] word;
           for (int e = 0; e < int'(BITS_PER_CELL); e++) begin
@@ -192,6 +195,11 @@ package tb_deint_pkg;
         int start;
         phase = symbols[k].phase;
         start = cycle;
+        // A refused symbol finds its verdict cleared, every other one finds it set
+        vif.deliver_ok = '1;
+        if (symbols[k].refused) begin
+          vif.deliver_ok[symbols[k].tag.count[VERDICT_W-1:0]] = 1'b0;
+        end
         for (int i = 0; i < symbols[k].sent; i++) begin
           int gap;
           if (total == stop_after) return;
@@ -308,6 +316,7 @@ module tb_deint;
       .in_valid        (vif.in_valid),
       .in_ready        (vif.in_ready),
       .in_cell         (vif.in_cell),
+      .deliver_ok      (vif.deliver_ok),
       .m_axis_hp_tvalid(vif.hp_valid),
       .m_axis_hp_tready(vif.hp_ready),
       .m_axis_hp_tdata (vif.hp_data),
@@ -374,6 +383,7 @@ module tb_deint;
     vif.hp_ready = 1'b0;
     vif.lp_ready = 1'b0;
     vif.in_cell = '0;
+    vif.deliver_ok = '1;
     vif.tbl_req_valid = 1'b0;
     vif.tbl_req = '0;
     @(posedge rst_n);
