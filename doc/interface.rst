@@ -348,8 +348,9 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
      - ``TPS_FIFO``
      - RO
      - 0
-     - a read pops one entry: [0] raw bit, [8:1] symbol count [7:0], [31]
-       valid. An empty FIFO reads 0
+     - a read pops one entry: [0] raw bit, [8:1] symbol count [7:0], [9]
+       ``START``, first bit of a new acquisition (see TPS), [31] valid. An
+       empty FIFO reads 0
    * - 0x020
      - ``FREQ``
      - RO
@@ -868,9 +869,37 @@ For every TPS cell the product of the cell and the conjugate of the same carrier
 in the previous symbol is summed over the branches. The real parts are summed
 over the TPS carriers of the symbol and the raw bit is 1 when that sum is
 negative (a phase change). One raw bit per symbol enters the TPS FIFO with
-bits [7:0] of the symbol count, so a dropped symbol shows as a gap in the
-counts. The FIFO holds 16 entries. When it is full the newest bit is dropped
-and ``IRQ_STATUS.TPS_OVERFLOW`` is set.
+bits [7:0] of the symbol count. The FIFO holds 16 entries. When it is full the
+newest bit is dropped and ``IRQ_STATUS.TPS_OVERFLOW`` is set.
+
+The reference of symbol n is always symbol n - 1 of the same acquisition, and a
+symbol yields a bit only while the receiver tracks. Exactly these symbols yield
+no bit:
+
+* every symbol framed before the first symbol of an acquisition that is framed
+  for delivery (the first after enable, a gap, a loss of lock, a
+  re-synchronization, which includes a committed mode change, or the re-measure
+  after a tuner AFC step), and that first symbol itself, because the pilot store
+  starts afresh with it;
+* a symbol whose predecessor n - 1 was dropped at the framer (``OVERRUNS``, or
+  the symbol being collected when a gap came);
+* a symbol whose TPS cells reach the pilot pass after the receiver has left
+  tracking.
+
+So after a re-synchronization the first bit comes from the symbol that follows
+the first one framed for delivery. A symbol dropped after the pilot pass (at a gap, by the
+data-cell count check, at the output buffer or by the delivery verdict) still
+yields its bit and serves as the next symbol's reference. A symbol without a bit
+shows as a gap in the counts.
+
+The symbol count runs on across acquisitions, but no windows are framed during
+search, so the relation between count and transmitted symbol changes with each
+acquisition. ``TPS_FIFO.START`` marks the first entry after the pilot store
+started afresh (a new acquisition, or the re-measure after a tuner AFC step).
+That entry and every later one, up to the next marked entry, belong to the same
+acquisition. For example, after an ADC reset the FIFO may read counts 6, 7 and
+8 (symbols framed before the gap), then 14 with ``START`` set, 15, 16 and so
+on, where 13 was the first symbol framed for delivery after the gap.
 
 Errors and their outcomes
 -------------------------

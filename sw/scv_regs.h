@@ -64,6 +64,7 @@
 #define SCV_TPS_FIFO_BIT         (1u << 0)
 #define SCV_TPS_FIFO_COUNT_SHIFT 1
 #define SCV_TPS_FIFO_COUNT_MASK  0xFFu
+#define SCV_TPS_FIFO_START       (1u << 9)
 #define SCV_TPS_FIFO_VALID       (1u << 31)
 
 #define SCV_ACQ_SYMBOLS_MASK  0xFFu

@@ -660,6 +660,7 @@ module scv_ctrl
       .rst_n   (rst_n),
       .enable  (state_q == SEQ_TRACK),
       .tps_cell(tps_cell),
+      .result  (postsync_result),
       .pop     (tps_pop),
       .word    (tps_word),
       .empty   (tps_empty),
