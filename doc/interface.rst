@@ -371,7 +371,8 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
      - RO
      - 0
      - [7:0] symbols from enable or loss to the first delivered symbol of the
-       last acquisition, [31:16] relock count
+       last acquisition, [15:8] failed attempts before the last lock (0 to 3,
+       3 meaning three or more), [31:16] relock count
    * - 0x030
      - ``MER``
      - RO

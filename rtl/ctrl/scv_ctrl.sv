@@ -692,6 +692,7 @@ module scv_ctrl
     status.guard               = guard_q;
     status.int_offset          = acq_int_q;
     status.acq_symbols         = acq_symbols;
+    status.attempts            = '0;
     status.relocks             = relocks_q;
     status.tps_empty           = tps_empty;
     status.tps_overflow        = tps_overflow;

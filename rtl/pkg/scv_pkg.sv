@@ -402,6 +402,7 @@ package scv_pkg;
     logic signed [NCO_W-1:0]     freq;
     logic signed [RATE_W-1:0]    rate_offset;
     logic [7:0]                  acq_symbols;
+    logic [1:0]                  attempts;
     logic [15:0]                 relocks;
     logic                        tps_empty;
     logic                        tps_overflow;

@@ -70,7 +70,6 @@ module scv_regs
 );
 
   localparam int unsigned STRB_W = APB_DATA_W / 8;
-  localparam int unsigned APB_WAIT_MAX = 16;
   localparam int unsigned WAIT_W = 5;
 
   // Reset window
@@ -155,6 +154,10 @@ module scv_regs
   assign tables_free = !enable_q && (busy_modes == 2'b00);
 
   // Read value
+  logic [DATA_W-1:0] acq_value;
+
+  assign acq_value = {ctrl_status.relocks, 6'b0, ctrl_status.attempts, ctrl_status.acq_symbols};
+
   always_comb begin
     read_value = '0;
     case (access_q.kind)
@@ -179,7 +182,7 @@ module scv_regs
       REG_FREQ:       read_value = DATA_W'(signed'(ctrl_status.freq));
       REG_RATE:       read_value = DATA_W'(ctrl_status.rate_offset);
       REG_INT_OFFSET: read_value = DATA_W'(signed'(ctrl_status.int_offset));
-      REG_ACQ:        read_value = {ctrl_status.relocks, 8'b0, ctrl_status.acq_symbols};
+      REG_ACQ:        read_value = acq_value;
       REG_MER:        read_value = DATA_W'(mer_value);
       REG_MER_SYMBOL: read_value = DATA_W'(mer_symbol);
       REG_CYCLES:     read_value = sym_cycles;

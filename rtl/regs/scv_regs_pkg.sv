@@ -5,6 +5,9 @@ package scv_regs_pkg;
   localparam int unsigned DATA_W = APB_DATA_W;
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h5C0F_0100;
 
+  // Longest table access, in cycles from the start of the access phase
+  localparam int unsigned APB_WAIT_MAX = 16;
+
   // Register offsets
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 18'h000;
   localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 18'h004;
@@ -73,6 +76,7 @@ package scv_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] BASE_SYMPERM_2K = 18'h20000;
   localparam logic [APB_ADDR_W-1:0] BASE_SYMPERM_8K = 18'h28000;
   localparam int unsigned BITPERM_ENTRIES = 6 * BIT_PERM_LEN;
+  localparam logic [APB_ADDR_W-1:0] TABLE_SPACE = BASE_CPLIST_2K;
 
   typedef enum logic [4:0] {
     REG_NONE,
@@ -237,6 +241,13 @@ package scv_regs_pkg;
   function automatic logic in_region(logic [APB_ADDR_W-1:0] addr, logic [APB_ADDR_W-1:0] base,
                                      int unsigned entries);
     return (addr >= base) && ({1'b0, addr} < ({1'b0, base} + (APB_ADDR_W + 1)'(4 * entries)));
+  endfunction
+
+  // Registers whose write is refused; a write to a statistic clears it instead
+  function automatic logic read_only_register(logic [APB_ADDR_W-1:0] addr);
+    return (addr inside {ADDR_ID, ADDR_STATUS, ADDR_TPS_FIFO, ADDR_FREQ, ADDR_RATE,
+                         ADDR_INT_OFFSET, ADDR_ACQ, ADDR_MER, ADDR_MER_SYMBOL, ADDR_CYCLES,
+                         ADDR_SPREAD}) || in_region(addr, ADDR_ACTIVE, NUM_CFG_WORDS);
   endfunction
 
 endpackage

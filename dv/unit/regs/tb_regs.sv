@@ -51,7 +51,7 @@ interface regs_if
   // Test hook: bits applied in the cycle in which an APB access completes
   logic              [             7:0]      hook;
   int unsigned                               tps_fill;
-  logic preset_stat;
+  logic                                      preset_stat;
 endinterface
 
 package tb_regs_pkg;
@@ -588,11 +588,12 @@ package tb_regs_pkg;
       vif.ctrl_status.rate_offset = -32'sd9;
       vif.ctrl_status.int_offset = -9'sd64;
       vif.ctrl_status.acq_symbols = 8'd11;
+      vif.ctrl_status.attempts = 2'd2;
       vif.ctrl_status.relocks = 16'd3;
       expect_read(18'h020, 32'hFFFF_FFFB, "FREQ");
       expect_read(18'h024, 32'hFFFF_FFF7, "RATE");
       expect_read(18'h028, 32'hFFFF_FFC0, "INT_OFFSET");
-      expect_read(18'h02C, 32'h0003_000B, "ACQ");
+      expect_read(18'h02C, 32'h0003_020B, "ACQ");
     endtask
 
     task automatic test_status();
