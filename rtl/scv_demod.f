@@ -17,4 +17,5 @@ rtl/wrap/scv_fifo.sv
 -f rtl/deint/deint.f
 -f rtl/ctrl/ctrl.f
 -f rtl/regs/regs.f
+rtl/top/scv_demod_checks.sv
 rtl/top/scv_demod.sv

@@ -36,30 +36,29 @@ module scv_ram_sp #(
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     logic [  ROWS-1:0][WIDE_W-1:0] row_out;
-    logic [  ROWS-1:0][WIDE_W-1:0] row_q;
+    logic [ WIDTH-1:0]             word_q;
     logic [WIDE_W-1:0]             wide_wdata;
     logic [ ROW_W-1:0]             row_sel;
     logic [ ROW_W-1:0]             row_sel_q;
-    logic [ ROW_W-1:0]             row_sel_qq;
 
     assign wide_wdata = WIDE_W'(wdata);
     assign row_sel = (ROWS > 1) ? ROW_W'(addr >> MACRO_ADDR_W) : '0;
 
     always_ff @(posedge clk) begin
-      row_sel_q  <= row_sel;
-      row_sel_qq <= row_sel_q;
+      row_sel_q <= row_sel;
+    end
+
+    // The row select sits between the macros and the output register, where
+    // the macro's 0.22 ns clock-to-output leaves most of the cycle, and not in
+    // the user's cycle
+    always_ff @(posedge clk) begin
+      word_q <= WIDTH'(row_out[row_sel_q]);
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic row_en;
 
       assign row_en = en && (row_sel == ROW_W'(r));
-
-      // Every row is registered before the row select, so no logic sits
-      // between a macro output and its flop
-      always_ff @(posedge clk) begin
-        row_q[r] <= row_out[r];
-      end
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
 `ifdef SYNTHESIS
@@ -98,7 +97,7 @@ module scv_ram_sp #(
       end
     end
 
-    assign read_word = WIDTH'(row_q[row_sel_qq]);
+    assign read_word = word_q;
 `endif
   end else begin : g_flops
     logic [WIDTH-1:0] mem     [DEPTH];
