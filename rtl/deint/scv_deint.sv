@@ -93,6 +93,8 @@ module scv_deint
   logic      [  CARRIER_W-1:0] expected;
   logic                        odd;
   scv_mode_e                   open_mode;
+  logic      [  VERDICT_W-1:0] open_verdict;
+  logic                        open_drop;
   logic                        drop_pending;
 
   // Halves of the symbol deinterleaver
@@ -128,6 +130,9 @@ module scv_deint
   logic                        accepting;
   scv_mode_e                   cell_mode;
   logic      [    CARRIER_W:0] cell_limit;
+  logic                        miscount;
+  logic                        withdraw;
+  logic                        slot_drop;
 
   assign starts = in_cell.first;
   // A symbol refused by the verdict map is treated like one not to be delivered
@@ -159,9 +164,15 @@ module scv_deint
     complete = clean && ((CARRIER_W + 1)'(position) + 1'b1 == cells) && (cells <= cell_limit);
   end
 
+  // The verdict is read again with the last cell, because ctrl may judge a
+  // symbol only while it enters. A complete symbol refused there is withdrawn
+  // like one never admitted, with no count error and no drop flag of its own.
+  assign withdraw = ends && complete && !starts && !deliver_ok[open_verdict];
+  assign miscount = truncated || (ends && !complete);
   assign reserve = in_fire && take_slot;
-  assign commit  = ends && complete;
-  assign cancel  = truncated || (ends && !complete);
+  assign commit = ends && complete && !withdraw;
+  assign cancel = miscount || withdraw;
+  assign slot_drop = drop_pending || in_cell.tag.flags.overrun || in_cell.tag.flags.gap || miscount;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,24 +183,29 @@ module scv_deint
       expected       <= '0;
       odd            <= 1'b0;
       open_mode      <= MODE_2K;
+      open_verdict   <= '0;
+      open_drop      <= 1'b0;
       drop_pending   <= 1'b0;
       outbuf_drop    <= 1'b0;
       cell_count_err <= 1'b0;
     end else begin
       outbuf_drop    <= 1'b0;
-      cell_count_err <= cancel;
-      if (cancel) begin
+      cell_count_err <= miscount;
+      // A withdrawn symbol hands on the drop flag it took at admission
+      if (miscount || (withdraw && open_drop)) begin
         drop_pending <= 1'b1;
       end
       if (in_fire) begin
         if (starts) begin
-          open      <= !in_cell.last;
-          admitted  <= take_slot;
-          bad       <= !in_sequence;
-          received  <= CARRIER_W'(1);
-          expected  <= in_cell.tag.cfg.data_cells;
-          odd       <= in_cell.tag.cfg.odd;
-          open_mode <= in_cell.tag.cfg.mode;
+          open         <= !in_cell.last;
+          admitted     <= take_slot;
+          bad          <= !in_sequence;
+          received     <= CARRIER_W'(1);
+          expected     <= in_cell.tag.cfg.data_cells;
+          odd          <= in_cell.tag.cfg.odd;
+          open_mode    <= in_cell.tag.cfg.mode;
+          open_verdict <= in_cell.tag.count[VERDICT_W-1:0];
+          open_drop    <= slot_drop;
           if (in_cell.tag.flags.overrun || in_cell.tag.flags.gap) begin
             drop_pending <= 1'b1;
           end
@@ -499,7 +515,7 @@ module scv_deint
       .reserve_hier(hierarchical),
       .reserve_mode(in_cell.tag.cfg.mode),
       .reserve_count(in_cell.tag.count),
-      .reserve_drop(drop_pending || in_cell.tag.flags.overrun || in_cell.tag.flags.gap || cancel),
+      .reserve_drop(slot_drop),
       .commit(commit),
       .cancel(cancel),
       .filled(read_done),

@@ -32,6 +32,9 @@ def make_symbols(rng, count):
     # A cut-short and a miscounted symbol while the ports run free, after each of
     # which the next symbol must still get its slot
     faults = {2: "truncated", 4: "short"}
+    # Admitted with the drop flag of the short symbol before it, then refused
+    # by the verdict at its last cell, which must hand that flag on
+    faults[5] = "withdrawn"
     random_start = 14
     special = rng.permutation(np.arange(random_start, count - 1))
     faults[int(special[0])] = "short"
@@ -71,8 +74,9 @@ def make_symbols(rng, count):
         soft[:, :bits] = rng.integers(-7, 8, (sent, bits))
         symbols.append(dict(count=1000 + k, mode=mode, constel=constel, alpha=alpha,
                             odd=int(rng.integers(2)),
-                            deliver=int(not fault.startswith("nodeliver") and fault != "refused"),
-                            refused=int(fault == "refused"),
+                            deliver=int(not fault.startswith("nodeliver")
+                                        and fault not in ("refused", "withdrawn")),
+                            refused={"refused": 1, "withdrawn": 2}.get(fault, 0),
                             overrun=int(fault == "overrun"), gap=int(fault == "nodeliver_gap"),
                             data_cells=data_cells, sent=sent, send_last=int(send_last), phase=p["phase"],
                             skip=int(fault == "skip"), fault=fault, soft=soft))
@@ -118,9 +122,10 @@ def write_files(prefix, tables, symbols):
         f.write(f"{len(symbols)}\n")
         for s in symbols:
             # The tag asks for delivery of a refused symbol, its verdict says no
+            # at the first cell (refused 1) or from the middle on (refused 2)
             keys = ["count", "mode", "constel", "alpha", "odd", "deliver", "overrun", "gap", "data_cells",
                     "sent", "send_last", "phase", "skip", "refused"]
-            row = dict(s, deliver=s["deliver"] or s["refused"])
+            row = dict(s, deliver=int(s["deliver"] or s["refused"] > 0))
             f.write(" ".join(str(row[k]) for k in keys) + "\n")
             for row in s["soft"]:
                 f.write(" ".join(str(v) for v in row) + "\n")

@@ -40,7 +40,7 @@ package tb_deint_pkg;
     bit                                   send_last;
     int                                   phase;
     bit                                   skip;
-    bit                                   refused;
+    int                                   refused;
     logic [BITS_PER_CELL-1:0][SOFT_W-1:0] values[$];
   } symbol_t;
 
@@ -107,7 +107,7 @@ package tb_deint_pkg;
         s.send_last = v[10][0];
         s.phase = v[11];
         s.skip = v[12][0];
-        s.refused = v[13][0];
+        s.refused = v[13];
         for (int i = 0; i < s.sent; i++) begin
           logic [BITS_PER_CELL-1:0][SOFT_W-1:0] word;
           for (int e = 0; e < int'(BITS_PER_CELL); e++) begin
@@ -195,13 +195,15 @@ package tb_deint_pkg;
         int start;
         phase = symbols[k].phase;
         start = cycle;
-        // A refused symbol finds its verdict cleared, every other one finds it set
+        // A refused symbol finds its verdict cleared, from the first cell or
+        // from the middle on
         vif.deliver_ok = '1;
-        if (symbols[k].refused) begin
-          vif.deliver_ok[symbols[k].tag.count[VERDICT_W-1:0]] = 1'b0;
-        end
         for (int i = 0; i < symbols[k].sent; i++) begin
           int gap;
+          if ((symbols[k].refused == 1 && i == 0)
+              || (symbols[k].refused == 2 && i == symbols[k].sent / 2)) begin
+            vif.deliver_ok[symbols[k].tag.count[VERDICT_W-1:0]] = 1'b0;
+          end
           if (total == stop_after) return;
           total++;
           gap = (phase == PHASE_FREE) ? 3 : $urandom_range(0, 6);
