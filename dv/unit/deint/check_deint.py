@@ -4,7 +4,8 @@ import sys
 
 import numpy as np
 
-from gen_deint import CELLS, PHASE_FREE, expected_streams, make_symbols, make_tables, valid_symbol
+from gen_deint import (CELLS, HOLD_MODES, PHASE_FREE, PHASE_HOLD, PHASE_RELEASE, expected_streams, make_symbols,
+                       make_tables, valid_symbol)
 
 
 def read_packets(path):
@@ -105,6 +106,17 @@ def main():
     free_lost = [s["count"] for s in lost if s["phase"] == PHASE_FREE and valid_symbol(s)]
     if free_lost:
         fail(f"symbols {free_lost} lost with free-running ports")
+    # Mode change under a full buffer: the first two held 2K symbols leave, the
+    # rest of the hold is dropped, and an 8K symbol after the release leaves
+    held = [s["count"] for s in symbols if s["phase"] == PHASE_HOLD]
+    released = [s["count"] for s in symbols if s["phase"] == PHASE_RELEASE]
+    out = {c for c, _ in delivered}
+    if len(held) == len(HOLD_MODES):
+        kept = [c for c in held if c in out]
+        if kept != held[:2]:
+            fail(f"held symbols {held}: {kept} delivered, {held[:2]} expected")
+        if not any(c in out for c in released):
+            fail(f"no 8K symbol of {released} delivered after the hold")
     if outbuf_drops == 0:
         fail("the stalled ports never caused a drop")
     if delivered_pulses != len(delivered):

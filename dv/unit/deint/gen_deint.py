@@ -7,7 +7,8 @@ import numpy as np
 CELLS = {0: 1512, 1: 6048}
 BLOCK = 126
 BITS = {0: 2, 1: 4, 2: 6}
-PHASE_FREE, PHASE_STALL, PHASE_RANDOM = 0, 1, 2
+PHASE_FREE, PHASE_STALL, PHASE_RANDOM, PHASE_HOLD, PHASE_RELEASE = 0, 1, 2, 3, 4
+HOLD_MODES = (0, 0, 0, 1, 1)
 
 
 def make_tables(rng):
@@ -23,10 +24,18 @@ def make_symbols(rng, count):
     # Free-running ports first, every symbol must come out
     for k in range(6):
         plan.append(dict(phase=PHASE_FREE, mode=0 if k != 3 else 1))
+    # A mode change while the FEC holds both ports: two 2K symbols fill the
+    # buffer, the 2K and 8K symbols after them are dropped whole, and after the
+    # release the first admitted 8K symbol must leave whole with the drop flag
+    for mode in HOLD_MODES:
+        plan.append(dict(phase=PHASE_HOLD, mode=mode))
+    for k in range(2):
+        plan.append(dict(phase=PHASE_RELEASE, mode=1))
     # FEC stalls, so the buffer fills and symbols are dropped
     for k in range(8):
         plan.append(dict(phase=PHASE_STALL, mode=0))
     # Random backpressure with every kind of fault
+    random_start = len(plan)
     for k in range(count - len(plan)):
         plan.append(dict(phase=PHASE_RANDOM, mode=int(rng.random() < 0.15)))
     # A cut-short and a miscounted symbol while the ports run free, after each of
@@ -35,7 +44,6 @@ def make_symbols(rng, count):
     # Admitted with the drop flag of the short symbol before it, then refused
     # by the verdict at its last cell, which must hand that flag on
     faults[5] = "withdrawn"
-    random_start = 14
     special = rng.permutation(np.arange(random_start, count - 1))
     faults[int(special[0])] = "short"
     faults[int(special[1])] = "long"
@@ -134,7 +142,7 @@ def write_files(prefix, tables, symbols):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--symbols", type=int, default=30)
+    parser.add_argument("--symbols", type=int, default=40)
     parser.add_argument("--prefix", required=True)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)

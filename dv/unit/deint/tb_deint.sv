@@ -33,6 +33,8 @@ package tb_deint_pkg;
 
   localparam int PHASE_FREE = 0;
   localparam int PHASE_STALL = 1;
+  localparam int PHASE_HOLD = 3;
+  localparam int PHASE_RELEASE = 4;
 
   typedef struct {
     scv_tag_t                             tag;
@@ -248,8 +250,10 @@ package tb_deint_pkg;
       forever begin
         logic ready;
         @(negedge vif.clk);
-        if (flush || phase == PHASE_FREE) begin
+        if (flush || phase == PHASE_FREE || phase == PHASE_RELEASE) begin
           ready = 1'b1;
+        end else if (phase == PHASE_HOLD) begin
+          ready = 1'b0;
         end else if (stall > 0) begin
           stall--;
           ready = 1'b0;
