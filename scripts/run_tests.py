@@ -16,6 +16,7 @@ TOP_MAKEFILE = 'dv/tb/Makefile'
 TOP_BUILD = ['make', '--no-print-directory', '-f', TOP_MAKEFILE, 'build']
 TOP_BUILD_TIMEOUT = 1800
 FAILURE_LINES = 200
+SECONDS_FILE = os.path.join(ROOT, 'dv', 'test_seconds.txt')
 
 
 def read_tests(path):
@@ -35,6 +36,25 @@ def read_tests(path):
 def read_known(path):
     with open(path) as handle:
         return set(re.findall(r'``test:([A-Za-z0-9_.-]+)``', handle.read()))
+
+
+def read_seconds(path):
+    """Wall seconds of each test in an earlier run, used only to order the tests."""
+    seconds = {}
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split('#', 1)[0].split()
+                if len(fields) == 2:
+                    seconds[fields[0]] = float(fields[1])
+    return seconds
+
+
+def write_seconds(path, results, jobs):
+    with open(path, 'w') as handle:
+        handle.write(f'# wall seconds per test in a {jobs}-job run, to start the longest tests first\n')
+        for name, _, seconds in sorted(results, key=lambda result: -result[2]):
+            handle.write(f'{name:28s} {seconds:7.1f}\n')
 
 
 def uses_top_binary(command):
@@ -71,6 +91,10 @@ def main():
     parser.add_argument('--list', required=True)
     parser.add_argument('--known', required=True)
     parser.add_argument('--only', nargs='*')
+    parser.add_argument('--seconds', default=SECONDS_FILE,
+                        help='test times of an earlier run, to start the longest tests first')
+    parser.add_argument('--write-seconds', action='store_true',
+                        help='write the times of this run into the --seconds file')
     parser.add_argument('-j', '--jobs', type=int, default=len(os.sched_getaffinity(0)),
                         help='tests run at once (default: the cores this process may use)')
     args = parser.parse_args()
@@ -95,9 +119,10 @@ def main():
     top_log = os.path.join(LOG_DIR, 'top-build.log')
     condition = threading.Condition()
 
-    # Longest time-out first, as a guess at the longest run, so the last
-    # test to start is a short one
-    pending = sorted(tests, key=lambda test: -test[1])
+    # Longest first, so the last test to start is a short one and the jobs
+    # finish together. A test without a recorded time counts as its time-out.
+    seconds = read_seconds(args.seconds)
+    pending = sorted(tests, key=lambda test: -seconds.get(test[0], test[1]))
     results = {}
 
     def build_top():
@@ -166,6 +191,8 @@ def main():
         print(f'known-issues list names {name}, which is not in {args.list}')
         failed = True
 
+    if args.write_seconds:
+        write_seconds(args.seconds, results, jobs)
     print(f'\ntotal wall time {time.monotonic() - started:.1f} s with {jobs} jobs')
     return 1 if failed else 0
 
