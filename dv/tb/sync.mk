@@ -3,6 +3,8 @@
 # ROOT in common.mk is taken from the last makefile read, which is this one
 ROOT       := $(abspath $(TB_DIR)/../..)
 TRIAL_JOBS ?= 2
+# TRIAL_ALL=1 runs every trial of a case, also once enough have missed to fail it
+TRIAL_ALL  ?= 0
 
 define timed_result
 	@name=$(@:result-%=%); dir=$(TOP_BUILD)/$$name; mkdir -p $(RESULTS); rm -rf $$dir; \
@@ -12,6 +14,7 @@ define timed_result
 	else \
 	  cd $(ROOT) && $(MODEL_ENV) $(PYTHON) -m scv_model.acq --case $$name --sim $(SIM_BIN) --out $$dir \
 	    --jobs $(TRIAL_JOBS) --timeout $(SIM_TIMEOUT) --sim-args "$(SIM_ARGS_COMMON)" \
+	    $(if $(filter 1,$(TRIAL_ALL)),--all) \
 	    > $(TOP_BUILD)/$$name.log 2>&1; rc=$$?; \
 	fi; \
 	wall=$$(awk -v a=$$start -v b=$$(date +%s.%N) 'BEGIN {print b - a}'); \

@@ -355,6 +355,8 @@ def main(argv=None):
     parser.add_argument("--sim-args", default="")
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--seeds", help="first-last, overriding the case's trials")
+    parser.add_argument("--all", action="store_true",
+                        help="run every trial even when enough have missed to decide the case")
     args = parser.parse_args(argv)
     checks = cases.get(args.case)["checks"]
     trials = checks.get("trials", 1)
@@ -364,16 +366,32 @@ def main(argv=None):
         seeds = list(range(first, last + 1))
     need = checks.get("need", len(seeds)) if not args.seeds else len(seeds)
     sim_args = args.sim_args.split()
+    # Once more trials have missed than the case can afford, the trials not yet
+    # started cannot change the verdict, so they are cancelled unless --all
+    results = []
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, args.case, seed, args.out, args.sim, sim_args, args.timeout)
                    for seed in seeds]
-        results = sorted(f.result() for f in futures)
+        for future in concurrent.futures.as_completed(futures):
+            if future.cancelled():
+                continue
+            results.append(future.result())
+            missed = sum(not ok for _, ok, _, _ in results)
+            if missed > len(seeds) - need and not args.all:
+                for other in futures:
+                    other.cancel()
+    results.sort()
     passed = 0
     for seed, ok, text, wall in results:
         passed += ok
         print(f"{text}\n    {wall:.0f} s")
+    skipped = [seed for seed in seeds if seed not in {result[0] for result in results}]
+    if skipped:
+        print(f"seeds {', '.join(map(str, skipped))} not run: {len(results) - passed} misses already fail "
+              f"the case (--all, or TRIAL_ALL=1 in make, runs them)")
     limit = checks.get("acq_limit")
     print(f"{args.case}: {passed} of {len(seeds)} trials pass, at least {need} needed"
+          + (f", {len(skipped)} not run" if skipped else "")
           + (f", first valid soft bits within {limit} symbol periods of enable" if limit else ""))
     return 0 if passed >= need else 1
 
