@@ -19,6 +19,11 @@ TESTS := $(shell sed -e 's/\#.*//' $(TB_DIR)/tests.txt | awk 'NF {print $$1}')
 TB_SOURCES := $(TB_DIR)/scv_tb_if.sv $(TB_DIR)/scv_tb_pkg.sv $(TB_DIR)/scv_tb_top.sv
 TB_INCLUDES := $(TB_DIR)/scv_tb_chan.svh $(TB_DIR)/scv_tb_sync.svh
 
+# Link-time optimization lets the model inline the Verilator runtime's
+# assertion-control and random-value calls. A top-level test then takes about
+# a quarter less CPU time, for about 40 s more build time once per run.
+TOP_CFLAGS  := -CFLAGS -O2 -CFLAGS -flto=2 -LDFLAGS -O2 -LDFLAGS -flto=2
+
 DUT_SOURCES := -f rtl/scv_demod.f
 DUT_DEPS    := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.svh)
 
@@ -26,10 +31,11 @@ DUT_DEPS    := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv $
 
 # A failed build leaves no binary behind, so no test can run a stale one.
 # The .f lists are relative to the repository root.
-$(SIM_BIN): $(TB_SOURCES) $(TB_INCLUDES) $(TB_DIR)/fw.c $(ROOT)/sw/scv_regs.h $(DUT_DEPS)
+$(SIM_BIN): $(TB_SOURCES) $(TB_INCLUDES) $(TB_DIR)/fw.c $(ROOT)/sw/scv_regs.h $(DUT_DEPS) $(THIS) \
+            $(TB_DIR)/../common.mk
 	@mkdir -p $(OBJ_DIR)
 	@rm -f $@
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --timescale 1ps/1ps -Mdir $(OBJ_DIR) \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) $(TOP_CFLAGS) --timescale 1ps/1ps -Mdir $(OBJ_DIR) \
 	  -CFLAGS -I$(ROOT)/sw -I$(TB_DIR) $(DUT_SOURCES) $(TB_SOURCES) $(TB_DIR)/fw.c
 
 build: $(SIM_BIN)
