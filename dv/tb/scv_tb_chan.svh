@@ -123,4 +123,25 @@ class scv_chan_hooks;
     env.lp_sink.hold = 0;
     $display("%0t FEC side releases tready", $time);
   endtask
+
+  // Hold across a mode change: tready stays low from a sample until the monitor
+  // has carried a number of symbols of the new mode, so that new-mode symbols
+  // find the output buffer full of old-mode ones.
+  static task hold_fec_into_mode(scv_env env, longint from_sample, int mode, int symbols);
+    longint unsigned target;
+
+    env.adc.wait_sample(from_sample);
+    env.hp_sink.hold = 1;
+    env.lp_sink.hold = 1;
+    target = env.mon_check.mode_symbols[mode] + symbols;
+    $display("%0t FEC side holds tready low until %0d monitor symbols of mode %0d", $time, symbols,
+             mode);
+    while (env.mon_check.mode_symbols[mode] < target && !env.adc.done) #(64 * CLK_PERIOD);
+    env.hp_sink.hold = 0;
+    env.lp_sink.hold = 0;
+    if (env.mon_check.mode_symbols[mode] < target)
+      fail("chan", $sformatf("%0d monitor symbols of mode %0d by the end of the samples, %0d needed",
+                             env.mon_check.mode_symbols[mode] + symbols - target, mode, symbols));
+    else $display("%0t FEC side releases tready", $time);
+  endtask
 endclass

@@ -685,12 +685,14 @@ package scv_tb_pkg;
     int unsigned      last_symbol;
     longint unsigned  total_symbols;
     longint unsigned  gap_flags;
+    longint unsigned  mode_symbols[2];
 
     function new(string path);
       fd = $fopen(path, "w");
       if (fd == 0) fail("mon", $sformatf("cannot write %s", path));
       total_symbols  = 0;
       gap_flags      = 0;
+      mode_symbols   = '{0, 0};
       phase_reported = 0;
       reset();
     endfunction
@@ -798,6 +800,7 @@ package scv_tb_pkg;
         packet_ended = 1;
         in_packet    = 0;
         total_symbols++;
+        if (is_last_carrier(carrier, mode)) mode_symbols[mode]++;
       end else if (modes.size() == 1 && carrier == active_carriers(modes[0]) - 1) begin
         fail("mon", $sformatf("no tlast on the last carrier of symbol %0d", symbol));
       end
@@ -1401,6 +1404,9 @@ package scv_tb_pkg;
           scv_chan_hooks::tps_overflow(this, run_info.get("tps_hold_from"), run_info.get("tps_hold_to"));
         if (run_info.get_or("fec_hold_from", -1) >= 0)
           scv_chan_hooks::hold_fec(this, run_info.get("fec_hold_from"), run_info.get("fec_hold_to"));
+        if (run_info.get_or("hold_new_symbols", 0) > 0)
+          scv_chan_hooks::hold_fec_into_mode(this, run_info.get("hold_from"), formats[$].mode,
+                                             run_info.get("hold_new_symbols"));
       join
 
       adc.wait_done();

@@ -248,6 +248,51 @@ def check_fec_hold(checker):
                        f"first delivered whole {min(delivered) if delivered else '-'}")
 
 
+def check_overflow_mode_change(checker):
+    """Output buffer full of old-mode symbols while the first new-mode symbols arrive."""
+    regs = checker.regs
+    drops = regs.get("OUTBUF_DROPS", 0)
+    status = regs.get("IRQ_STATUS", 0)
+    last = checker.model.segments[-1]
+    on_mon = sorted({tx for _, tx in checker.mon_aligned if checker.model.segment_of(tx)[0] is last})
+    beats = P.beats_per_symbol(last.mode, last.constel, last.alpha)[0]
+    first = None
+    for occ in occurrences(checker.hp):
+        tx, _ = checker.align_soft(occ, 0)
+        if tx is not None and checker.model.segment_of(tx)[0] is last:
+            first = (occ, tx)
+            break
+    if first is None or not on_mon:
+        return checker.report.add("overflow across the mode change", False,
+                                  f"{len(on_mon)} new-mode symbols at the equalizer, "
+                                  f"{'none' if first is None else 'one'} delivered")
+    occ, tx = first
+    whole = len(occ) == beats and occ[-1, 2] == 1 and occ[:-1, 2].sum() == 0
+    flagged = bool(np.all(occ[:, 1] == 1))
+    dropped = [t for t in on_mon if t < tx]
+    checker.report.add("overflow across the mode change",
+                       bool(dropped) and drops >= len(dropped) and bool(status & IRQ_OUTBUF_DROP),
+                       f"{len(dropped)} new-mode symbols dropped at the full buffer (transmitted "
+                       f"{dropped[0] if dropped else '-'}..{dropped[-1] if dropped else '-'}), OUTBUF_DROPS "
+                       f"{drops}, IRQ_STATUS.OUTBUF_DROP {int(bool(status & IRQ_OUTBUF_DROP))}")
+    counted = [t for t in on_mon if tx <= t < checker.model.counted]
+    delivered = {checker.align_soft(o, 0)[0] for o in occurrences(checker.hp)}
+    lost = [t for t in counted if t not in delivered]
+    checker.report.add("first new-mode symbol after the drop", whole and flagged and not lost,
+                       f"transmitted {tx}: {len(occ)} beats of {beats}, drop flag {int(flagged)}; "
+                       f"{len(counted) - len(lost)} of {len(counted)} later new-mode symbols delivered")
+
+
+def occurrences(rows):
+    """HP beats split into symbols on tlast or a count change."""
+    out, start = [], 0
+    for i in range(1, len(rows) + 1):
+        if i == len(rows) or rows[i - 1, 2] or rows[i, 0] != rows[i - 1, 0]:
+            out.append(rows[start:i])
+            start = i
+    return out
+
+
 def check_monitor_drops(checker):
     drops = checker.regs.get("MON_DROPS", 0)
     status = checker.regs.get("IRQ_STATUS", 0)
@@ -279,3 +324,5 @@ def finish(checker):
         check_fec_hold(checker)
     if run.get("mon_drops", 0):
         check_monitor_drops(checker)
+    if run.get("hold_new_symbols", 0):
+        check_overflow_mode_change(checker)
