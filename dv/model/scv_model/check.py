@@ -438,19 +438,26 @@ class Checker:
         valid = self.tps
         checked = wrong = 0
         previous_count, previous_tx = None, -1
+        seen = {}
+        for count, tx in pairs:
+            seen.setdefault((int(count) - tx) % 65536, []).append(int(count) % 256)
         for count, bit in valid:
-            # earliest transmitted symbol, not before the previous entry, that any epoch maps to
-            tx = None
+            # transmitted symbol, not before the previous entry, in the epoch whose
+            # aligned counts lie nearest; ties go to the earliest symbol
+            tx, best = None, None
             for o in offsets:
-                for base in range(0, self.model.counted + 256, 256):
+                near = min(min((int(count) - c) % 256, (c - int(count)) % 256) for c in seen[o])
+                for base in range(0, len(self.model.symbols) + 256, 256):
                     t = base + ((int(count) - o) % 256)
-                    if t < self.model.counted and t >= previous_tx and (tx is None or t < tx):
-                        tx = t
+                    if t < len(self.model.symbols) and t >= previous_tx and (best is None or (near, t) < best):
+                        tx, best = t, (near, t)
             consecutive = previous_count is not None and (int(count) - previous_count) % 256 == 1
             previous_count = int(count)
             if tx is None:
                 continue
             previous_tx = tx
+            if tx >= self.model.counted:
+                continue
             sent, first = self.model.tps_sent(tx)
             if first or not consecutive:
                 continue
