@@ -441,21 +441,28 @@ class Checker:
         seen = {}
         for count, tx in pairs:
             seen.setdefault((int(count) - tx) % 65536, []).append(int(count) % 256)
+        epoch = 0
         for count, bit in valid:
-            # transmitted symbol, not before the previous entry, in the epoch whose
-            # aligned counts lie nearest; ties go to the earliest symbol
-            tx, best = None, None
-            for o in offsets:
-                near = min(min((int(count) - c) % 256, (c - int(count)) % 256) for c in seen[o])
-                for base in range(0, len(self.model.symbols) + 256, 256):
-                    t = base + ((int(count) - o) % 256)
-                    if t < len(self.model.symbols) and t >= previous_tx and (best is None or (near, t) < best):
-                        tx, best = t, (near, t)
+            # A count that follows the previous one stays in its epoch. After a
+            # gap or a restart of the counts the entry may move to a later epoch,
+            # the one whose aligned counts lie nearest, ties going to the earliest
+            # symbol. The symbol is never before the previous entry's.
             consecutive = previous_count is not None and (int(count) - previous_count) % 256 == 1
             previous_count = int(count)
+            tx, best = None, None
+            for tries in ([epoch], range(epoch, len(offsets))) if consecutive else (range(epoch, len(offsets)),):
+                for e in tries:
+                    o = offsets[e]
+                    near = min(min((int(count) - c) % 256, (c - int(count)) % 256) for c in seen[o])
+                    for base in range(0, len(self.model.symbols) + 256, 256):
+                        t = base + ((int(count) - o) % 256)
+                        if t < len(self.model.symbols) and t >= previous_tx and (best is None or (near, t) < best[:2]):
+                            tx, best = t, (near, t, e)
+                if tx is not None:
+                    break
             if tx is None:
                 continue
-            previous_tx = tx
+            previous_tx, epoch = tx, best[2]
             if tx >= self.model.counted:
                 continue
             sent, first = self.model.tps_sent(tx)
