@@ -274,7 +274,7 @@ class Receiver:
 
         A symbol is combined with the states left by the one before it, and a
         state weighs only by its excess over the higher branch mean plus WEIGHT_FLOOR. Its data and TPS residuals
-        against the decisions then move the states by 2^-noise_shift of the
+        against the deciding branch's decisions then move the states by 2^-noise_shift of the
         log2 difference, and every measured cell moves the branch mean by 1/256.
         A restart symbol takes its own levels and equal weights, and its pilot
         carriers take the level measured last below them.
@@ -296,11 +296,24 @@ class Receiver:
             combined[s] = np.sum(np.abs(H[:, s]) ** 2 * weight, axis=0)
             x[s] = np.sum(np.conj(H[:, s]) * Y[:, s] * weight, axis=0) / np.maximum(combined[s], 1e-30)
 
+            # every branch is measured against the decision of the branch whose
+            # cell the states rate the more reliable, or its own in a fresh symbol
             data = data_mask[s]
             measured = data | cmap.tps
-            reference = np.zeros(K, dtype=complex)
-            reference[data] = nearest_point(x[s, data], seg.constel, seg.alpha)
-            reference[cmap.tps] = np.where(x[s, cmap.tps].real < 0, -1.0, 1.0)
+            power = np.abs(H[:, s]) ** 2
+            own = np.conj(H[:, s]) * Y[:, s]
+            decision = np.zeros((B, K), dtype=complex)
+            for b in range(B):
+                decision[b, data] = nearest_point(own[b, data] / np.maximum(power[b, data], 1e-30),
+                                                  seg.constel, seg.alpha)
+            decision[:, cmap.tps] = np.where(own[:, cmap.tps].real < 0, -1.0, 1.0)
+            if fresh:
+                reference = decision
+            else:
+                with np.errstate(divide="ignore"):
+                    score = np.log2(power) - state
+                deciding = np.argmax(score, axis=0)
+                reference = decision[deciding, np.arange(K)][None, :]
             level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2, LEVEL_FLOOR))
 
             cells = level[:, measured]
