@@ -112,8 +112,15 @@ class scv_chan_hooks;
     env.tps_poll = 1;
   endtask
 
+  // A sink without random stalls keeps tready high and never looks at its hold flag
+  static function void check_holdable(scv_env env);
+    if (env.hp_sink.stall_pct == 0)
+      fail("chan", "the case holds the FEC side but its HP sink has no stalls, so tready never drops");
+  endfunction
+
   // Both soft-bit sinks hold tready low between two samples
   static task hold_fec(scv_env env, longint from_sample, longint to_sample);
+    check_holdable(env);
     env.adc.wait_sample(from_sample);
     env.hp_sink.hold = 1;
     env.lp_sink.hold = 1;
@@ -130,6 +137,7 @@ class scv_chan_hooks;
   static task hold_fec_into_mode(scv_env env, longint from_sample, int mode, int symbols);
     longint unsigned target;
 
+    check_holdable(env);
     env.adc.wait_sample(from_sample);
     env.hp_sink.hold = 1;
     env.lp_sink.hold = 1;

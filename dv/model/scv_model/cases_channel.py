@@ -101,4 +101,9 @@ CASES = {
                                 run={"commit": 1, "hp_stall_pct": 30,
                                      "hold_from": adc_sample("2k", "g32", 15), "hold_new_symbols": 2},
                                 min_symbols=6),
+
+    # TPS reception goes on while the FEC side holds and whole symbols are dropped
+    "tps_drop_2k": case([segment("2k", "g32", QPSK, 26)],
+                        run={"hp_stall_pct": 20, "fec_hold_from": adc_sample("2k", "g32", 18),
+                             "fec_hold_to": adc_sample("2k", "g32", 22), "tps_across_drops": 1}),
 }

@@ -231,6 +231,8 @@ def check_fec_hold(checker):
     checker.report.add("output buffer overflow", drops > 0 and bool(status & IRQ_OUTBUF_DROP) and flagged > 0,
                        f"OUTBUF_DROPS {drops}, IRQ_STATUS.OUTBUF_DROP {int(bool(status & IRQ_OUTBUF_DROP))}, "
                        f"{flagged} HP symbols with the drop flag")
+    if len(checker.model.segments) == 1:
+        return
     last = checker.model.segments[-1]
     on_mon = sorted(tx for _, tx in checker.mon_aligned if checker.model.segment_of(tx)[0] is last)
     beats = P.beats_per_symbol(last.mode, last.constel, last.alpha)[0]
@@ -293,6 +295,29 @@ def occurrences(rows):
     return out
 
 
+def check_tps_across_drops(checker):
+    """Symbols dropped at the output buffer still give their TPS bits, and so does the one after each."""
+    delivered = {checker.align_soft(o, 0)[0] for o in occurrences(checker.hp)} - {None}
+    on_mon = sorted({tx for _, tx in checker.mon_aligned})
+    dropped = [tx for tx in on_mon if tx not in delivered and delivered
+               and min(delivered) < tx < max(delivered)]
+    bits = {}
+    for count, bit in checker.tps:
+        bits.setdefault(int(count), int(bit))
+    wanted = sorted(set(dropped) | {tx + 1 for tx in dropped})
+    missing, wrong = [], []
+    for tx in wanted:
+        count = lookup_count(checker, tx)
+        if count is None or count % 256 not in bits:
+            missing.append(tx)
+        elif bits[count % 256] != checker.model.tps_sent(tx)[0]:
+            wrong.append(tx)
+    checker.report.add("TPS bits across dropped symbols", bool(dropped) and not missing and not wrong,
+                       f"{len(dropped)} symbols dropped at the output buffer "
+                       f"({' '.join(str(t) for t in dropped) or 'none'}); of their TPS bits and the next "
+                       f"symbol's, {len(missing)} missing, {len(wrong)} wrong of {len(wanted)}")
+
+
 def check_monitor_drops(checker):
     drops = checker.regs.get("MON_DROPS", 0)
     status = checker.regs.get("IRQ_STATUS", 0)
@@ -324,5 +349,7 @@ def finish(checker):
         check_fec_hold(checker)
     if run.get("mon_drops", 0):
         check_monitor_drops(checker)
+    if run.get("tps_across_drops", 0):
+        check_tps_across_drops(checker)
     if run.get("hold_new_symbols", 0):
         check_overflow_mode_change(checker)
