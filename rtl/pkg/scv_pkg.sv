@@ -75,6 +75,10 @@ package scv_pkg;
   localparam int unsigned TPS_FIFO_DEPTH = 16;
   localparam int unsigned AFIFO_DEPTH = 16;
 
+  // Delivery verdicts from ctrl, indexed by the low symbol-count bits
+  localparam int unsigned VERDICT_W = 4;
+  localparam int unsigned NUM_VERDICTS = 1 << VERDICT_W;
+
   typedef enum logic {
     MODE_2K = 1'b0,
     MODE_8K = 1'b1
@@ -345,6 +349,7 @@ package scv_pkg;
     logic signed [NUM_BRANCHES-1:0][PHASE_W-1:0] cpe;
     logic signed [PHASE_W-1:0] slope;
     logic slope_valid;  // previous symbol read at the same offset
+    logic jumped;  // mean CPE jumped against the previous symbols, kept out of the pilot store
     logic int_valid;
     logic signed [INT_OFS_W-1:0] int_offset;
     logic [METRIC_W-1:0] int_metric;
@@ -398,6 +403,7 @@ package scv_pkg;
     logic signed [NCO_W-1:0]     freq;
     logic signed [RATE_W-1:0]    rate_offset;
     logic [7:0]                  acq_symbols;
+    logic [1:0]                  attempts;
     logic [15:0]                 relocks;
     logic                        tps_empty;
     logic                        tps_overflow;
