@@ -797,15 +797,34 @@ sit in one 24-bit word of a single-port RAM of 6817 words (``scv_ram_sp``, four
 and written back when its residual is known, and only the relative values of
 the states matter, because CSI is normalized per symbol.
 
-Data and TPS cells are measured on every branch. The reference d is +-1 by the
-sign of Re x for TPS cells, and for data cells the constellation point nearest
-to the equalized cell x on each axis (levels alpha + 2j of the symbol's
-constellation and alpha, as the demapper uses them). Pilot cells are not
-measured, because the channel estimate at a pilot is built from that pilot.
-They keep their state, and in a symbol that starts afresh they take the level
-last measured on the same branch (the data or TPS carrier just below them, or
-0 after a reset). With the grid scale k (the square root of the mean power, 1
-for TPS) and K = round(256 k), the residual per axis is
+Data and TPS cells are measured on every branch against one point d, the
+decision of a single branch c. Pilot cells are not measured, because the
+channel estimate at a pilot is built from that pilot. They keep their state,
+and in a symbol that starts afresh they take the level last measured on the
+same branch (the data or TPS carrier just below them, or 0 after a reset).
+
+The deciding branch is the one whose cell is the more reliable by the states
+the symbol is combined with. With p and f taken from P\ :sub:`b` =
+abs(H\ :sub:`b`)\ :sup:`2` as for levels below, the score of branch b is
+128 p + T(f) - N\ :sub:`b`, and c is branch 1 when its score is the higher one,
+otherwise branch 0. A branch with P\ :sub:`b` = 0 is taken only when the other
+has P = 0 as well. In a symbol that starts afresh there are no states yet, so
+every branch is measured against its own decision (c = b). Taking c from the
+states keeps a branch hit by an interferer from deciding for the clean one, so
+the clean branch's state stays at its noise, while the hit branch is measured
+against the clean decision and its state rises to the full interference. A
+branch measured against its own decision alone would see at most half a grid
+step of a strong interferer.
+
+The decision of branch c is the constellation point nearest to
+conj(H\ :sub:`c`) Y\ :sub:`c` / P\ :sub:`c` on each axis (levels alpha + 2j of
+the symbol's constellation with alpha as the demapper uses it), and +-1 by the
+sign of Re conj(H\ :sub:`c`) Y\ :sub:`c` for TPS cells. In integers, with z one
+axis of conj(H\ :sub:`c`) Y\ :sub:`c` and K below, the level is alpha + 2r,
+where r counts the j below the top ring for which abs(z) K >= 256 (alpha + 1 +
+2j) P\ :sub:`c`, and it takes the sign of z (positive for z = 0). With the grid
+scale k (the square root of the constellation's mean power, 1 for TPS) and
+K = round(256 k), the residual per axis is
 e = floor((Y K + 128) / 256) - (H a), where a is d on the unnormalized grid, and
 the measured level is l = 128 p + T(f) - round(128 log2 k\ :sup:`2`). Here p is
 the position of the leading one of P = e\ :sub:`re`\ :sup:`2` +
@@ -817,7 +836,7 @@ symbol, with S = ``CFG_CHEST.NOISE_SHIFT`` (S = 0 takes l). A symbol starts the
 states afresh (N = l) when its tag has the restart flag, and also after a reset
 or after a symbol that started afresh was cut short. Such a symbol is combined
 with weight 1 on every branch. Note that the first cell of a symbol is taken
-only after every state of the previous symbol has been written, about 30
+only after every state of the previous symbol has been written, about 22
 cycles.
 
 The weights are taken against a floor F common to both branches, because a

@@ -61,7 +61,6 @@ module scv_eq
   localparam int unsigned SCALED_W = RATIO_W + COUNT_W;
   localparam int CSI_SHIFT_BIAS = int'(SUM_W) - int'(DEN_W) + 10;
   localparam int unsigned LATENCY = 21;
-  localparam int unsigned DECIDE_STAGE = 19;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OCC_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned MODE_CNT_W = OCC_W;
@@ -204,7 +203,6 @@ module scv_eq
   end
 
   // Noise state of the cell's carrier
-  scv_eq_val_t                                          x_19;
   logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] noise_state;
   logic          [NOISE_STATE_W-1:0]                    noise_floor;
   scv_cell_val_t [ NUM_BRANCHES-1:0]                    y_3;
@@ -217,8 +215,20 @@ module scv_eq
     h_3 <= h_2;
   end
 
+  // Branch 0's products sit in the stage-3 registers when the cell is
+  // captured, branch 1's are still on the product registers
+  logic [NUM_BRANCHES-1:0][NUM_W-1:0] capture_num_re;
+  logic [NUM_BRANCHES-1:0][NUM_W-1:0] capture_num_im;
+  logic [NUM_BRANCHES-1:0][DEN_W-1:0] capture_pow;
+
+  assign capture_num_re = {num_re_term, num_re_3};
+  assign capture_num_im = {num_im_term, num_im_3};
+  assign capture_pow    = {pow_term, pow_3};
+
   scv_eq_noise #(
-      .STATE_W(NOISE_STATE_W)
+      .STATE_W(NOISE_STATE_W),
+      .NUM_W  (NUM_W),
+      .DEN_W  (DEN_W)
   ) u_noise (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -229,10 +239,11 @@ module scv_eq
       .capture_valid (valid_q[3]),
       .capture_y     (y_3),
       .capture_h     (h_3),
+      .capture_num_re(capture_num_re),
+      .capture_num_im(capture_num_im),
+      .capture_pow   (capture_pow),
       .capture_hdr   (hdr_q[3]),
       .capture_init  (init_q[3]),
-      .decide_valid  (valid_q[DECIDE_STAGE]),
-      .decide_x      (x_19),
       .ready         (noise_ready),
       .busy          (noise_busy),
       .write_next    (noise_write_next),
@@ -531,6 +542,7 @@ module scv_eq
   end
 
   // Round and saturate the cell, scale the CSI by the cell count
+  scv_eq_val_t                x_19;
   logic        [SCALED_W-1:0] scaled_19;
   logic                       csi_zero_19;
   logic signed [         7:0] csi_shift_19;

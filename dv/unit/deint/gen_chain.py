@@ -50,7 +50,7 @@ def reference(symbols, tables):
             rows.append(dict(count=s["count"], carrier=i, first=int(i == 0), last=int(i == n - 1), restart=0,
                              kind=int(s["kinds"][i]), constel=s["constel"], alpha=s["alpha"], ref=0,
                              y=s["y"][:, i], h=s["h"][:, i]))
-    eq_out = gen_eq.reference(rows, None, NOISE_SHIFT)
+    eq_out = gen_eq.reference(rows, NOISE_SHIFT)
     streams = []
     pos = 0
     for s in symbols:

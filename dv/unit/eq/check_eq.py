@@ -46,8 +46,7 @@ def main():
     if len(out) != len(rows):
         print(f"FAIL: {len(out)} cells out, {len(rows)} in")
         return 1
-    # The decision of each cell is taken from the cell that left eq, which is itself checked below
-    ref = reference(rows, [complex(o[4], o[5]) for o in out], noise_shift, small)
+    ref = reference(rows, noise_shift, small)
 
     errs = []
     csi_errs = []

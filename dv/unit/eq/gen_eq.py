@@ -77,22 +77,16 @@ def make_symbols(rng, symbols, cells, carriers_max, constel, alpha, hit_share):
 # Noise tracking, exactly as doc/interface.rst states it
 
 def grid_scale(kind, constel, alpha_field):
-    """Grid scale K = round(256 k) and C = round(128 log2 k^2) of a cell."""
-    if kind in (KIND_SP, KIND_CP):
-        k2 = 9.0
-    elif kind == KIND_TPS:
-        k2 = 1.0
-    else:
-        k2 = mean_power(constel, alpha_field)
+    """Grid scale K = round(256 k) and C = round(128 log2 k^2) of a measured cell."""
+    k2 = 1.0 if kind == KIND_TPS else mean_power(constel, alpha_field)
     return int(round(256 * np.sqrt(k2))), int(round(128 * np.log2(k2)))
 
 
-def nearest(coord, constel, alpha_field):
-    alpha, lv = levels(constel, alpha_field)
-    step = (abs(coord) - ((alpha - 1) << 17)) >> 18
-    ring = min(max(step, 0), len(lv) - 1)
+def axis_point(value, power, scale, alpha, top):
+    """Level nearest to value / power on the grid: ring j + 1 when |value| K >= 256 (alpha + 1 + 2 j) power."""
+    ring = sum(1 for j in range(top) if abs(value) * scale >= 256 * (alpha + 1 + 2 * j) * power)
     level = alpha + 2 * ring
-    return -level if coord < 0 else level
+    return -level if value < 0 else level
 
 
 def log_table():
@@ -120,16 +114,40 @@ def residual_level(y, h, point, scale, scale_log):
     return min(max(level, 0), STATE_MAX)
 
 
-def decide(row, x_out):
-    """Point d in grid units, from the pilot value or the equalized cell that left eq."""
+def log_power(power):
+    """128 log2 of a positive integer from its leading one and the seven bits below it."""
+    top = power.bit_length() - 1
+    return 128 * top + LOG2[((power << 7) >> top) & 127]
+
+
+def products(row, b):
+    """conj(H) Y and |H|^2 of one branch, in integers."""
+    hr, hi = int(row["h"][b].real), int(row["h"][b].imag)
+    yr, yi = int(row["y"][b].real), int(row["y"][b].imag)
+    return hr * yr + hi * yi, hr * yi - hi * yr, hr * hr + hi * hi
+
+
+def decide(row, source):
+    """Point d in grid units from the cell of branch source alone."""
     kind = row["kind"]
     scale, scale_log = grid_scale(kind, row["constel"], row["alpha"])
-    if kind in (KIND_SP, KIND_CP):
-        return (-4 if row["ref"] else 4, 0), scale, scale_log
+    nr, ni, power = products(row, source)
     if kind == KIND_TPS:
-        return (-1 if x_out.real < 0 else 1, 0), scale, scale_log
-    ur, ui = int(x_out.real) * scale, int(x_out.imag) * scale
-    return (nearest(ur, row["constel"], row["alpha"]), nearest(ui, row["constel"], row["alpha"])), scale, scale_log
+        return (axis_point(nr, power, scale, 1, 0), 0), scale, scale_log
+    alpha, lv = levels(row["constel"], row["alpha"])
+    top = len(lv) - 1
+    return (axis_point(nr, power, scale, alpha, top), axis_point(ni, power, scale, alpha, top)), scale, scale_log
+
+
+def deciding_branch(row, st):
+    """The branch with the larger 128 log2 |H|^2 - N; a branch without channel only when both have none."""
+    power = [products(row, b)[2] for b in range(2)]
+    if power[1] == 0:
+        return 0
+    if power[0] == 0:
+        return 1
+    score = [log_power(power[b]) - st[b] for b in range(2)]
+    return 1 if score[1] > score[0] else 0
 
 
 def weights(state, floor, init):
@@ -147,11 +165,8 @@ def blank_count(count, blank, mode, small=False):
     return (count * keep) >> log2
 
 
-def reference(rows, x_out, noise_shift, small=False):
-    """MRC with tracked noise weights, CSI against the previous symbol's mean, and the states.
-
-    Decisions use x_out, the cells that left eq, or the model's own cells when x_out is None.
-    """
+def reference(rows, noise_shift, small=False):
+    """MRC with tracked noise weights, CSI against the previous symbol's mean, and the states."""
     out = []
     state = {}
     ready = False
@@ -163,7 +178,7 @@ def reference(rows, x_out, noise_shift, small=False):
     mean_acc = [0, 0]
     fresh = False
     floor = 0
-    for n, r in enumerate(rows):
+    for r in rows:
         if r["first"]:
             init = bool(r["restart"]) or not ready
             if init:
@@ -174,9 +189,7 @@ def reference(rows, x_out, noise_shift, small=False):
         num = 0
         den = 0
         for b in range(2):
-            hr, hi = int(r["h"][b].real), int(r["h"][b].imag)
-            yr, yi = int(r["y"][b].real), int(r["y"][b].imag)
-            nr, ni, pw = hr * yr + hi * yi, hr * yi - hi * yr, hr * hr + hi * hi
+            nr, ni, pw = products(r, b)
             num += complex((nr * gain[b]) >> (GAIN_FRAC + shift[b]), (ni * gain[b]) >> (GAIN_FRAC + shift[b]))
             den += (pw * gain[b]) >> (GAIN_FRAC + shift[b])
         x = 0j if den == 0 else num / den
@@ -194,12 +207,7 @@ def reference(rows, x_out, noise_shift, small=False):
             run_cnt += 1
         if r["last"] and run_cnt > 0 and run_sum > 0:
             prev = (run_sum, run_cnt)
-        if x_out is None:
-            xq = x * (1 << EQ_FRAC)
-            xo = complex(np.clip(np.round(xq.real), -EQ_MAX, EQ_MAX), np.clip(np.round(xq.imag), -EQ_MAX, EQ_MAX))
-        else:
-            xo = x_out[n]
-        point, scale, scale_log = decide(r, xo)
+        pick = deciding_branch(r, st)
         new = []
         levels_now = []
         for b in range(2):
@@ -207,6 +215,7 @@ def reference(rows, x_out, noise_shift, small=False):
             if r["kind"] in (KIND_SP, KIND_CP):
                 level = recent[b]
             else:
+                point, scale, scale_log = decide(r, b if init else pick)
                 level = residual_level(r["y"][b], r["h"][b], point, scale, scale_log)
                 recent[b] = level
             levels_now.append(level)
