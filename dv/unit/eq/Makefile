@@ -10,7 +10,7 @@ SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl
          $(ROOT)/dv/unit/common/scv_tb_harness.sv tb_eq.sv
 SEED  ?= 7
 
-.PHONY: test test_full test_small test_cw lint clean
+.PHONY: test test_full test_small test_cw test_hit_csi lint clean
 
 # The small build used by the proofs: 16 carriers, 6-bit carrier index
 SMALL_BUILD := $(BUILD)/small
@@ -36,7 +36,15 @@ test_cw: $(BUILD)/obj/V$(TB_TOP)
 	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +stim=$(BUILD)/cw_stim.txt +out=$(BUILD)/cw_out.txt \
 	  +mon=$(BUILD)/cw_mon.txt +summary=$(BUILD)/cw_summary.txt +split=800
 	$(PYTHON) check_eq.py $(BUILD)/cw_stim.txt $(BUILD)/cw_out.txt $(BUILD)/cw_mon.txt 800 \
-	  $(BUILD)/cw_summary.txt --weighting
+	  $(BUILD)/cw_summary.txt --weighting --hit-csi
+
+# Interfered carriers: their mean CSI must fall below half of the clean carriers'
+test_hit_csi: $(BUILD)/obj/V$(TB_TOP)
+	$(PYTHON) gen_eq.py --seed $(SEED) --out $(BUILD)/hit_stim.txt
+	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +stim=$(BUILD)/hit_stim.txt +out=$(BUILD)/hit_out.txt \
+	  +mon=$(BUILD)/hit_mon.txt +summary=$(BUILD)/hit_summary.txt +split=800
+	$(PYTHON) check_eq.py $(BUILD)/hit_stim.txt $(BUILD)/hit_out.txt $(BUILD)/hit_mon.txt 800 \
+	  $(BUILD)/hit_summary.txt --hit-csi
 
 $(SMALL_BUILD)/obj/V$(TB_TOP): $(SRCS)
 	mkdir -p $(SMALL_BUILD)

@@ -35,8 +35,10 @@ def main():
     args = [a for a in sys.argv[1:] if not a.startswith("--")]
     stim, outs, mons, phase_split, summary = args[0], args[1], args[2], int(args[3]), args[4]
     noise_shift = int(args[5]) if len(args) > 5 else 3
-    # The gain on the interfered carriers is its own test, unit-eq-cw
+    # The gain on the interfered carriers is its own test, unit-eq-cw, and so is
+    # their CSI, unit-eq-hit-csi
     weighting = "--weighting" in sys.argv
+    hit_csi_check = "--hit-csi" in sys.argv
     small = "--small" in sys.argv
     rows = read_stim(stim)
     out = read_table(outs)
@@ -102,7 +104,7 @@ def main():
         if weighting and mer(rtl) < mer(plain) + HIT_GAIN_DB:
             print(f"FAIL: weighting gains less than {HIT_GAIN_DB} dB on the interfered carriers")
             fails += 1
-        if hit_csi >= 0.5 * clean_csi:
+        if hit_csi_check and hit_csi >= 0.5 * clean_csi:
             print("FAIL: CSI of the interfered carriers did not fall below half of the clean ones")
             fails += 1
 
