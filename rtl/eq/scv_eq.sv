@@ -252,6 +252,8 @@ module scv_eq
   );
 
   // Branch weights 2^-(r / 128), r being the state's excess over the floor
+  // The stage holds both branches for two cycles, while the weight
+  // multipliers take branch 0 and then branch 1.
   logic        [NUM_BRANCHES-1:0][NOISE_GAIN_W-1:0] gain_4;
   logic        [NUM_BRANCHES-1:0][ NOISE_INT_W-1:0] shift_4;
   logic signed [       NUM_W-1:0]                   num_re_4[NUM_BRANCHES];
@@ -259,50 +261,63 @@ module scv_eq
   logic        [       DEN_W-1:0]                   pow_4   [NUM_BRANCHES];
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      logic [NOISE_STATE_W-1:0] excess;
-      excess = (noise_state[b] > noise_floor) ? noise_state[b] - noise_floor : '0;
-      if (init_q[3]) begin
-        gain_4[b]  <= NOISE_GAIN_W'(1 << NOISE_GAIN_FRAC);
-        shift_4[b] <= '0;
-      end else begin
-        gain_4[b]  <= NOISE_GAIN[excess[NOISE_FRAC-1:0]];
-        shift_4[b] <= excess[NOISE_STATE_W-1:NOISE_FRAC];
+    if (valid_q[3]) begin
+      for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+        logic [NOISE_STATE_W-1:0] excess;
+        excess = (noise_state[b] > noise_floor) ? noise_state[b] - noise_floor : '0;
+        if (init_q[3]) begin
+          gain_4[b]  <= NOISE_GAIN_W'(1 << NOISE_GAIN_FRAC);
+          shift_4[b] <= '0;
+        end else begin
+          gain_4[b]  <= NOISE_GAIN[excess[NOISE_FRAC-1:0]];
+          shift_4[b] <= excess[NOISE_STATE_W-1:NOISE_FRAC];
+        end
       end
+      num_re_4[0] <= num_re_3;
+      num_im_4[0] <= num_im_3;
+      pow_4[0]    <= pow_3;
+      num_re_4[1] <= num_re_term;
+      num_im_4[1] <= num_im_term;
+      pow_4[1]    <= pow_term;
     end
-    num_re_4[0] <= num_re_3;
-    num_im_4[0] <= num_im_3;
-    pow_4[0]    <= pow_3;
-    num_re_4[1] <= num_re_term;
-    num_im_4[1] <= num_im_term;
-    pow_4[1]    <= pow_term;
   end
 
-  // Weighted terms
-  logic signed [      WNUM_W-1:0]                  wnum_re_5[NUM_BRANCHES];
-  logic signed [      WNUM_W-1:0]                  wnum_im_5[NUM_BRANCHES];
-  logic        [      WPOW_W-1:0]                  wpow_5   [NUM_BRANCHES];
-  logic        [NUM_BRANCHES-1:0][NOISE_INT_W-1:0] shift_5;
+  // Weighted terms, branch 0 then branch 1
+  logic                                 weight_branch;
+  logic signed [     WNUM_W-1:0]        wnum_re_5;
+  logic signed [     WNUM_W-1:0]        wnum_im_5;
+  logic        [     WPOW_W-1:0]        wpow_5;
+  logic        [NOISE_INT_W-1:0]        shift_5;
+
+  assign weight_branch = valid_q[5];
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      wnum_re_5[b] <= WNUM_W'(num_re_4[b]) * WNUM_W'($signed({1'b0, gain_4[b]}));
-      wnum_im_5[b] <= WNUM_W'(num_im_4[b]) * WNUM_W'($signed({1'b0, gain_4[b]}));
-      wpow_5[b]    <= WPOW_W'(pow_4[b]) * WPOW_W'(gain_4[b]);
-    end
-    shift_5 <= shift_4;
+    wnum_re_5 <= WNUM_W'(num_re_4[weight_branch])
+        * WNUM_W'($signed({1'b0, gain_4[weight_branch]}));
+    wnum_im_5 <= WNUM_W'(num_im_4[weight_branch])
+        * WNUM_W'($signed({1'b0, gain_4[weight_branch]}));
+    wpow_5    <= WPOW_W'(pow_4[weight_branch]) * WPOW_W'(gain_4[weight_branch]);
+    shift_5   <= shift_4[weight_branch];
   end
 
   // Weight shifts
-  logic signed [NUM_W-1:0] num_re_6[NUM_BRANCHES];
-  logic signed [NUM_W-1:0] num_im_6[NUM_BRANCHES];
-  logic        [DEN_W-1:0] pow_6   [NUM_BRANCHES];
+  // Branch 0's terms are held a cycle, branch 1's go straight into the sums.
+  logic signed [NUM_W-1:0] num_re_shifted;
+  logic signed [NUM_W-1:0] num_im_shifted;
+  logic        [DEN_W-1:0] pow_shifted;
+  logic signed [NUM_W-1:0] num_re_6;
+  logic signed [NUM_W-1:0] num_im_6;
+  logic        [DEN_W-1:0] pow_6;
+
+  assign num_re_shifted = NUM_W'(wnum_re_5 >>> (NOISE_GAIN_FRAC + 32'(shift_5)));
+  assign num_im_shifted = NUM_W'(wnum_im_5 >>> (NOISE_GAIN_FRAC + 32'(shift_5)));
+  assign pow_shifted    = DEN_W'(wpow_5 >> (NOISE_GAIN_FRAC + 32'(shift_5)));
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      num_re_6[b] <= NUM_W'(wnum_re_5[b] >>> (NOISE_GAIN_FRAC + 32'(shift_5[b])));
-      num_im_6[b] <= NUM_W'(wnum_im_5[b] >>> (NOISE_GAIN_FRAC + 32'(shift_5[b])));
-      pow_6[b]    <= DEN_W'(wpow_5[b] >> (NOISE_GAIN_FRAC + 32'(shift_5[b])));
+    if (valid_q[5]) begin
+      num_re_6 <= num_re_shifted;
+      num_im_6 <= num_im_shifted;
+      pow_6    <= pow_shifted;
     end
   end
 
@@ -314,16 +329,9 @@ module scv_eq
   logic signed [NUM_W-1:0] num_im_sum;
   logic        [DEN_W-1:0] den_sum;
 
-  always_comb begin
-    num_re_sum = '0;
-    num_im_sum = '0;
-    den_sum    = '0;
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      num_re_sum = num_re_sum + num_re_6[b];
-      num_im_sum = num_im_sum + num_im_6[b];
-      den_sum    = den_sum + pow_6[b];
-    end
-  end
+  assign num_re_sum = num_re_6 + num_re_shifted;
+  assign num_im_sum = num_im_6 + num_im_shifted;
+  assign den_sum    = pow_6 + pow_shifted;
 
   always_ff @(posedge clk) begin
     num_re_7 <= num_re_sum;
