@@ -160,7 +160,60 @@ class Trial:
             self.check_image()
         if self.checks.get("adc_held"):
             self.check_adc_held(valid)
+        if self.checks.get("converge"):
+            self.check_converge()
+        if "int_offset" in self.checks:
+            self.check_int_offset()
+        if "attempts" in self.checks:
+            self.check_attempts()
         return not self.problems
+
+    def check_attempts(self):
+        """ACQ[15:8] counts the failed attempts of the last acquisition."""
+        expect = self.checks["attempts"]
+        failed = (self.regs.get("ACQ", 0) >> 8) & 0xFF
+        self.notes.append(f"failed attempts in ACQ[15:8]: {failed} (expected {expect})")
+        if "ACQ" not in self.regs:
+            self.problem("ACQ not read")
+        elif failed != expect:
+            self.problem(f"ACQ[15:8] reads {failed} failed attempts, expected {expect}")
+
+    def check_int_offset(self):
+        expect = self.checks["int_offset"]
+        if "INT_OFFSET" not in self.regs:
+            return self.problem("INT_OFFSET not read")
+        value = self.regs["INT_OFFSET"] & 0x1FF
+        value -= 0x200 if value & 0x100 else 0
+        self.notes.append(f"INT_OFFSET {value} (expected {expect})")
+        if value != expect:
+            self.problem(f"INT_OFFSET {value}, expected {expect}")
+
+    def check_converge(self):
+        """Window placement from a start far off target.
+
+        Ctrl acts on every chest result from the pilot-store fill on. The first
+        result comes when the first fill symbol leaves chest, four fill symbols
+        in, and its move lands at the second window start after it, so from the
+        sixth symbol after the first one out of the data delay every window must
+        be within one step of the target. Offsets are those of the model fitted
+        to the block's cells, from the centre of the span free of intersymbol
+        interference, which is the target while the paths span less than the guard.
+        """
+        step, settle, after = self.checks["converge"]
+        windows = [(tx, self.checker.windows[tx]) for tx in sorted(self.checker.windows)]
+        if not windows:
+            return self.problem("no monitor symbol to measure the window on")
+        trail = " ".join(f"{tx}:{offset:+.0f}" for tx, offset in windows)
+        self.notes.append(f"window offsets from the target (symbol:offset): {trail}")
+        start = max(self.checker.restarts) if self.checker.restarts else windows[0][0]
+        judged = [(tx, offset) for tx, offset in windows if tx >= start + settle]
+        outside = [f"{tx}:{offset:+.1f}" for tx, offset in judged if abs(offset) > step]
+        if outside:
+            self.problem(f"windows more than {step} samples from the target from symbol {start + settle} "
+                         f"on: {' '.join(outside)}")
+        if len(judged) < after:
+            self.problem(f"{len(judged)} monitor symbols from symbol {start + settle} on, {after} needed "
+                         f"to show the window stays")
 
     def check_slip(self, valid):
         txs = [tx for _, tx, _, _ in valid]

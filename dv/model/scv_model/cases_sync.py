@@ -9,6 +9,9 @@ SPACING_2K = 64e6 / 7 / 2048
 # Symbol periods within which the first valid soft bits must leave (2K blind)
 ACQ_LIMIT = 14
 
+# Largest window step of the placement, in samples
+WINDOW_STEP = 16
+
 # Rows of the model checker that make up "valid soft bits"
 # A gap in the counts without the drop flag is allowed, because symbols that
 # a re-synchronization or the tuner settling discards were never admitted.
@@ -50,10 +53,27 @@ SYNC_CASES = {
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": 128.5, "sco_ppm": 20.0}, min_symbols=1),
         {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT}),
 
+    # 129 carriers after the fractional part lies outside the first integer
+    # search (+-128), so the first attempt fails and the widened search of the
+    # retry finds it. The retry state lasts 16 cycles, too short for the polled
+    # trace, so ACQ[15:8] must count the one failed attempt.
+    "sync_retry_p129_2k": timed(
+        case([segment("2k", "g8", QAM16, 30)], {"freq_offset": 129.3, "sco_ppm": 20.0}, min_symbols=1),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "int_offset": 129, "attempts": 1}),
+
     # 8K timing range: tracking at the resampler limit, and review R6
     "sync_8k_200ppm": timed(
         case([segment("8k", "g32", QAM16, 34)], {"freq_offset": 3.3, "sco_ppm": 200.0}, min_symbols=20),
         {"rows": SOFT_ROWS, "no_slip": 1}),
+
+    # review R3 at -200 ppm: a -10 dB path 300 samples ahead of the main one,
+    # so the first window, placed on the main path, starts 300 samples past the
+    # first path and about 400 from the target; 8K guard 1/16 is the shortest
+    # guard that holds both paths
+    "sync_8k_pre300_m200ppm": timed(
+        case([segment("8k", "g16", QAM16, 35)],
+             {"paths": [[0.0, -10.0], [300.0, 0.0]], "freq_offset": -2.6, "sco_ppm": -200.0}, min_symbols=20),
+        {"rows": SOFT_ROWS, "no_slip": 1, "converge": (WINDOW_STEP, 6, 3)}, window_reach=640),
     "sync_8k_g4_117ppm": timed(
         case([segment("8k", "g4", QAM16, 16)], {"freq_offset": 64.2, "sco_ppm": 117.0}, min_symbols=2),
         {"rows": SOFT_ROWS}),

@@ -59,7 +59,7 @@ class Expected:
             return mer_against(cells, x[carriers])
 
         if guess is None:
-            reach = seg.Ng // 2 + 32
+            reach = self.run.get("window_reach", seg.Ng // 2 + 32)
             coarse = np.arange(-reach, reach + 1, 8)
         else:
             coarse = np.array([np.round(guess)])
