@@ -660,6 +660,7 @@ module scv_ctrl
       .rst_n   (rst_n),
       .enable  (state_q == SEQ_TRACK),
       .tps_cell(tps_cell),
+      .result  (postsync_result),
       .pop     (tps_pop),
       .word    (tps_word),
       .empty   (tps_empty),
@@ -691,6 +692,7 @@ module scv_ctrl
     status.guard               = guard_q;
     status.int_offset          = acq_int_q;
     status.acq_symbols         = acq_symbols;
+    status.attempts            = '0;
     status.relocks             = relocks_q;
     status.tps_empty           = tps_empty;
     status.tps_overflow        = tps_overflow;

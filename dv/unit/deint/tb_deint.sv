@@ -6,6 +6,7 @@ interface deint_if (
   logic                                 in_valid;
   logic                                 in_ready;
   scv_softcell_t                        in_cell;
+  logic          [    NUM_VERDICTS-1:0] deliver_ok;
   logic                                 hp_valid;
   logic                                 hp_ready;
   logic          [     AXIS_SOFT_W-1:0] hp_data;
@@ -32,6 +33,8 @@ package tb_deint_pkg;
 
   localparam int PHASE_FREE = 0;
   localparam int PHASE_STALL = 1;
+  localparam int PHASE_HOLD = 3;
+  localparam int PHASE_RELEASE = 4;
 
   typedef struct {
     scv_tag_t                             tag;
@@ -39,6 +42,7 @@ package tb_deint_pkg;
     bit                                   send_last;
     int                                   phase;
     bit                                   skip;
+    int                                   refused;
     logic [BITS_PER_CELL-1:0][SOFT_W-1:0] values[$];
   } symbol_t;
 
@@ -68,7 +72,7 @@ package tb_deint_pkg;
     function void load(string prefix);
       int fd;
       int n;
-      int v[13];
+      int v[14];
       int value;
       fd = $fopen({prefix, "tables.txt"}, "r");
       if (fd == 0) $fatal(1, "cannot open tables");
@@ -90,7 +94,7 @@ package tb_deint_pkg;
       void'($fscanf(fd, "%d", n));
       for (int k = 0; k < n; k++) begin
         symbol_t s;
-        for (int i = 0; i < 13; i++) void'($fscanf(fd, "%d", v[i]));
+        for (int i = 0; i < 14; i++) void'($fscanf(fd, "%d", v[i]));
         s.tag = '0;
         s.tag.count = SYM_CNT_W'(v[0]);
         s.tag.cfg.mode = scv_mode_e'(v[1][0]);
@@ -105,6 +109,7 @@ package tb_deint_pkg;
         s.send_last = v[10][0];
         s.phase = v[11];
         s.skip = v[12][0];
+        s.refused = v[13];
         for (int i = 0; i < s.sent; i++) begin
           logic [BITS_PER_CELL-1:0][SOFT_W-1:0] word;
           for (int e = 0; e < int'(BITS_PER_CELL); e++) begin
@@ -192,8 +197,15 @@ package tb_deint_pkg;
         int start;
         phase = symbols[k].phase;
         start = cycle;
+        // A refused symbol finds its verdict cleared, from the first cell or
+        // from the middle on
+        vif.deliver_ok = '1;
         for (int i = 0; i < symbols[k].sent; i++) begin
           int gap;
+          if ((symbols[k].refused == 1 && i == 0)
+              || (symbols[k].refused == 2 && i == symbols[k].sent / 2)) begin
+            vif.deliver_ok[symbols[k].tag.count[VERDICT_W-1:0]] = 1'b0;
+          end
           if (total == stop_after) return;
           total++;
           gap = (phase == PHASE_FREE) ? 3 : $urandom_range(0, 6);
@@ -238,8 +250,10 @@ package tb_deint_pkg;
       forever begin
         logic ready;
         @(negedge vif.clk);
-        if (flush || phase == PHASE_FREE) begin
+        if (flush || phase == PHASE_FREE || phase == PHASE_RELEASE) begin
           ready = 1'b1;
+        end else if (phase == PHASE_HOLD) begin
+          ready = 1'b0;
         end else if (stall > 0) begin
           stall--;
           ready = 1'b0;
@@ -308,6 +322,7 @@ module tb_deint;
       .in_valid        (vif.in_valid),
       .in_ready        (vif.in_ready),
       .in_cell         (vif.in_cell),
+      .deliver_ok      (vif.deliver_ok),
       .m_axis_hp_tvalid(vif.hp_valid),
       .m_axis_hp_tready(vif.hp_ready),
       .m_axis_hp_tdata (vif.hp_data),
@@ -374,6 +389,7 @@ module tb_deint;
     vif.hp_ready = 1'b0;
     vif.lp_ready = 1'b0;
     vif.in_cell = '0;
+    vif.deliver_ok = '1;
     vif.tbl_req_valid = 1'b0;
     vif.tbl_req = '0;
     @(posedge rst_n);
