@@ -58,11 +58,13 @@ class Expected:
             x, _ = rx.combine(Y, result.H[:, s], result.weights[s])
             return mer_against(cells, x[carriers])
 
-        if guess is None:
-            reach = self.run.get("window_reach", seg.Ng // 2 + 32)
-            coarse = np.arange(-reach, reach + 1, 8)
-        else:
-            coarse = np.array([np.round(guess)])
+        # A window step can move the window by up to a guard between two
+        # symbols, so the coarse grid is always scored, and a guess only adds
+        # its own point to it.
+        reach = int(self.run.get("window_reach", seg.Ng))
+        coarse = np.arange(-reach, reach + 1, 8)
+        if guess is not None:
+            coarse = np.append(coarse, np.round(guess))
         best = max(coarse, key=score)
         best = max(np.arange(best - 8, best + 9), key=score)
         best = max(best + np.arange(-4, 5) / 8.0, key=score)
