@@ -34,8 +34,9 @@ def adc_sample(mode, guard, symbol, lead=LEAD):
 CW_CARRIER_HZ = (276.5 + 0.23) * P.OFDM_RATE / 2048
 
 CASES = {
-    # use case 1, also the cold acquisition of review R5 (0 dB paths 1638 samples apart)
-    "mobile_8k_g4": case([segment("8k", "g4", QAM64, 12)],
+    # use case 1, also the cold acquisition of review R5 (0 dB paths 1638 samples apart),
+    # long enough to deliver symbols framed after the first impulse-response result
+    "mobile_8k_g4": case([segment("8k", "g4", QAM64, 24)],
                          {"snr_db": 28.0, "paths": [[0.0, 0.0], [1638.4, 0.0]],
                           "doppler_hz": MOBILE_DOPPLER_HZ, "sco_ppm": 12.0},
                          run={"window_isi_free": 1}, min_symbols=3),
@@ -66,7 +67,7 @@ CASES = {
                             config=dict(SPREAD_8K, fi_auto=1), min_symbols=4),
 
     # review S5: a -10 dB pre-echo 200 samples ahead of the main path
-    "preecho_8k_g4": case([segment("8k", "g4", QAM16, 12)],
+    "preecho_8k_g4": case([segment("8k", "g4", QAM16, 20)],
                           {"paths": [[0.0, -10.0], [200.0, 0.0]]},
                           run={"window_isi_free": 1}, min_symbols=3),
 
