@@ -113,9 +113,10 @@ Normal operation
 Firmware loads the tables, writes the shadow configuration, sets
 ``CTRL.COMMIT`` and then ``CTRL.ENABLE``. The receiver settles the AGC, searches
 for the guard correlation, places the FFT window, finds the integer frequency
-offset and the scattered-pilot phase, fills the pilot store and then delivers
-every symbol on the soft-bit ports. With blind acquisition the mode and guard
-are found by the receiver. Otherwise they come from the configuration.
+offset and the scattered-pilot phase, fills the pilot store, declares lock and
+then delivers every symbol it judges good on the soft-bit ports. With blind
+acquisition the mode and guard are found by the receiver. Otherwise they come
+from the configuration.
 
 Per symbol the chain delivers:
 
@@ -130,9 +131,10 @@ Acquisition timeline
 
 Symbols are counted in periods of the received mode and guard, from the first
 sample after ``CTRL.ENABLE`` is set. For 2K blind acquisition the schedule is
-given below. The last column is what the block reaches today with known mode
-and guard (2K, guard 1/4, AWGN, case ``awgn_2k_g4_qpsk``), read from the
-sequencer state trace of that test. Window ends are derived from the state
+given below. The last column is what the block reaches with known mode and
+guard, measured with ``make -f dv/tb/Makefile test-sync_int_p128_2k`` (2K,
+guard 1/8, +128 carriers, +20 ppm, seed 1) from its sequencer state trace and
+the first beat of its first valid symbol. Window times come from the state
 changes and the symbol period.
 
 .. list-table::
@@ -143,41 +145,43 @@ changes and the symbol period.
      - measured
    * - AGC settle and correlator line fill
      - 1
-     - 0.38 (AGC), the line fills during the search
+     - 0.38 (AGC), the line fills while the AGC settles
    * - 2K confirmed over two peak periods, guard, coarse timing, fractional
        frequency
      - 3
-     - 3.90
+     - 3.0
    * - fractional frequency in the NCO, first FFT window
      - 4
-     - 5.40 (end of that window)
+     - 4.5 (end of that window)
    * - second FFT symbol, integer offset, pilot phase, rate preload
      - 5
-     - 6.76
+     - 5.9
    * - first symbol in the pilot store and the data delay
      - 5
-     - 8.40 (end of that window)
-   * - that symbol read out of the data delay and the deinterleaver
-     - 8
-     - not measured apart from the next step
+     - 7.5 (end of that window)
+   * - lock declared
+     - 
+     - 8.7
    * - first soft bits delivered
      - 9
-     - 11.6
+     - 10.7
 
-The measured schedule loses its symbols in three places. The correlator starts
-only after the AGC has settled, and presync confirms a peak half a period after
-it, so the first window starts two periods after the window of the confirmed peak. The
-symbol on which the integer offset is found, and the one framed while the
-search runs, are not used, because their tags were taken before the offset and
-the pilot phase were known, so the pilot store starts with the third window.
-From there to the first soft bits the block follows the schedule (3.2 symbols
-against 4).
+The window framed while the integer search runs holds the step of the integer
+offset in the NCO, so the pilot store starts with the window after it, one
+period later than the schedule. Chest releases a symbol three symbols after it
+entered the store, so the first soft bits leave about four periods after the
+first pilot-store window starts.
 
-Delivery starts with the first symbol of the pilot-store fill, before
-``STATUS.LOCKED`` is set. Lock needs ``CFG_LOCK.LOCK`` good symbols after three
-symbols of grace, so it is declared two to three symbols after the first soft
-bits. The integer offset is already in the NCO when the fill starts, so lock
-changes no frequency that a delivered symbol sees.
+Lock is judged on the symbols of the pilot-store fill, from its first window
+on. Results of windows framed before the fill are not judged. Lock is declared
+on the result of the ``CFG_LOCK.LOCK``-th good symbol in a row, which with the
+default of two comes about two periods before the first of them reaches the
+deinterleaver. A symbol is good when its continual-pilot correlation reaches a
+quarter of the running mean of the good symbols before it (the first symbol of
+a fill sets that mean). Once locked, a symbol is also bad when presync has
+missed the guard peak twice in a row. A symbol whose mean CPE jumped against
+the previous ones (``jumped`` in the postsync result, a frequency step inside
+its window) counts for neither lock nor loss.
 
 The specification limit is valid soft bits within 14 symbols for 2K blind
 acquisition at 15 dB SNR, with up to +-64 carrier spacings and +-100 ppm of
@@ -186,28 +190,34 @@ carriers and a wider timing window. In the wider window the guard correlator
 confirms a peak whose position repeats one symbol period later within guard/4 +
 4 samples, where a first attempt needs guard/8 + 2 (for example 20 instead of
 10 samples at 2K, guard 1/32). The retry window stays on until the receiver is
-locked.
+locked. ``ACQ[15:8]`` reads the failed attempts before the last lock, from 0
+(locked on the first attempt) to 3 (three or more). A search timeout, an
+integer search without result, a fill timeout and bad symbols before lock
+count as failed attempts.
 
 An integer offset is taken only when its correlation peak reaches three times
 the mean over all shifts of the search window. An offset just outside the
 window therefore yields no result rather than a neighbouring integer, the
 ``FFT_START`` state times out after three symbol periods, and the retry searches
-+-129 carriers with presync accepting peaks that repeat within twice its usual
-tolerance (``wide`` in the presync command). At the edge of the window plus half
-a carrier (128.5 carriers), the fractional estimate takes the half carrier to
-either side. The residual is then 128, found on the first attempt, or 129,
-found on the retry. With integer offsets beyond +-128 the block must deliver
-valid soft bits within 2 x 14 symbol periods of the enable.
++-129 carriers. The retry keeps the framer running and does not search the
+guard again, so the widened search works on the next result pair. For example
+at +129.3 carriers the fraction is taken at +0.3, the first search finds
+nothing, and the state trace reads search, FFT start, retry (9, 16 cycles
+long), FFT start, integer offset taken, fill, tracking, with ``ACQ[15:8]`` = 1.
+Presync searches with the wide tolerance only after an attempt has returned to
+``SEARCH``. At the edge of the window plus half a carrier (128.5 carriers), the
+fractional estimate takes the half carrier to either side. The residual is then
+128, found on the first attempt, or 129, found on the retry. With integer
+offsets beyond +-128 the block must deliver valid soft bits within 2 x 14
+symbol periods of the enable.
 
-Loss is detected from the same per-symbol judgement as lock. A symbol is bad
-when its continual-pilot correlation falls below a quarter of the running
-reference of the good symbols, or when presync has missed the guard peak twice
-in a row. ``CFG_LOCK.LOSS`` bad symbols in a row, or no postsync result for two
-symbol periods, end the lock, set ``IRQ_STATUS.LOSS`` and restart the search.
-``IRQ_STATUS.LOSS`` must be set within ``CFG_LOCK.LOSS`` + 2 symbol periods of the
-lost mode after the last sample of the signal (one period for the window that
-straddles the end and one for the processing of the last window), and never
-while the signal is present.
+Loss is detected from the same per-symbol judgement as lock. ``CFG_LOCK.LOSS``
+bad symbols in a row, or no postsync result for two symbol periods, end the
+lock, set ``IRQ_STATUS.LOSS`` and restart the search. ``IRQ_STATUS.LOSS`` must
+be set within ``CFG_LOCK.LOSS`` + 2 symbol periods of the lost mode after the
+last sample of the signal (one period for the window that straddles the end
+and one for the processing of the last window), and never while the signal is
+present.
 
 The relock bound is the bound within which an enabled receiver, after the
 signal returns in either mode, delivers valid soft bits again: 2 x 14 symbols
@@ -215,13 +225,43 @@ of the returning mode after the first sample of the returning signal, plus the
 loss detection window of ``CFG_LOCK.LOSS`` symbols.
 
 With ``AFC_TUNER`` set, the integer offset and the acquisition integrator move
-into ``afc_word`` at lock. The window that meets the step and every window
-framed until ``TUNER_SETTLE`` x 1024 cycles have passed are not delivered. The
-remaining offset is then measured again and the pilot store restarts. The
-discarded symbols show at the ports only as a gap in the symbol counts of
-``tuser``, without the drop flag, because they were never admitted. Valid soft
-bits must arrive within 14 symbol periods plus ``TUNER_SETTLE`` x 1024 cycles
-of the enable.
+into ``afc_word`` as soon as the integer offset is found, and the sequencer
+waits in tuner settling (state 8) for ``TUNER_SETTLE`` x 1024 cycles. The
+tuner law is exact, so no second integer search is needed, and the pilot-store
+fill starts with the first window framed after the settling time. No window
+framed before that is delivered, and lock and delivery then follow as without
+``AFC_TUNER``. After lock the digital handover moves only the loop
+integrators, so ``afc_word`` steps once per acquisition. Valid soft bits must
+arrive within 14 symbol periods plus ``TUNER_SETTLE`` x 1024 cycles of the
+enable.
+
+Delivery
+~~~~~~~~
+
+Every symbol from the first pilot-store window on carries the deliver flag in
+its tag, but it leaves on the soft-bit ports only if all of these hold:
+
+* its own result was judged good and its mean CPE did not jump;
+* the frequency and timing loops report settled when it is judged: the last
+  two results of the fill had a valid phase slope, a mean CPE below 1024 (2^-16
+  of a turn per symbol) and a phase slope below 1024 in magnitude, and no
+  handover or integer shift has cleared that state since;
+* none of the three symbols before it was judged bad, and none of the three
+  after it was judged bad before its last cell reached the deinterleaver,
+  because chest interpolates its pilots from those symbols;
+* ``STATUS.LOCKED`` is set when its first and its last cell reach the
+  deinterleaver.
+
+Ctrl keeps one verdict per symbol count modulo 16. A window clears its verdict
+when it is framed, the judgement of its result sets it 16 cycles later (so that
+the loops' settled state covers that result), and a bad judgement clears the
+verdicts of the three symbols before it. The deinterleaver reads the verdict
+with the first and again with the last cell of the symbol. A symbol that is
+refused is dropped whole and shows only as a gap in the symbol counts of
+``tuser``, without the drop flag. At the ports this means that no soft bit
+leaves while ``STATUS.LOCKED`` is 0, and that a symbol whose window, or the
+window of one of the three symbols on either side of it, holds no signal is
+never delivered.
 
 Sequencer bound
 ~~~~~~~~~~~~~~~
@@ -941,6 +981,11 @@ Errors and their outcomes
    * - table access while the datapath reads the table
      - ``pready`` delayed, at most 16 cycles after the access phase starts
    * - no samples for ``STARVE`` x 64 cycles
+     - loss, ``IRQ_STATUS.LOSS``, return to search
+   * - symbol refused by its delivery verdict (see "Delivery")
+     - symbol not delivered, a gap in the symbol counts without the drop flag
+   * - ``CFG_LOCK.LOSS`` bad symbols in a row, or no postsync result for two
+       symbol periods
      - loss, ``IRQ_STATUS.LOSS``, return to search
 
 Interrupts

@@ -24,21 +24,22 @@ module scv_ctrl_bound_fv
     input logic                 tps_pop
 );
 
-  scv_presync_cmd_t                  presync_cmd;
-  scv_framer_cmd_t                   framer_cmd;
-  logic                              move_valid;
-  logic signed      [ WIN_OFS_W-1:0] move_samples;
-  logic signed      [   PHASE_W-1:0] timing_drift;
-  logic                              int_search;
-  logic                              int_wide;
-  logic                              chest_flush;
-  logic signed      [     NCO_W-1:0] nco_freq;
-  logic             [    RATE_W-1:0] resamp_rate;
-  logic                              resamp_rate_load;
-  logic signed      [     NCO_W-1:0] derot_freq;
-  logic signed      [     NCO_W-1:0] afc_word;
-  logic             [APB_DATA_W-1:0] tps_word;
-  scv_ctrl_status_t                  status;
+  scv_presync_cmd_t                    presync_cmd;
+  scv_framer_cmd_t                     framer_cmd;
+  logic                                move_valid;
+  logic signed      [   WIN_OFS_W-1:0] move_samples;
+  logic signed      [     PHASE_W-1:0] timing_drift;
+  logic                                int_search;
+  logic                                int_wide;
+  logic                                chest_flush;
+  logic signed      [       NCO_W-1:0] nco_freq;
+  logic             [      RATE_W-1:0] resamp_rate;
+  logic                                resamp_rate_load;
+  logic signed      [       NCO_W-1:0] derot_freq;
+  logic signed      [       NCO_W-1:0] afc_word;
+  logic             [NUM_VERDICTS-1:0] deliver_ok;
+  logic             [  APB_DATA_W-1:0] tps_word;
+  scv_ctrl_status_t                    status;
 
   scv_ctrl #(
       .TIMEOUT_SHIFT(TIMEOUT_SHIFT)
@@ -72,6 +73,7 @@ module scv_ctrl_bound_fv
       .resamp_rate_load(resamp_rate_load),
       .derot_freq      (derot_freq),
       .afc_word        (afc_word),
+      .deliver_ok      (deliver_ok),
       .tps_pop         (tps_pop),
       .tps_word        (tps_word),
       .status          (status)

@@ -28,7 +28,7 @@ module scv_ctrl
 
     output scv_presync_cmd_t    presync_cmd,
     input  logic                presync_valid,
-    // Timing comes from chest and postsync, so plateau_edge and metric are unused
+    // Timing comes from chest and postsync, so the metric is unused
     /* verilator lint_off UNUSEDSIGNAL */
     input  scv_presync_result_t presync_result,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -54,11 +54,12 @@ module scv_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                 chest_flush,
 
-    output logic signed [ NCO_W-1:0] nco_freq,
-    output logic        [RATE_W-1:0] resamp_rate,
-    output logic                     resamp_rate_load,
-    output logic signed [ NCO_W-1:0] derot_freq,
-    output logic signed [ NCO_W-1:0] afc_word,
+    output logic signed [       NCO_W-1:0] nco_freq,
+    output logic        [      RATE_W-1:0] resamp_rate,
+    output logic                           resamp_rate_load,
+    output logic signed [       NCO_W-1:0] derot_freq,
+    output logic signed [       NCO_W-1:0] afc_word,
+    output logic        [NUM_VERDICTS-1:0] deliver_ok,
 
     input  logic                              tps_pop,
     output logic             [APB_DATA_W-1:0] tps_word,
@@ -66,7 +67,6 @@ module scv_ctrl
 );
 
   localparam int unsigned TIMER_W = 28;
-  localparam int unsigned GRACE_SYMBOLS = 3;
   localparam int unsigned DELIVERY_SYMBOLS = 4;
   // Smallest slope worth a rate preload, about 30 ppm in 2K and 7 ppm in 8K.
   // Noise alone gives a few hundred LSB at 15 dB, and the loop pulls in less.
@@ -82,6 +82,7 @@ module scv_ctrl
   logic           [  TIMER_W-1:0] excursion_q;
   logic                           enable_q;
   logic                           boundary_q;
+  logic                           frame_q;
 
   scv_mode_e                      mode_q;
   scv_guard_e                     guard_q;
@@ -91,11 +92,11 @@ module scv_ctrl
   logic                           restart_q;
   logic                           deliver_q;
   logic                           hold_out_q;
-  logic                           transient_once_q;
   logic signed    [INT_OFS_W-1:0] acq_int_q;
   logic signed    [INT_OFS_W-1:0] shift_int_q;
   logic                           preload_due_q;
   logic           [          1:0] attempt_q;
+  logic           [          1:0] attempts_q;
   logic                           presync_skip_q;
 
   logic                           locked_q;
@@ -173,6 +174,7 @@ module scv_ctrl
   logic timeout;
   logic excursion_over;
   logic snapshot;
+  logic fill_start;
   logic acquiring;
   logic presync_found;
   logic presync_match;
@@ -181,6 +183,7 @@ module scv_ctrl
   assign timeout = (timer_q >= state_limit);
   assign excursion_over = (excursion_q >= excursion_limit);
   assign snapshot = boundary_q && run_q;
+  assign fill_start = frame_q && boundary_tag.flags.restart;
   assign acquiring = (state_q == SEQ_COARSE) || (state_q == SEQ_FFT_START)
                    || (state_q == SEQ_INT_FREQ) || (state_q == SEQ_FILL)
                    || (state_q == SEQ_RETRY);
@@ -199,6 +202,7 @@ module scv_ctrl
 
   // Lock detector outputs
   logic lock_measure;
+  logic lock_good;
   logic lock_ready;
   logic lock_loss;
   logic acq_start;
@@ -241,6 +245,7 @@ module scv_ctrl
       excursion_q      <= '0;
       enable_q         <= 1'b0;
       boundary_q       <= 1'b0;
+      frame_q          <= 1'b0;
       mode_q           <= MODE_2K;
       guard_q          <= GUARD_1_32;
       run_q            <= 1'b0;
@@ -249,11 +254,11 @@ module scv_ctrl
       restart_q        <= 1'b0;
       deliver_q        <= 1'b0;
       hold_out_q       <= 1'b0;
-      transient_once_q <= 1'b0;
       acq_int_q        <= '0;
       shift_int_q      <= '0;
       preload_due_q    <= 1'b0;
       attempt_q        <= '0;
+      attempts_q       <= '0;
       presync_skip_q   <= 1'b0;
       locked_q         <= 1'b0;
       lost_before_q    <= 1'b0;
@@ -282,6 +287,7 @@ module scv_ctrl
     end else begin
       enable_q       <= enable;
       boundary_q     <= boundary;
+      frame_q        <= snapshot;
       flush_q        <= 1'b0;
       clear_all_q    <= 1'b0;
       clear_acq_q    <= 1'b0;
@@ -300,10 +306,9 @@ module scv_ctrl
         excursion_q <= '0;
       end
 
-      // Framer flags that apply to exactly one window
+      // The restart flag applies to exactly one window
       if (snapshot) begin
-        restart_q        <= 1'b0;
-        transient_once_q <= 1'b0;
+        restart_q <= 1'b0;
       end
 
       // Acquisition frequency loop on the guard correlation
@@ -316,17 +321,19 @@ module scv_ctrl
         end
       end
 
-      // Rate preload deferred from the integer search
-      if (preload_due_q && result_valid && postsync_result.slope_valid
-          && (state_q == SEQ_FILL || state_q == SEQ_TRACK)) begin
+      // Rate preload deferred from the integer search, taken from the first
+      // valid slope of the fill. Windows framed before it may straddle the
+      // integer step or the tuner step.
+      if (preload_due_q && lock_measure && postsync_result.slope_valid) begin
         preload_due_q   <= 1'b0;
         preload_req_q   <= slope_large;
         preload_slope_q <= postsync_result.slope;
       end
 
       // Loop updates from each judged symbol
+      // A slope across the integer step or the preload is not a timing error
       if (lock_measure) begin
-        time_req_q      <= 1'b1;
+        time_req_q      <= postsync_result.slope_valid && !preload_due_q;
         time_tracking_q <= locked_q;
         time_slope_q    <= postsync_result.slope;
         // Frequency tracking on the mean CPE of the branches
@@ -337,27 +344,15 @@ module scv_ctrl
         end
       end
 
-      // Handover at the window boundaries after lock
-      // The integer offset is already in the NCO, so the digital handover only
-      // moves the integrator into the base word and no window sees a step. A
-      // tuner step waits for a window's strobe, flags that window to stay out
-      // of the pilot store and holds delivery back until the re-measure.
+      // Handover at a window boundary after lock
+      // The integer offset is already in the NCO or the tuner, so the handover
+      // only moves the integrator into the base word and no window sees a step.
       if (handover_wait_q && snapshot) begin
         handover_wait_q  <= 1'b0;
         handover_armed_q <= 1'b1;
-        transient_once_q <= handover_tuner_q;
-        if (handover_tuner_q) begin
-          deliver_q  <= 1'b0;
-          hold_out_q <= 1'b1;
-        end
       end else if (handover_armed_q && boundary && run_q) begin
         handover_armed_q <= 1'b0;
         handover_req_q   <= 1'b1;
-        if (handover_tuner_q) begin
-          tuner_done_q <= 1'b1;
-          state_q      <= SEQ_SETTLE;
-          timer_q      <= '0;
-        end
       end
 
       // State transitions
@@ -388,8 +383,10 @@ module scv_ctrl
             mode_q <= presync_result.mode;
             guard_q <= presync_result.guard;
             // Presync confirms a peak about half a period after it, so the
-            // next window start has passed and we take the one after
-            start_q <= presync_result.start + (RSI_W'(period_samples(
+            // next window start has passed and we take the one after. The
+            // plateau edge rather than the peak keeps the first window ahead
+            // of a later path.
+            start_q <= presync_result.plateau_edge + (RSI_W'(period_samples(
                 presync_result.mode, presync_result.guard
             )) << 1);
             coarse_req_q <= 1'b1;
@@ -419,8 +416,17 @@ module scv_ctrl
             acq_int_q <= postsync_result.int_offset;
             // The integer offset goes into the NCO at once. Its step lands in
             // the window being collected, which is held out anyway, so the
-            // pilot-store fill starts on clean samples.
-            if (postsync_result.int_offset != '0) begin
+            // pilot-store fill starts on clean samples. With tuner AFC the
+            // whole correction moves into afc_word instead, and the fill waits
+            // until the tuner has settled.
+            if (cfg.afc_tuner && !tuner_done_q) begin
+              state_q          <= SEQ_SETTLE;
+              handover_req_q   <= 1'b1;
+              handover_full_q  <= 1'b1;
+              handover_tuner_q <= 1'b1;
+              shift_int_q      <= postsync_result.int_offset;
+              tuner_done_q     <= 1'b1;
+            end else if (postsync_result.int_offset != '0) begin
               handover_req_q   <= 1'b1;
               handover_full_q  <= 1'b0;
               handover_tuner_q <= 1'b0;
@@ -456,11 +462,12 @@ module scv_ctrl
             shift_int_q      <= '0;
             handover_due_q   <= 1'b0;
             handover_wait_q  <= 1'b1;
-            handover_tuner_q <= cfg.afc_tuner && !tuner_done_q;
+            handover_tuner_q <= 1'b0;
             handover_full_q  <= !locked_q;
             if (!locked_q) begin
-              locked_q  <= 1'b1;
-              attempt_q <= '0;
+              locked_q   <= 1'b1;
+              attempt_q  <= '0;
+              attempts_q <= attempt_q;
               if (lost_before_q) begin
                 relocks_q <= relocks_q + 1'b1;
               end
@@ -468,9 +475,10 @@ module scv_ctrl
           end
         end
 
+        // The tuner took the whole integer offset, so the fill starts at once
         SEQ_SETTLE: begin
           if (timeout) begin
-            state_q <= SEQ_FFT_START;
+            state_q <= SEQ_INT_FREQ;
             timer_q <= '0;
           end
         end
@@ -513,7 +521,6 @@ module scv_ctrl
         restart_q        <= 1'b0;
         deliver_q        <= 1'b0;
         hold_out_q       <= 1'b0;
-        transient_once_q <= 1'b0;
         handover_due_q   <= 1'b0;
         handover_wait_q  <= 1'b0;
         handover_armed_q <= 1'b0;
@@ -547,7 +554,6 @@ module scv_ctrl
         restart_q        <= 1'b0;
         deliver_q        <= 1'b0;
         hold_out_q       <= 1'b0;
-        transient_once_q <= 1'b0;
         locked_q         <= 1'b0;
         lost_before_q    <= 1'b0;
         attempt_q        <= '0;
@@ -572,22 +578,49 @@ module scv_ctrl
 
   // Lock and loss detection
   scv_ctrl_lock #(
-      .TIMER_W      (TIMER_W),
-      .GRACE_SYMBOLS(GRACE_SYMBOLS)
+      .TIMER_W(TIMER_W)
   ) u_lock (
       .clk          (clk),
       .rst_n        (rst_n),
       .track        (state_q == SEQ_TRACK),
-      .start        (fill_done),
-      .grace_load   (handover_wait_q && snapshot),
+      .locked       (locked_q),
+      .start        (fill_start),
+      .start_count  (boundary_tag.count),
       .lock_symbols (cfg.lock_symbols),
       .loss_symbols (cfg.loss_symbols),
       .result_limit (result_limit),
       .presync_match(presync_match),
       .result       (postsync_result),
       .measure      (lock_measure),
+      .good         (lock_good),
       .lock_ready   (lock_ready),
       .loss         (lock_loss)
+  );
+
+  // Delivery verdicts
+  logic                 deliver_clear;
+  logic                 deliver_first;
+  logic [SYM_CNT_W-1:0] deliver_first_count;
+  logic                 loops_settled;
+
+  assign deliver_clear = search_go || retry_go || !enable;
+  assign loops_settled = 1'b1;
+
+  scv_ctrl_deliver u_deliver (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (deliver_clear),
+      .frame       (frame_q),
+      .frame_index (boundary_tag.count[VERDICT_W-1:0]),
+      .judge       (lock_measure),
+      .judge_count (postsync_result.count),
+      .judge_good  (lock_good),
+      .judge_jumped(postsync_result.jumped),
+      .settled     (loops_settled),
+      .locked      (locked_q),
+      .first       (deliver_first),
+      .first_count (deliver_first_count),
+      .deliver_ok  (deliver_ok)
   );
 
   // Acquisition time
@@ -598,7 +631,8 @@ module scv_ctrl
       .clk    (clk),
       .rst_n  (rst_n),
       .start  (acq_start),
-      .finish (fill_done),
+      .finish (deliver_first),
+      .age    (boundary_tag.count - deliver_first_count),
       .stop   (!enable),
       .period (period_now),
       .symbols(acq_symbols)
@@ -669,7 +703,10 @@ module scv_ctrl
 
   // Outputs
   always_comb begin
-    presync_cmd.search         = (state_q == SEQ_SEARCH);
+    // The correlator fills its line while the AGC settles, because its sign
+    // bits do not see the gain steps. Search drops in the first AGC cycle, so
+    // every pass through AGC restarts it with the configured hypothesis.
+    presync_cmd.search         = (state_q == SEQ_SEARCH) || (state_q == SEQ_AGC && timer_q != '0);
     presync_cmd.blind          = cfg.blind;
     presync_cmd.mode           = cfg.mode;
     presync_cmd.guard          = cfg.guard;
@@ -684,7 +721,7 @@ module scv_ctrl
     framer_cmd.flags           = '0;
     framer_cmd.flags.restart   = restart_q;
     framer_cmd.flags.deliver   = deliver_q;
-    framer_cmd.flags.transient = hold_out_q || transient_once_q;
+    framer_cmd.flags.transient = hold_out_q;
 
     status.state               = state_q;
     status.locked              = locked_q;
@@ -692,7 +729,7 @@ module scv_ctrl
     status.guard               = guard_q;
     status.int_offset          = acq_int_q;
     status.acq_symbols         = acq_symbols;
-    status.attempts            = '0;
+    status.attempts            = attempts_q;
     status.relocks             = relocks_q;
     status.tps_empty           = tps_empty;
     status.tps_overflow        = tps_overflow;
@@ -701,6 +738,7 @@ module scv_ctrl
   assign int_search = (state_q == SEQ_FFT_START);
   assign int_wide = (attempt_q != '0);
   assign chest_flush = flush_q;
+
 
 `ifndef SYNTHESIS
   // Return bound: SEARCH or TRACK within the excursion limit plus AGC and tuner settling

@@ -11,10 +11,11 @@ module scv_ctrl_acq_count
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic               start,
-    input logic               finish,
-    input logic               stop,
-    input logic [TIMER_W-1:0] period,
+    input logic                 start,
+    input logic                 finish,
+    input logic [SYM_CNT_W-1:0] age,
+    input logic                 stop,
+    input logic [  TIMER_W-1:0] period,
 
     output logic [7:0] symbols
 );
@@ -23,7 +24,12 @@ module scv_ctrl_acq_count
   logic [        7:0] count_q;
   logic [TIMER_W-1:0] tick_q;
 
-  // The first delivered symbol leaves DELIVERY_SYMBOLS periods after the fill starts
+  // The first delivered symbol was framed age periods ago and leaves
+  // DELIVERY_SYMBOLS periods after its window started
+  logic [SYM_CNT_W:0] framed;
+
+  assign framed = (SYM_CNT_W + 1)'(count_q) - (SYM_CNT_W + 1)'(age);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
@@ -42,7 +48,13 @@ module scv_ctrl_acq_count
 
       if (finish && running_q) begin
         running_q <= 1'b0;
-        symbols <= (count_q > 8'(255 - DELIVERY_SYMBOLS)) ? 8'd255 : count_q + 8'(DELIVERY_SYMBOLS);
+        if (framed[SYM_CNT_W]) begin
+          symbols <= 8'(DELIVERY_SYMBOLS);
+        end else if (framed > (SYM_CNT_W + 1)'(255 - DELIVERY_SYMBOLS)) begin
+          symbols <= 8'd255;
+        end else begin
+          symbols <= 8'(framed) + 8'(DELIVERY_SYMBOLS);
+        end
       end
       if (start) begin
         running_q <= 1'b1;

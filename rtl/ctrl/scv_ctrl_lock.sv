@@ -1,14 +1,16 @@
 // Lock and loss detection in tracking
 //
-// Each postsync result after the grace symbols is judged good when the pilot
-// correlation holds a quarter of its running reference and presync has not
-// missed the guard peak twice in a row. A run of good symbols reports lock,
-// a run of bad ones (or no result for two symbol periods) reports loss.
+// Each postsync result from the first pilot-store window on is judged good
+// when the pilot correlation holds a quarter of its running reference and,
+// once locked, presync has not missed the guard peak twice in a row. A run of
+// good symbols reports lock, a run of bad ones (or no result for two symbol
+// periods) reports loss. A symbol whose mean CPE jumped (a frequency step)
+// counts for neither. Results of windows framed before the fill are not
+// judged, because their pilots were taken before the integer offset was known.
 module scv_ctrl_lock
   import scv_pkg::*;
 #(
-    parameter int unsigned TIMER_W = 28,
-    parameter int unsigned GRACE_SYMBOLS = 3
+    parameter int unsigned TIMER_W = 28
 ) (
     input logic clk,
     // rst_n also feeds the assertions' disable iff, which is not a synchronous use
@@ -16,53 +18,60 @@ module scv_ctrl_lock
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic                               track,
-    input logic                               start,
-    input logic                               grace_load,
-    input logic                 [        3:0] lock_symbols,
-    input logic                 [        3:0] loss_symbols,
-    input logic                 [TIMER_W-1:0] result_limit,
-    input logic                               presync_match,
+    input logic                                 track,
+    input logic                                 locked,
+    input logic                                 start,
+    input logic                 [SYM_CNT_W-1:0] start_count,
+    input logic                 [          3:0] lock_symbols,
+    input logic                 [          3:0] loss_symbols,
+    input logic                 [  TIMER_W-1:0] result_limit,
+    input logic                                 presync_match,
     // Only the validity and the pilot metric are judged here
     /* verilator lint_off UNUSEDSIGNAL */
-    input scv_postsync_result_t               result,
+    input scv_postsync_result_t                 result,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic measure,
+    output logic good,
     output logic lock_ready,
     output logic loss
 );
 
   localparam int unsigned COUNT_W = 4;
 
-  logic [ COUNT_W-1:0] good_q;
-  logic [ COUNT_W-1:0] bad_q;
-  logic [         1:0] grace_q;
-  logic [         1:0] guard_miss_q;
-  logic [METRIC_W-1:0] cp_ref_q;
-  logic                cp_ref_valid_q;
-  logic [ TIMER_W-1:0] result_timer_q;
+  logic [  COUNT_W-1:0] good_q;
+  logic [  COUNT_W-1:0] bad_q;
+  logic [SYM_CNT_W-1:0] first_q;
+  logic [          1:0] guard_miss_q;
+  logic [ METRIC_W-1:0] cp_ref_q;
+  logic                 cp_ref_valid_q;
+  logic [  TIMER_W-1:0] result_timer_q;
 
   function automatic logic [COUNT_W-1:0] count_up(logic [COUNT_W-1:0] value);
     return (&value) ? value : value + 1'b1;
   endfunction
 
   // Judgement of one symbol
-  logic [METRIC_W-1:0] cp_threshold;
-  logic                cp_good;
-  logic                symbol_good;
-  logic [ COUNT_W-1:0] lock_count;
-  logic [ COUNT_W-1:0] loss_count;
+  logic [ METRIC_W-1:0] cp_threshold;
+  logic                 cp_good;
+  logic                 symbol_good;
+  logic [SYM_CNT_W-1:0] age;
+  logic                 counted;
+  logic [  COUNT_W-1:0] lock_count;
+  logic [  COUNT_W-1:0] loss_count;
 
   assign cp_threshold = cp_ref_q >> 2;
   assign cp_good = !cp_ref_valid_q || (result.cp_metric >= cp_threshold);
-  assign symbol_good = cp_good && (guard_miss_q < 2'd2);
+  assign symbol_good = cp_good && (!locked || guard_miss_q < 2'd2);
+  assign age = result.count - first_q;
   assign lock_count = (lock_symbols == '0) ? COUNT_W'(1) : lock_symbols;
   assign loss_count = (loss_symbols == '0) ? COUNT_W'(1) : loss_symbols;
 
-  assign measure = track && result.valid && grace_q == '0;
-  assign lock_ready = measure && symbol_good && count_up(good_q) >= lock_count;
-  assign loss = track && ((measure && !symbol_good && count_up(
+  assign measure = track && result.valid && !age[SYM_CNT_W-1];
+  assign counted = measure && !result.jumped;
+  assign good = symbol_good;
+  assign lock_ready = counted && symbol_good && count_up(good_q) >= lock_count;
+  assign loss = track && ((counted && !symbol_good && count_up(
       bad_q
   ) >= loss_count) || (!result.valid && result_timer_q >= result_limit));
 
@@ -70,7 +79,7 @@ module scv_ctrl_lock
     if (!rst_n) begin
       good_q         <= '0;
       bad_q          <= '0;
-      grace_q        <= '0;
+      first_q        <= '0;
       guard_miss_q   <= '0;
       cp_ref_q       <= '0;
       cp_ref_valid_q <= 1'b0;
@@ -88,9 +97,9 @@ module scv_ctrl_lock
       if (track && result.valid) begin
         guard_miss_q <= presync_match ? 2'd0
                       : ((guard_miss_q == 2'd3) ? 2'd3 : guard_miss_q + 1'b1);
-        if (grace_q != '0) begin
-          grace_q <= grace_q - 1'b1;
-        end else if (symbol_good) begin
+      end
+      if (counted) begin
+        if (symbol_good) begin
           good_q <= count_up(good_q);
           bad_q <= '0;
           cp_ref_valid_q <= 1'b1;
@@ -103,15 +112,13 @@ module scv_ctrl_lock
         end
       end
 
-      // Fresh start after the pilot-store fill, grace after each handover
+      // Fresh start with the first window of the pilot-store fill
       if (start) begin
         good_q         <= '0;
         bad_q          <= '0;
         guard_miss_q   <= '0;
         cp_ref_valid_q <= 1'b0;
-      end
-      if (start || grace_load) begin
-        grace_q <= 2'(GRACE_SYMBOLS);
+        first_q        <= start_count;
       end
     end
   end
@@ -122,7 +129,7 @@ module scv_ctrl_lock
   assert property (@(posedge clk) disable iff (!rst_n) !(lock_ready && loss));
 
   a_measure_in_track :
-  assert property (@(posedge clk) disable iff (!rst_n) measure |-> track && grace_q == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) measure |-> track && result.valid);
 `endif
 
 endmodule

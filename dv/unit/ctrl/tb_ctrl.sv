@@ -11,34 +11,35 @@ interface ctrl_if
 (
     input logic clk
 );
-  logic                                  rst_n;
-  scv_cfg_t                              cfg;
-  logic                                  enable;
-  logic                                  sample_valid;
-  logic                                  sample_gap;
-  scv_presync_cmd_t                      presync_cmd;
-  logic                                  presync_valid;
-  scv_presync_result_t                   presync_result;
-  scv_framer_cmd_t                       framer_cmd;
-  logic                                  move_valid;
-  logic signed          [ WIN_OFS_W-1:0] move_samples;
-  logic                                  boundary;
-  scv_tag_t                              boundary_tag;
-  scv_postsync_result_t                  postsync_result;
-  scv_tps_cell_t                         tps_cell;
-  logic signed          [   PHASE_W-1:0] timing_drift;
-  logic                                  int_search;
-  logic                                  int_wide;
-  scv_chest_result_t                     chest_result;
-  logic                                  chest_flush;
-  logic signed          [     NCO_W-1:0] nco_freq;
-  logic                 [    RATE_W-1:0] resamp_rate;
-  logic                                  resamp_rate_load;
-  logic signed          [     NCO_W-1:0] derot_freq;
-  logic signed          [     NCO_W-1:0] afc_word;
-  logic                                  tps_pop;
-  logic                 [APB_DATA_W-1:0] tps_word;
-  scv_ctrl_status_t                      status;
+  logic                                    rst_n;
+  scv_cfg_t                                cfg;
+  logic                                    enable;
+  logic                                    sample_valid;
+  logic                                    sample_gap;
+  scv_presync_cmd_t                        presync_cmd;
+  logic                                    presync_valid;
+  scv_presync_result_t                     presync_result;
+  scv_framer_cmd_t                         framer_cmd;
+  logic                                    move_valid;
+  logic signed          [   WIN_OFS_W-1:0] move_samples;
+  logic                                    boundary;
+  scv_tag_t                                boundary_tag;
+  scv_postsync_result_t                    postsync_result;
+  scv_tps_cell_t                           tps_cell;
+  logic signed          [     PHASE_W-1:0] timing_drift;
+  logic                                    int_search;
+  logic                                    int_wide;
+  scv_chest_result_t                       chest_result;
+  logic                                    chest_flush;
+  logic signed          [       NCO_W-1:0] nco_freq;
+  logic                 [      RATE_W-1:0] resamp_rate;
+  logic                                    resamp_rate_load;
+  logic signed          [       NCO_W-1:0] derot_freq;
+  logic signed          [       NCO_W-1:0] afc_word;
+  logic                 [NUM_VERDICTS-1:0] deliver_ok;
+  logic                                    tps_pop;
+  logic                 [  APB_DATA_W-1:0] tps_word;
+  scv_ctrl_status_t                        status;
 endinterface
 
 package tb_ctrl_pkg;
@@ -78,25 +79,31 @@ package tb_ctrl_pkg;
     longint      start_cycle;
     bit          int_search;
     int          residual;
+    bit          judged_bad;
   } window_t;
 
   // Shared time base and window log
   class world;
     virtual ctrl_if  vif;
     channel          chan;
-    longint          cycle              = 0;
-    longint unsigned rsi                = 0;
-    bit              starve             = 0;
-    window_t         windows       [$];
-    window_t         pending       [$];
-    scv_seq_state_e  states        [$];
-    longint          state_cycles  [$];
-    int              tps_pushed         = 0;
-    bit              tps_bits      [$];
-    int unsigned     tps_counts    [$];
-    longint          afc_seen_cycle     = 0;
-    int              afc_applied        = 0;
-    int              afc_target         = 0;
+    longint          cycle                         = 0;
+    longint unsigned rsi                           = 0;
+    bit              starve                        = 0;
+    window_t         windows                  [$];
+    window_t         pending                  [$];
+    scv_seq_state_e  states                   [$];
+    longint          state_cycles             [$];
+    int              tps_pushed                    = 0;
+    bit              tps_bits                 [$];
+    int unsigned     tps_counts               [$];
+    longint          afc_seen_cycle                = 0;
+    int              afc_applied                   = 0;
+    int              afc_target                    = 0;
+    // Deinterleaver model: symbols read DEINT_SYMBOLS periods after their window start
+    int unsigned     delivered                [$];
+    longint          delivered_cycles         [$];
+    int              open_while_unlocked           = 0;
+    bit              bad_counts[int unsigned];
 
     function new(virtual ctrl_if bus);
       vif  = bus;
@@ -135,6 +142,9 @@ package tb_ctrl_pkg;
     int tps_index = 0;
     int pending_afc = 0;
     longint afc_change_cycle = 0;
+    window_t read_queue[$];
+    window_t last_queue[$];
+    int fill_count = -1;
 
     function new(world wd);
       w   = wd;
@@ -152,14 +162,40 @@ package tb_ctrl_pkg;
         vif.sample_valid = !w.starve && (w.cycle % CYCLES_PER_ADC == 0);
         track_state();
         tuner();
+        if (!vif.enable) fill_count = -1;
         if (w.cycle % CYCLES_PER_RSI == 0) begin
           w.rsi++;
           presync();
         end
         framer();
         postsync();
+        deint();
       end
     endtask
+
+    // The deinterleaver reads the verdict of a symbol with its first cell, four
+    // periods after its window start, and again with its last cell a quarter
+    // period later, after the judgement of the third symbol behind it
+    function automatic void deint();
+      if (!vif.status.locked && vif.deliver_ok != '0) w.open_while_unlocked++;
+      if (read_queue.size() > 0 && w.cycle >= read_queue[0].start_cycle
+          + 4 * longint'(period) * CYCLES_PER_RSI) begin
+        window_t win;
+        win = read_queue.pop_front();
+        if (win.deliver && vif.deliver_ok[win.count%NUM_VERDICTS]) begin
+          last_queue.push_back(win);
+        end
+      end
+      if (last_queue.size() > 0 && w.cycle >= last_queue[0].start_cycle
+          + 4 * longint'(period) * CYCLES_PER_RSI + longint'(period) * CYCLES_PER_RSI / 4) begin
+        window_t win;
+        win = last_queue.pop_front();
+        if (vif.deliver_ok[win.count%NUM_VERDICTS]) begin
+          w.delivered.push_back(win.count);
+          w.delivered_cycles.push_back(w.cycle);
+        end
+      end
+    endfunction
 
     function automatic void track_state();
       if (w.states.size() == 0 || w.states[$] != vif.status.state) begin
@@ -207,6 +243,7 @@ package tb_ctrl_pkg;
       vif.presync_result.mode = w.chan.mode;
       vif.presync_result.guard = w.chan.guard;
       vif.presync_result.start = RSI_W'(w.rsi - (1 << fft_log2(w.chan.mode)) - p / 2);
+      vif.presync_result.plateau_edge = vif.presync_result.start;
       vif.presync_result.frac_freq = PHASE_W'(w.chan.frac);
       vif.presync_result.metric = 24'd5000;
     endfunction
@@ -228,6 +265,9 @@ package tb_ctrl_pkg;
         win.residual = w.residual_offset();
         w.windows.push_back(win);
         work.push_back(win);
+        read_queue.push_back(win);
+        vif.boundary_tag.count = SYM_CNT_W'(win.count);
+        vif.boundary_tag.flags = cmd.flags;
         work_due.push_back(w.cycle + longint'(1 << fft_log2(cmd.mode)) * CYCLES_PER_RSI);
       end
       if (cmd.run && !run_q) begin
@@ -286,12 +326,18 @@ package tb_ctrl_pkg;
         vif.postsync_result.sp_valid = 1'b1;
         vif.postsync_result.sp_phase = 2'((win.count + w.chan.sp_phase) % 4);
         vif.postsync_result.cp_metric = aligned ? 24'd4000 : 24'd100;
-        vif.postsync_result.cpe[0] = 16'sd3000;
-        vif.postsync_result.cpe[1] = 16'sd5000;
-        vif.postsync_result.slope = 16'sd2000;
+        if (!aligned) w.bad_counts[win.count] = 1;
         // A slope across a change of offset or a restart is not valid
         vif.postsync_result.slope_valid = !win.restart && !(vif.postsync_result.int_valid
                                                             && residual != win.int_offset);
+        // The slope carries the clock offset up to the first valid slope of the
+        // fill, which takes the preload, then only noise; the CPE is small once
+        // aligned
+        if (win.restart) fill_count = win.count;
+        vif.postsync_result.slope = (fill_count >= 0 && win.count > fill_count + 1) ? 16'sd200
+                                                                                : 16'sd2000;
+        vif.postsync_result.cpe[0] = aligned ? 16'sd300 : 16'sd3000;
+        vif.postsync_result.cpe[1] = aligned ? 16'sd500 : 16'sd5000;
         prev_int_search = win.int_search;
         prev_count = win.count;
         if (aligned) begin
@@ -380,6 +426,9 @@ package tb_ctrl_pkg;
       w.windows.delete();
       w.states.delete();
       w.state_cycles.delete();
+      w.delivered.delete();
+      w.delivered_cycles.delete();
+      w.bad_counts.delete();
     endtask
 
     function automatic longint symbol_cycles();
@@ -430,8 +479,8 @@ package tb_ctrl_pkg;
       while (!vif.resamp_rate_load) @(negedge vif.clk);
       #1;
       // A positive slope lowers the rate word
-      check(vif.resamp_rate == 32'h8000_0000 - (32'd2000 << 16 >> fft_log2(MODE_2K)),
-            $sformatf("rate preload %08h", vif.resamp_rate));
+      check(vif.resamp_rate == 32'h8000_0000 - (32'd2000 << 16 >> fft_log2(MODE_2K)), $sformatf(
+            "rate preload %08h", vif.resamp_rate));
       wait_locked(16 * symbol_cycles(), waited);
       check(waited >= 0, "locked");
       check(vif.status.state == SEQ_TRACK, "tracking once locked");
@@ -450,7 +499,9 @@ package tb_ctrl_pkg;
         win = w.windows[first_restart];
         check(win.int_offset == 0 && win.residual == 0, $sformatf(
               "NCO holds the integer offset before the restart window (shift %0d, residual %0d)",
-              win.int_offset, win.residual));
+              win.int_offset,
+              win.residual
+              ));
         check(win.sp_phase == (win.count + w.chan.sp_phase) % 4, "restart window pilot phase");
         check(win.deliver && !win.transient, "restart window delivered and stored");
         for (int i = 0; i < first_restart; i++) begin
@@ -479,13 +530,33 @@ package tb_ctrl_pkg;
         check(transients == 0, $sformatf("%0d windows flagged at the handover", transients));
       end
       check(vif.status.locked && vif.status.state == SEQ_TRACK, "still locked after the handover");
-      check(vif.status.freq == NCO_W'((longint'(vif.nco_freq) + longint'(vif.afc_word)
+      check(
+          vif.status.freq == NCO_W'((longint'(vif.nco_freq) + longint'(vif.afc_word)
                                       + (longint'(vif.derot_freq) >>> 1))),
-            "FREQ sums NCO, tuner and half the derotator");
+          "FREQ sums NCO, tuner and half the derotator");
       check(vif.status.acq_symbols > 4 && vif.status.acq_symbols < 20, $sformatf(
             "acquisition took %0d symbols", vif.status.acq_symbols));
       // Timing loop kept the rate loaded
       check(vif.resamp_rate != 32'h8000_0000, "rate preloaded from the slope");
+      // Delivery: verdicts only while locked, from the fill on, within 14 symbols
+      wait_cycles(3 * symbol_cycles());
+      check(w.open_while_unlocked == 0, $sformatf(
+            "verdicts open while unlocked in %0d cycles", w.open_while_unlocked));
+      check(w.delivered.size() > 0, "symbols delivered after lock");
+      if (w.delivered.size() > 0 && first_restart >= 0) begin
+        check(w.delivered[0] >= w.windows[first_restart].count, $sformatf(
+              "first delivered symbol %0d from the fill on (%0d)",
+              w.delivered[0],
+              w.windows[first_restart].count
+              ));
+        check(real'(w.delivered_cycles[0] - enabled_at) / real'(symbol_cycles()) <= 14.0, $sformatf(
+              "first symbol delivered %.2f symbols after enable",
+              real'(w.delivered_cycles[0] - enabled_at) / real'(symbol_cycles())
+              ));
+        $display("acquisition: first symbol %0d delivered %.2f symbols after enable",
+                 w.delivered[0],
+                 real'(w.delivered_cycles[0] - enabled_at) / real'(symbol_cycles()));
+      end
     endtask
 
     task automatic test_search_timeout();
@@ -574,6 +645,18 @@ package tb_ctrl_pkg;
       check(w.cycle - lost_at <= (vif.cfg.loss_symbols + 2) * symbol_cycles(), $sformatf(
             "loss after %0d cycles", w.cycle - lost_at));
       wait_cycles(2 * symbol_cycles());
+      // No symbol judged bad, or interpolated from one, leaves
+      foreach (w.delivered[i]) begin
+        for (int k = 0; k <= 3; k++) begin
+          check(!w.bad_counts.exists(w.delivered[i] + k), $sformatf(
+                "symbol %0d delivered although symbol %0d was judged bad",
+                w.delivered[i],
+                w.delivered[i] + k
+                ));
+        end
+      end
+      check(w.delivered.size() > 0, "symbols delivered before the loss");
+      check(w.open_while_unlocked == 0, "verdicts closed while unlocked");
       // Signal returns in the other mode with blind search
       w.chan.mode = MODE_8K;
       w.chan.guard = GUARD_1_8;
@@ -723,6 +806,7 @@ package tb_ctrl_pkg;
       vif.enable = 1'b1;
       wait_state(SEQ_SETTLE, 40 * symbol_cycles(), waited);
       check(waited >= 0, "tuner handover enters SETTLE");
+      check(!vif.status.locked, "tuner handover before lock");
       settle_start = w.cycle;
       step = int'(vif.afc_word);
       wait_cycles(20);
@@ -730,13 +814,12 @@ package tb_ctrl_pkg;
       check(longint'(step) / nco_per_carrier(MODE_2K) == 64, $sformatf(
             "tuner word step %0d holds 64 carriers", step));
       check(vif.nco_freq == '0, "NCO cleared after the tuner handover");
-      wait_state(SEQ_FFT_START, 4 * 4096 + 100, waited);
+      wait_state(SEQ_FILL, 4 * 4096 + 100, waited);
       check(waited >= 0 && w.cycle - settle_start >= 4 * 1024, $sformatf(
-            "settled for %0d cycles", w.cycle - settle_start));
-      wait_state(SEQ_TRACK, 8 * symbol_cycles(), waited);
-      check(waited >= 0, "back in TRACK after the re-measure");
-      check(vif.status.locked, "lock held through the tuner step");
-      wait_cycles(3 * symbol_cycles());
+            "settled for %0d cycles before the fill", w.cycle - settle_start));
+      wait_locked(8 * symbol_cycles(), waited);
+      check(waited >= 0, "locked after the tuner settled");
+      wait_cycles(6 * symbol_cycles());
       // No window framed between the step and the restart is delivered
       first_after = -1;
       foreach (w.windows[i]) begin
@@ -753,6 +836,13 @@ package tb_ctrl_pkg;
         end
       end
       check(w.residual_offset() == 0, "tuner carries the offset");
+      check(w.delivered.size() > 0, "symbols delivered after the tuner settled");
+      if (first_after > 0) begin
+        foreach (w.delivered[i]) begin
+          check(w.delivered[i] >= w.windows[first_after].count, $sformatf(
+                "symbol %0d delivered before the fill after the tuner step", w.delivered[i]));
+        end
+      end
       vif.cfg = default_cfg();
       w.chan.int_offset = 37;
     endtask
@@ -769,13 +859,13 @@ package tb_ctrl_pkg;
       wait_locked(40 * symbol_cycles(), waited);
       check(waited >= 0, "locked before the moves");
       wait_cycles(3 * symbol_cycles());
-      total = 0;
-      moves = 0;
+      total  = 0;
+      moves  = 0;
       target = 40;
       // One chest result per symbol with an absolute target
       for (int n = 0; n < 32; n++) begin
         @(negedge vif.clk);
-        vif.chest_result.valid = 1'b1;
+        vif.chest_result.valid  = 1'b1;
         vif.chest_result.target = WIN_OFS_W'(target);
         @(negedge vif.clk);
         vif.chest_result.valid = 1'b0;
@@ -881,6 +971,7 @@ module tb_ctrl;
       .resamp_rate_load(vif.resamp_rate_load),
       .derot_freq      (vif.derot_freq),
       .afc_word        (vif.afc_word),
+      .deliver_ok      (vif.deliver_ok),
       .tps_pop         (vif.tps_pop),
       .tps_word        (vif.tps_word),
       .status          (vif.status)
