@@ -249,6 +249,8 @@ its tag, but it leaves on the soft-bit ports only if all of these hold:
 * none of the three symbols before it was judged bad, and none of the three
   after it was judged bad before its last cell reached the deinterleaver,
   because chest interpolates its pilots from those symbols;
+* the window placement has not found its window outside the span free of
+  intersymbol interference (see "Window placement");
 * ``STATUS.LOCKED`` is set when its first and its last cell reach the
   deinterleaver.
 

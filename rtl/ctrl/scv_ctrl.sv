@@ -617,6 +617,8 @@ module scv_ctrl
       .judge_good  (lock_good),
       .judge_jumped(postsync_result.jumped),
       .settled     (loops_settled),
+      .veto        (1'b0),
+      .veto_index  ('0),
       .locked      (locked_q),
       .first       (deliver_first),
       .first_count (deliver_first_count),

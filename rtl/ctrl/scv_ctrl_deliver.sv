@@ -8,7 +8,8 @@
 // LOOK_AHEAD symbols on either side, so a bad symbol also withdraws the
 // verdicts of the symbols before it and refuses the ones after it. A symbol
 // whose mean CPE jumped refuses only itself, because postsync keeps its pilots
-// out of the store.
+// out of the store. The window placement vetoes symbols whose window it finds
+// outside the span free of intersymbol interference.
 module scv_ctrl_deliver
   import scv_pkg::*;
 #(
@@ -30,6 +31,8 @@ module scv_ctrl_deliver
     input logic                 judge_good,
     input logic                 judge_jumped,
     input logic                 settled,
+    input logic                 veto,
+    input logic [VERDICT_W-1:0] veto_index,
     input logic                 locked,
 
     output logic                    first,
@@ -41,6 +44,7 @@ module scv_ctrl_deliver
   localparam int unsigned SPAN_W = $clog2(LOOK_AHEAD + 1);
 
   logic [NUM_VERDICTS-1:0] verdict_q;
+  logic [NUM_VERDICTS-1:0] veto_q;
   logic                    pending_q;
   logic [      WAIT_W-1:0] wait_q;
   logic [   SYM_CNT_W-1:0] pending_count_q;
@@ -63,6 +67,7 @@ module scv_ctrl_deliver
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       verdict_q        <= '0;
+      veto_q           <= '0;
       pending_q        <= 1'b0;
       wait_q           <= '0;
       pending_count_q  <= '0;
@@ -91,6 +96,10 @@ module scv_ctrl_deliver
       // Map
       if (frame) begin
         verdict_q[frame_index] <= 1'b0;
+        veto_q[frame_index]    <= 1'b0;
+      end
+      if (veto) begin
+        veto_q[veto_index] <= 1'b1;
       end
       if (write && bad) begin
         after_bad_q <= SPAN_W'(LOOK_AHEAD);
@@ -122,7 +131,7 @@ module scv_ctrl_deliver
   end
 
   assign first = any_good_q && locked && !released_q && !clear;
-  assign deliver_ok = locked ? verdict_q : '0;
+  assign deliver_ok = locked ? (verdict_q & ~veto_q) : '0;
 
 `ifndef SYNTHESIS
   // Assertions
