@@ -445,8 +445,8 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
 
 ``STATUS[3:0]`` reads the sequencer state: 0 idle, 1 AGC settling, 2 search,
 3 coarse frequency, 4 FFT start and integer search, 5 integer offset taken, 6
-pilot-store fill, 7 tracking, 8 tuner settling, 9 retry. ``LOCKED`` is set only
-in tracking and through the tuner re-measure that follows a lock.
+pilot-store fill, 7 tracking, 8 tuner settling (after 4 and before 5 with
+``AFC_TUNER``), 9 retry. ``LOCKED`` is set only in tracking.
 
 Statistics (``stat``) are 32-bit saturating counters, cleared by any write. An
 event in the cycle of the clearing write leaves the counter at 1. An access to an
@@ -884,10 +884,9 @@ symbol yields a bit only while the receiver tracks. Exactly these symbols yield
 no bit:
 
 * every symbol framed before the first symbol of an acquisition that is framed
-  for delivery (the first after enable, a gap, a loss of lock, a
-  re-synchronization, which includes a committed mode change, or the re-measure
-  after a tuner AFC step), and that first symbol itself, because the pilot store
-  starts afresh with it;
+  for delivery (the first after enable, a gap, a loss of lock or a
+  re-synchronization, which includes a committed mode change), and that first
+  symbol itself, because the pilot store starts afresh with it;
 * a symbol whose predecessor n - 1 was dropped at the framer (``OVERRUNS``, or
   the symbol being collected when a gap came);
 * a symbol whose TPS cells reach the pilot pass after the receiver has left
@@ -902,9 +901,9 @@ shows as a gap in the counts.
 The symbol count runs on across acquisitions, but no windows are framed during
 search, so the relation between count and transmitted symbol changes with each
 acquisition. ``TPS_FIFO.START`` marks the first entry after the pilot store
-started afresh (a new acquisition, or the re-measure after a tuner AFC step).
-That entry and every later one, up to the next marked entry, belong to the same
-acquisition. For example, after an ADC reset the FIFO may read counts 6, 7 and
+started afresh, that is the first entry of each acquisition. That entry and
+every later one, up to the next marked entry, belong to the same acquisition.
+For example, after an ADC reset the FIFO may read counts 6, 7 and
 8 (symbols framed before the gap), then 14 with ``START`` set, 15, 16 and so
 on, where 13 was the first symbol framed for delivery after the gap.
 
