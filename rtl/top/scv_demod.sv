@@ -410,8 +410,6 @@ module scv_demod
   );
 
   // Deinterleaving and output buffer
-  assign deliver_ok = '1;
-
   scv_deint #(
       .softcell_t(scv_softcell_t),
       .tbl_req_t (scv_tbl_req_t),
@@ -477,6 +475,7 @@ module scv_demod
       .afc_word        (afc_word),
       .tps_pop         (tps_pop),
       .tps_word        (tps_word),
+      .deliver_ok      (deliver_ok),
       .status          (ctrl_status)
   );
 
