@@ -478,7 +478,8 @@ Shadow configuration, with the active copy at offset + 0x80 (read-only):
      - ``CFG_FRONT``
      - 0x00064020
      - [0] ``IQ_ENABLE``, [1] ``BLANK_ENABLE``, [5:2] ``BLANK_FACTOR``, [6]
-       ``NOTCH_ENABLE``, [15:8] ``AGC_TARGET``, [19:16] ``AGC_SHIFT``
+       ``NOTCH_ENABLE``, [15:8] ``AGC_TARGET``, [19:16] ``AGC_SHIFT``, [22:20]
+       ``DC_TRIM``
    * - 0x10C
      - ``CFG_CELLS``
      - 0x17A005E8

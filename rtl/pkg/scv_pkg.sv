@@ -121,6 +121,7 @@ package scv_pkg;
     logic                 notch_enable;
     logic [7:0]           agc_target;
     logic [3:0]           agc_shift;
+    logic [2:0]           dc_trim;
     logic [CARRIER_W-1:0] data_cells_2k;
     logic [CARRIER_W-1:0] data_cells_8k;
     logic                 fi_auto;

@@ -134,6 +134,7 @@ package scv_regs_pkg;
         w[6]     = c.notch_enable;
         w[15:8]  = c.agc_target;
         w[19:16] = c.agc_shift;
+        w[22:20] = c.dc_trim;
       end
       CFG_CELLS: begin
         w[12:0]  = 13'(c.data_cells_2k);
@@ -193,6 +194,7 @@ package scv_regs_pkg;
         n.notch_enable = w[6];
         n.agc_target   = w[15:8];
         n.agc_shift    = w[19:16];
+        n.dc_trim      = w[22:20];
       end
       CFG_CELLS: begin
         n.data_cells_2k = CARRIER_W'(w[12:0]);

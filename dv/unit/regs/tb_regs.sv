@@ -387,6 +387,10 @@ package tb_regs_pkg;
       expect_read(18'h104, 32'h1F, "CFG_DEMAP readback");
       expect_write(18'h104, 32'h12, 0, "CFG_DEMAP restore");
       expect_write(18'h11C, 32'h8484, 0, "CFG_LOOPS restore");
+      // CFG_FRONT: DC_TRIM in [22:20], nothing above it
+      expect_write(18'h108, 32'hFFF6_4020, 0, "CFG_FRONT write");
+      expect_read(18'h108, 32'h0076_4020, "CFG_FRONT readback");
+      expect_write(18'h108, 32'h0006_4020, 0, "CFG_FRONT restore");
     endtask
 
     task automatic test_strobes();
