@@ -6,4 +6,5 @@ rtl/ctrl/scv_ctrl_watch.sv
 rtl/ctrl/scv_ctrl_lock.sv
 rtl/ctrl/scv_ctrl_acq_count.sv
 rtl/ctrl/scv_ctrl_deliver.sv
+rtl/ctrl/scv_ctrl_seq.sv
 rtl/ctrl/scv_ctrl.sv

@@ -1,0 +1,561 @@
+// Acquisition and tracking sequencer
+//
+// We walk from AGC settling through guard search, coarse frequency, the first
+// FFT windows and the integer-offset search to tracking, drive the framer
+// command and issue the loop-filter requests. Every waiting state has its own
+// timeout, and an excursion watchdog returns the sequencer to SEARCH when
+// acquisition outlasts four 8K symbols at guard 1/4, so the bound holds from
+// any state.
+module scv_ctrl_seq
+  import scv_pkg::*;
+#(
+    parameter int unsigned TIMER_W = 28
+) (
+    input logic clk,
+    // rst_n also feeds the assertions' disable iff, which is not a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the fields that matter to acquisition are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input scv_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic enable,
+    input logic sample_gap,
+    input logic starving,
+    input logic resync_change,
+    input logic [TIMER_W-1:0] state_limit,
+    input logic [TIMER_W-1:0] excursion_limit,
+
+    output scv_presync_cmd_t presync_cmd,
+    input logic presync_valid,
+    // Timing comes from chest and postsync, so the metric is unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input scv_presync_result_t presync_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic presync_match,
+
+    output scv_framer_cmd_t framer_cmd,
+    input logic boundary,
+    // Only a few result fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input scv_postsync_result_t postsync_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic snapshot,
+    output logic int_search,
+    output logic chest_flush,
+
+    // Lock detector
+    input logic lock_measure,
+    input logic lock_ready,
+    input logic lock_loss,
+
+    // Sequencer state and events
+    output scv_seq_state_e state,
+    output scv_mode_e mode,
+    output scv_guard_e guard,
+    output logic locked,
+    output logic [1:0] attempt,
+    output logic [1:0] attempts,
+    output logic [15:0] relocks,
+    output logic signed [INT_OFS_W-1:0] int_offset,
+    output logic search_go,
+    output logic retry_go,
+    output logic acq_start,
+
+    // Loop requests, registered pulses
+    output logic clear_all,
+    output logic clear_acq,
+    output logic coarse_req,
+    output logic signed [PHASE_W-1:0] coarse_frac,
+    output logic freq_req,
+    output logic signed [PHASE_W-1:0] freq_frac,
+    output logic track_req,
+    output logic signed [PHASE_W-1:0] track_cpe,
+    output logic time_req,
+    output logic time_tracking,
+    output logic signed [PHASE_W-1:0] time_slope,
+    output logic preload_req,
+    output logic signed [PHASE_W-1:0] preload_slope,
+    output logic handover_req,
+    output logic handover_tuner,
+    output logic handover_full,
+    output logic signed [INT_OFS_W-1:0] handover_int
+);
+
+  // Smallest slope worth a rate preload, about 30 ppm in 2K and 7 ppm in 8K.
+  // Noise alone gives a few hundred LSB at 15 dB, and the loop pulls in less.
+  localparam int PRELOAD_MIN = 1024;
+
+  function automatic int unsigned period_samples(scv_mode_e format_mode, scv_guard_e format_guard);
+    return (1 << fft_log2(format_mode)) + guard_len(format_mode, format_guard);
+  endfunction
+
+  // State
+  logic [TIMER_W-1:0] timer_q;
+  logic [TIMER_W-1:0] excursion_q;
+  logic               enable_q;
+  logic               boundary_q;
+
+  logic               run_q;
+  logic [  RSI_W-1:0] start_q;
+  logic [        1:0] sp_offset_q;
+  logic               restart_q;
+  logic               deliver_q;
+  logic               hold_out_q;
+  logic               preload_due_q;
+  logic               presync_skip_q;
+  logic               locked_q;
+  logic               lost_before_q;
+
+  logic               handover_due_q;
+  logic               handover_wait_q;
+  logic               handover_armed_q;
+  logic               tuner_done_q;
+  logic               flush_q;
+
+  // Events
+  logic               timeout;
+  logic               excursion_over;
+  logic               acquiring;
+  logic               presync_found;
+  logic               result_valid;
+
+  assign timeout = (timer_q >= state_limit);
+  assign excursion_over = (excursion_q >= excursion_limit);
+  assign snapshot = boundary_q && run_q;
+  assign acquiring = (state == SEQ_COARSE) || (state == SEQ_FFT_START)
+                   || (state == SEQ_INT_FREQ) || (state == SEQ_FILL)
+                   || (state == SEQ_RETRY);
+  assign presync_found = presync_valid && presync_result.found;
+  assign presync_match = presync_found && (presync_result.mode == mode)
+                       && (presync_result.guard == guard);
+  assign result_valid = postsync_result.valid;
+
+  // Slope magnitude against the preload threshold
+  logic slope_large;
+  assign slope_large = (postsync_result.slope >= $signed(
+      PHASE_W'(PRELOAD_MIN)
+  )) || (postsync_result.slope <= -$signed(
+      PHASE_W'(PRELOAD_MIN)
+  ));
+
+  // Decisions of the waiting states
+  logic int_found;
+  logic fill_done;
+  logic fail_fft;
+  logic fail_fill;
+  logic track_bad;
+  logic lock_now;
+
+  always_comb begin
+    int_found = (state == SEQ_FFT_START) && result_valid && postsync_result.int_valid
+              && postsync_result.sp_valid;
+    fill_done = (state == SEQ_FILL) && snapshot && restart_q;
+    fail_fft = (state == SEQ_FFT_START) && (timeout || excursion_over) && !int_found;
+    fail_fill = (state == SEQ_FILL) && (timeout || excursion_over) && !fill_done;
+    track_bad = lock_loss;
+    lock_now = lock_ready && handover_due_q;
+    retry_go  = (fail_fft || fail_fill || (track_bad && !locked_q)) && attempt == '0
+              && !excursion_over;
+    search_go = enable && state != SEQ_IDLE && state != SEQ_AGC
+              && (starving || sample_gap || (resync_change && state != SEQ_SEARCH)
+                  || ((fail_fft || fail_fill || track_bad) && !retry_go)
+                  || (state == SEQ_RETRY && excursion_over));
+  end
+
+  // Acquisition time restarts on enable and after a loss of lock
+  assign acq_start = (state == SEQ_IDLE && enable)
+                   || (search_go && (locked_q || starving || sample_gap || resync_change));
+
+  // Sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state            <= SEQ_IDLE;
+      timer_q          <= '0;
+      excursion_q      <= '0;
+      enable_q         <= 1'b0;
+      boundary_q       <= 1'b0;
+      mode             <= MODE_2K;
+      guard            <= GUARD_1_32;
+      run_q            <= 1'b0;
+      start_q          <= '0;
+      sp_offset_q      <= '0;
+      restart_q        <= 1'b0;
+      deliver_q        <= 1'b0;
+      hold_out_q       <= 1'b0;
+      int_offset       <= '0;
+      handover_int     <= '0;
+      preload_due_q    <= 1'b0;
+      attempt          <= '0;
+      attempts         <= '0;
+      presync_skip_q   <= 1'b0;
+      locked_q         <= 1'b0;
+      lost_before_q    <= 1'b0;
+      relocks          <= '0;
+      handover_due_q   <= 1'b0;
+      handover_wait_q  <= 1'b0;
+      handover_armed_q <= 1'b0;
+      handover_tuner   <= 1'b0;
+      handover_full    <= 1'b0;
+      tuner_done_q     <= 1'b0;
+      flush_q          <= 1'b0;
+      clear_all        <= 1'b0;
+      clear_acq        <= 1'b0;
+      coarse_req       <= 1'b0;
+      coarse_frac      <= '0;
+      freq_req         <= 1'b0;
+      freq_frac        <= '0;
+      track_req        <= 1'b0;
+      track_cpe        <= '0;
+      time_req         <= 1'b0;
+      time_tracking    <= 1'b0;
+      time_slope       <= '0;
+      preload_req      <= 1'b0;
+      preload_slope    <= '0;
+      handover_req     <= 1'b0;
+    end else begin
+      enable_q     <= enable;
+      boundary_q   <= boundary;
+      flush_q      <= 1'b0;
+      clear_all    <= 1'b0;
+      clear_acq    <= 1'b0;
+      coarse_req   <= 1'b0;
+      freq_req     <= 1'b0;
+      track_req    <= 1'b0;
+      time_req     <= 1'b0;
+      preload_req  <= 1'b0;
+      handover_req <= 1'b0;
+
+      // Timers
+      timer_q      <= (&timer_q) ? timer_q : timer_q + 1'b1;
+      if (acquiring) begin
+        excursion_q <= (&excursion_q) ? excursion_q : excursion_q + 1'b1;
+      end else if (state != SEQ_SETTLE) begin
+        excursion_q <= '0;
+      end
+
+      // The restart flag applies to exactly one window
+      if (snapshot) begin
+        restart_q <= 1'b0;
+      end
+
+      // Acquisition frequency loop on the guard correlation
+      if (presync_match && !locked_q && (acquiring || state == SEQ_TRACK)) begin
+        if (presync_skip_q) begin
+          presync_skip_q <= 1'b0;
+        end else begin
+          freq_req  <= 1'b1;
+          freq_frac <= presync_result.frac_freq;
+        end
+      end
+
+      // Rate preload deferred from the integer search, taken from the first
+      // valid slope of the fill. Windows framed before it may straddle the
+      // integer step or the tuner step.
+      if (preload_due_q && lock_measure && postsync_result.slope_valid) begin
+        preload_due_q <= 1'b0;
+        preload_req   <= slope_large;
+        preload_slope <= postsync_result.slope;
+      end
+
+      // Loop updates from each judged symbol
+      // A slope across the integer step or the preload is not a timing error
+      if (lock_measure) begin
+        time_req      <= postsync_result.slope_valid && !preload_due_q;
+        time_tracking <= locked_q;
+        time_slope    <= postsync_result.slope;
+        // Frequency tracking on the mean CPE of the branches
+        if (locked_q && !handover_wait_q && !handover_armed_q) begin
+          track_req <= 1'b1;
+          track_cpe <= PHASE_W'((32'(signed'(postsync_result.cpe[0]))
+                                   + 32'(signed'(postsync_result.cpe[NUM_BRANCHES-1]))) >>> 1);
+        end
+      end
+
+      // Handover at a window boundary after lock
+      // The integer offset is already in the NCO or the tuner, so the handover
+      // only moves the integrator into the base word and no window sees a step.
+      if (handover_wait_q && snapshot) begin
+        handover_wait_q  <= 1'b0;
+        handover_armed_q <= 1'b1;
+      end else if (handover_armed_q && boundary && run_q) begin
+        handover_armed_q <= 1'b0;
+        handover_req <= 1'b1;
+      end
+
+      // State transitions
+      case (state)
+        SEQ_IDLE: begin
+          if (enable) begin
+            state   <= SEQ_AGC;
+            timer_q <= '0;
+          end
+        end
+
+        SEQ_AGC: begin
+          if (timeout) begin
+            state <= SEQ_SEARCH;
+            timer_q <= '0;
+            mode <= cfg.mode;
+            guard <= cfg.guard;
+          end
+        end
+
+        SEQ_SEARCH: begin
+          if (resync_change) begin
+            state   <= SEQ_AGC;
+            timer_q <= '0;
+          end else if (presync_found) begin
+            state <= SEQ_COARSE;
+            timer_q <= '0;
+            mode <= presync_result.mode;
+            guard <= presync_result.guard;
+            // Presync confirms a peak about half a period after it, so the
+            // next window start has passed and we take the one after. The
+            // plateau edge rather than the peak keeps the first window ahead
+            // of a later path.
+            start_q <= presync_result.plateau_edge + (RSI_W'(period_samples(
+                presync_result.mode, presync_result.guard
+            )) << 1);
+            coarse_req <= 1'b1;
+            coarse_frac <= presync_result.frac_freq;
+            presync_skip_q <= 1'b1;
+          end else if (timeout) begin
+            state   <= SEQ_AGC;
+            timer_q <= '0;
+            attempt <= (attempt == 2'd3) ? attempt : attempt + 1'b1;
+          end
+        end
+
+        SEQ_COARSE: begin
+          state       <= SEQ_FFT_START;
+          timer_q     <= '0;
+          run_q       <= 1'b1;
+          sp_offset_q <= '0;
+          restart_q   <= 1'b0;
+          deliver_q   <= 1'b0;
+          hold_out_q  <= 1'b1;
+        end
+
+        SEQ_FFT_START: begin
+          if (int_found) begin
+            state <= SEQ_INT_FREQ;
+            timer_q <= '0;
+            int_offset <= postsync_result.int_offset;
+            // The integer offset goes into the NCO at once. Its step lands in
+            // the window being collected, which is held out anyway, so the
+            // pilot-store fill starts on clean samples. With tuner AFC the
+            // whole correction moves into afc_word instead, and the fill waits
+            // until the tuner has settled.
+            if (cfg.afc_tuner && !tuner_done_q) begin
+              state          <= SEQ_SETTLE;
+              handover_req   <= 1'b1;
+              handover_full  <= 1'b1;
+              handover_tuner <= 1'b1;
+              handover_int   <= postsync_result.int_offset;
+              tuner_done_q   <= 1'b1;
+            end else if (postsync_result.int_offset != '0) begin
+              handover_req   <= 1'b1;
+              handover_full  <= 1'b0;
+              handover_tuner <= 1'b0;
+              handover_int   <= postsync_result.int_offset;
+            end
+            sp_offset_q   <= postsync_result.sp_phase - postsync_result.count[1:0];
+            // A slope across a change of offset is not valid, so the preload
+            // then waits for the first symbol pair read at the new offset
+            preload_req   <= !locked_q && postsync_result.slope_valid && slope_large;
+            preload_due_q <= !locked_q && !postsync_result.slope_valid;
+            preload_slope <= postsync_result.slope;
+          end
+        end
+
+        SEQ_INT_FREQ: begin
+          state          <= SEQ_FILL;
+          timer_q        <= '0;
+          restart_q      <= 1'b1;
+          deliver_q      <= 1'b1;
+          hold_out_q     <= 1'b0;
+          handover_due_q <= 1'b1;
+        end
+
+        SEQ_FILL: begin
+          if (fill_done) begin
+            state   <= SEQ_TRACK;
+            timer_q <= '0;
+          end
+        end
+
+        SEQ_TRACK: begin
+          if (lock_now) begin
+            handover_int    <= '0;
+            handover_due_q  <= 1'b0;
+            handover_wait_q <= 1'b1;
+            handover_tuner  <= 1'b0;
+            handover_full   <= !locked_q;
+            if (!locked_q) begin
+              locked_q <= 1'b1;
+              attempt  <= '0;
+              attempts <= attempt;
+              if (lost_before_q) begin
+                relocks <= relocks + 1'b1;
+              end
+            end
+          end
+        end
+
+        // The tuner took the whole integer offset, so the fill starts at once
+        SEQ_SETTLE: begin
+          if (timeout) begin
+            state   <= SEQ_INT_FREQ;
+            timer_q <= '0;
+          end
+        end
+
+        SEQ_RETRY: begin
+          if (timeout) begin
+            state   <= SEQ_FFT_START;
+            timer_q <= '0;
+          end
+        end
+
+        default: begin
+          state   <= SEQ_IDLE;
+          timer_q <= '0;
+        end
+      endcase
+
+      // Widened retry of the integer search with the framer still running
+      if (retry_go) begin
+        state            <= SEQ_RETRY;
+        timer_q          <= '0;
+        attempt          <= attempt + 1'b1;
+        restart_q        <= 1'b0;
+        deliver_q        <= 1'b0;
+        hold_out_q       <= 1'b1;
+        handover_due_q   <= 1'b0;
+        handover_wait_q  <= 1'b0;
+        handover_armed_q <= 1'b0;
+        flush_q          <= 1'b1;
+      end
+
+      // Back to search: loss, starvation, gap, resync, failed acquisition, watchdog
+      if (search_go) begin
+        state            <= SEQ_SEARCH;
+        timer_q          <= '0;
+        mode             <= cfg.mode;
+        guard            <= cfg.guard;
+        run_q            <= 1'b0;
+        sp_offset_q      <= '0;
+        restart_q        <= 1'b0;
+        deliver_q        <= 1'b0;
+        hold_out_q       <= 1'b0;
+        handover_due_q   <= 1'b0;
+        handover_wait_q  <= 1'b0;
+        handover_armed_q <= 1'b0;
+        tuner_done_q     <= 1'b0;
+        flush_q          <= 1'b1;
+        clear_acq        <= 1'b1;
+        freq_req         <= 1'b0;
+        time_req         <= 1'b0;
+        track_req        <= 1'b0;
+        preload_req      <= 1'b0;
+        preload_due_q    <= 1'b0;
+        coarse_req       <= 1'b0;
+        handover_req     <= 1'b0;
+        if (locked_q) begin
+          locked_q      <= 1'b0;
+          lost_before_q <= 1'b1;
+        end
+        if (resync_change || starving || sample_gap || locked_q) begin
+          attempt <= '0;
+        end else begin
+          attempt <= (attempt == 2'd3) ? attempt : attempt + 1'b1;
+        end
+      end
+
+      // Disable
+      if (!enable) begin
+        state            <= SEQ_IDLE;
+        timer_q          <= '0;
+        run_q            <= 1'b0;
+        sp_offset_q      <= '0;
+        restart_q        <= 1'b0;
+        deliver_q        <= 1'b0;
+        hold_out_q       <= 1'b0;
+        locked_q         <= 1'b0;
+        lost_before_q    <= 1'b0;
+        attempt          <= '0;
+        handover_due_q   <= 1'b0;
+        handover_wait_q  <= 1'b0;
+        handover_armed_q <= 1'b0;
+        tuner_done_q     <= 1'b0;
+        freq_req         <= 1'b0;
+        time_req         <= 1'b0;
+        track_req        <= 1'b0;
+        preload_req      <= 1'b0;
+        preload_due_q    <= 1'b0;
+        coarse_req       <= 1'b0;
+        handover_req     <= 1'b0;
+        if (enable_q) begin
+          flush_q   <= 1'b1;
+          clear_all <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    // The correlator fills its line while the AGC settles, because its sign
+    // bits do not see the gain steps. Search drops in the first AGC cycle, so
+    // every pass through AGC restarts it with the configured hypothesis.
+    presync_cmd.search         = (state == SEQ_SEARCH) || (state == SEQ_AGC && timer_q != '0);
+    presync_cmd.blind          = cfg.blind;
+    presync_cmd.mode           = cfg.mode;
+    presync_cmd.guard          = cfg.guard;
+    presync_cmd.wide           = (attempt != '0);
+
+    framer_cmd.run             = run_q;
+    framer_cmd.mode            = mode;
+    framer_cmd.guard           = guard;
+    framer_cmd.start           = start_q;
+    framer_cmd.int_offset      = '0;
+    framer_cmd.sp_offset       = sp_offset_q;
+    framer_cmd.flags           = '0;
+    framer_cmd.flags.restart   = restart_q;
+    framer_cmd.flags.deliver   = deliver_q;
+    framer_cmd.flags.transient = hold_out_q;
+  end
+
+  assign int_search = (state == SEQ_FFT_START);
+  assign locked = locked_q;
+  assign chest_flush = flush_q;
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(state) <= 32'(SEQ_RETRY));
+
+  a_idle_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> state == SEQ_IDLE && !run_q);
+
+  a_excursion_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) excursion_q <= excursion_limit + 1);
+
+  a_locked_in_track :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    locked_q |-> state inside {SEQ_TRACK, SEQ_SETTLE, SEQ_FFT_START, SEQ_INT_FREQ, SEQ_FILL});
+
+  a_search_stops_framer :
+  assert property (@(posedge clk) disable iff (!rst_n) state == SEQ_SEARCH |-> !run_q);
+
+  a_restart_one_window :
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot && restart_q |=> !restart_q);
+
+  a_deliver_after_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    framer_cmd.flags.deliver |-> run_q && state != SEQ_SEARCH);
+`endif
+
+endmodule
