@@ -487,8 +487,8 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
 
 ``STATUS[3:0]`` reads the sequencer state: 0 idle, 1 AGC settling, 2 search,
 3 coarse frequency, 4 FFT start and integer search, 5 integer offset taken, 6
-pilot-store fill, 7 tracking, 8 tuner settling, 9 retry. ``LOCKED`` is set only
-in tracking and through the tuner re-measure that follows a lock.
+pilot-store fill, 7 tracking, 8 tuner settling (after 4 and before 5 with
+``AFC_TUNER``), 9 retry. ``LOCKED`` is set only in tracking.
 
 Statistics (``stat``) are 32-bit saturating counters, cleared by any write. An
 event in the cycle of the clearing write leaves the counter at 1. An access to an
@@ -520,7 +520,8 @@ Shadow configuration, with the active copy at offset + 0x80 (read-only):
      - ``CFG_FRONT``
      - 0x00064020
      - [0] ``IQ_ENABLE``, [1] ``BLANK_ENABLE``, [5:2] ``BLANK_FACTOR``, [6]
-       ``NOTCH_ENABLE``, [15:8] ``AGC_TARGET``, [19:16] ``AGC_SHIFT``
+       ``NOTCH_ENABLE``, [15:8] ``AGC_TARGET``, [19:16] ``AGC_SHIFT``, [22:20]
+       ``DC_TRIM``
    * - 0x10C
      - ``CFG_CELLS``
      - 0x17A005E8
@@ -569,18 +570,19 @@ samples or a 2K spread of 99. ``SPREAD`` reads the spread in samples of the
 symbol's own mode.
 
 ``AGC_TARGET`` is the wanted RMS level of the ADC input in units of 8 LSB of a
-12-bit ADC word. ``BLANK_FACTOR`` sets the blanker threshold at
-``BLANK_FACTOR``/2 times the tracked envelope.
+12-bit ADC word. At zero IF the level is that of the complex sample I + jQ, so
+each component settles 3 dB below it. ``BLANK_FACTOR`` sets the blanker
+threshold at ``BLANK_FACTOR``/2 times the tracked envelope.
 
-The AGC measures the mean square of each component over blocks of 256 ADC
-samples and moves ``agc_word`` by the error to the target, shifted right by
-``AGC_SHIFT``. The word reads 2048 after a processing-domain reset, holds while
-the receiver is disabled and moves only at the end of a measured block. When a
-block clips with the word at 0 or 4095, ``STATUS`` shows the branch as AGC
-saturated until a block ends without that condition. The word then stays at its
-limit, ``CLIP0`` or ``CLIP1`` counts every clipped ADC word of an enabled
-receiver, and the samples keep flowing, so the receiver carries on with the
-clipped signal.
+The AGC measures the mean of I\ :sup:`2` + Q\ :sup:`2` (I\ :sup:`2` alone at
+low IF) over blocks of 256 ADC samples and moves ``agc_word`` by the error to
+the square of the target, shifted right by ``AGC_SHIFT``. The word reads 2048
+after a processing-domain reset, holds while the receiver is disabled and moves
+only at the end of a measured block. When a block clips with the word at 0 or
+4095, ``STATUS`` shows the branch as AGC saturated until a block ends without
+that condition. The word then stays at its limit, ``CLIP0`` or ``CLIP1`` counts
+every clipped ADC word of an enabled receiver, and the samples keep flowing, so
+the receiver carries on with the clipped signal.
 
 A sample whose L1 magnitude (abs(I) + abs(Q) at zero IF, abs(I) at low IF,
 after DC removal) is above the blanker threshold is set to zero and flagged
@@ -588,6 +590,15 @@ when ``BLANK_ENABLE`` is set. A sample exactly at the threshold is kept. The
 flag travels with the sample, the guard correlator ignores flagged samples, and
 the number of samples of an FFT window in which either branch was blanked
 enters the symbol's tag, saturating at 1023.
+
+The front removes a DC offset from each ADC component with a first-order loop
+whose gain starts at 2\ :sup:`-12` when the receiver is enabled and halves each
+time the number of samples since then doubles, from 2\ :sup:`13` samples on,
+down to 2\ :sup:`-17` from 2\ :sup:`17` samples on. The estimate is then close
+to a running mean of everything received, so it takes little of the centre
+carriers' own content. Note that at a frequency offset of exactly zero the
+centre carrier falls on 0 Hz of the ADC, and the mean of its scattered pilot
+(a third of a carrier's amplitude) is removed with the offset.
 
 With ``IQ_ENABLE`` at zero IF the front corrects a gain mismatch of up to
 +-1 dB and a phase error of up to +-5 degrees between the I and Q arms of
@@ -847,15 +858,34 @@ sit in one 24-bit word of a single-port RAM of 6817 words (``scv_ram_sp``, four
 and written back when its residual is known, and only the relative values of
 the states matter, because CSI is normalized per symbol.
 
-Data and TPS cells are measured on every branch. The reference d is +-1 by the
-sign of Re x for TPS cells, and for data cells the constellation point nearest
-to the equalized cell x on each axis (levels alpha + 2j of the symbol's
-constellation and alpha, as the demapper uses them). Pilot cells are not
-measured, because the channel estimate at a pilot is built from that pilot.
-They keep their state, and in a symbol that starts afresh they take the level
-last measured on the same branch (the data or TPS carrier just below them, or
-0 after a reset). With the grid scale k (the square root of the mean power, 1
-for TPS) and K = round(256 k), the residual per axis is
+Data and TPS cells are measured on every branch against one point d, the
+decision of a single branch c. Pilot cells are not measured, because the
+channel estimate at a pilot is built from that pilot. They keep their state,
+and in a symbol that starts afresh they take the level last measured on the
+same branch (the data or TPS carrier just below them, or 0 after a reset).
+
+The deciding branch is the one whose cell is the more reliable by the states
+the symbol is combined with. With p and f taken from P\ :sub:`b` =
+abs(H\ :sub:`b`)\ :sup:`2` as for levels below, the score of branch b is
+128 p + T(f) - N\ :sub:`b`, and c is branch 1 when its score is the higher one,
+otherwise branch 0. A branch with P\ :sub:`b` = 0 is taken only when the other
+has P = 0 as well. In a symbol that starts afresh there are no states yet, so
+every branch is measured against its own decision (c = b). Taking c from the
+states keeps a branch hit by an interferer from deciding for the clean one, so
+the clean branch's state stays at its noise, while the hit branch is measured
+against the clean decision and its state rises to the full interference. A
+branch measured against its own decision alone would see at most half a grid
+step of a strong interferer.
+
+The decision of branch c is the constellation point nearest to
+conj(H\ :sub:`c`) Y\ :sub:`c` / P\ :sub:`c` on each axis (levels alpha + 2j of
+the symbol's constellation with alpha as the demapper uses it), and +-1 by the
+sign of Re conj(H\ :sub:`c`) Y\ :sub:`c` for TPS cells. In integers, with z one
+axis of conj(H\ :sub:`c`) Y\ :sub:`c` and K below, the level is alpha + 2r,
+where r counts the j below the top ring for which abs(z) K >= 256 (alpha + 1 +
+2j) P\ :sub:`c`, and it takes the sign of z (positive for z = 0). With the grid
+scale k (the square root of the constellation's mean power, 1 for TPS) and
+K = round(256 k), the residual per axis is
 e = floor((Y K + 128) / 256) - (H a), where a is d on the unnormalized grid, and
 the measured level is l = 128 p + T(f) - round(128 log2 k\ :sup:`2`). Here p is
 the position of the leading one of P = e\ :sub:`re`\ :sup:`2` +
@@ -867,7 +897,7 @@ symbol, with S = ``CFG_CHEST.NOISE_SHIFT`` (S = 0 takes l). A symbol starts the
 states afresh (N = l) when its tag has the restart flag, and also after a reset
 or after a symbol that started afresh was cut short. Such a symbol is combined
 with weight 1 on every branch. Note that the first cell of a symbol is taken
-only after every state of the previous symbol has been written, about 30
+only after every state of the previous symbol has been written, about 22
 cycles.
 
 The weights are taken against a floor F common to both branches, because a
@@ -926,10 +956,9 @@ symbol yields a bit only while the receiver tracks. Exactly these symbols yield
 no bit:
 
 * every symbol framed before the first symbol of an acquisition that is framed
-  for delivery (the first after enable, a gap, a loss of lock, a
-  re-synchronization, which includes a committed mode change, or the re-measure
-  after a tuner AFC step), and that first symbol itself, because the pilot store
-  starts afresh with it;
+  for delivery (the first after enable, a gap, a loss of lock or a
+  re-synchronization, which includes a committed mode change), and that first
+  symbol itself, because the pilot store starts afresh with it;
 * a symbol whose predecessor n - 1 was dropped at the framer (``OVERRUNS``, or
   the symbol being collected when a gap came);
 * a symbol whose TPS cells reach the pilot pass after the receiver has left
@@ -944,9 +973,9 @@ shows as a gap in the counts.
 The symbol count runs on across acquisitions, but no windows are framed during
 search, so the relation between count and transmitted symbol changes with each
 acquisition. ``TPS_FIFO.START`` marks the first entry after the pilot store
-started afresh (a new acquisition, or the re-measure after a tuner AFC step).
-That entry and every later one, up to the next marked entry, belong to the same
-acquisition. For example, after an ADC reset the FIFO may read counts 6, 7 and
+started afresh, that is the first entry of each acquisition. That entry and
+every later one, up to the next marked entry, belong to the same acquisition.
+For example, after an ADC reset the FIFO may read counts 6, 7 and
 8 (symbols framed before the gap), then 14 with ``START`` set, 15, 16 and so
 on, where 13 was the first symbol framed for delivery after the gap.
 
