@@ -283,21 +283,19 @@ module scv_eq
   end
 
   // Weighted terms, branch 0 then branch 1
-  logic                                 weight_branch;
-  logic signed [     WNUM_W-1:0]        wnum_re_5;
-  logic signed [     WNUM_W-1:0]        wnum_im_5;
-  logic        [     WPOW_W-1:0]        wpow_5;
-  logic        [NOISE_INT_W-1:0]        shift_5;
+  logic                          weight_branch;
+  logic signed [     WNUM_W-1:0] wnum_re_5;
+  logic signed [     WNUM_W-1:0] wnum_im_5;
+  logic        [     WPOW_W-1:0] wpow_5;
+  logic        [NOISE_INT_W-1:0] shift_5;
 
   assign weight_branch = valid_q[5];
 
   always_ff @(posedge clk) begin
-    wnum_re_5 <= WNUM_W'(num_re_4[weight_branch])
-        * WNUM_W'($signed({1'b0, gain_4[weight_branch]}));
-    wnum_im_5 <= WNUM_W'(num_im_4[weight_branch])
-        * WNUM_W'($signed({1'b0, gain_4[weight_branch]}));
-    wpow_5    <= WPOW_W'(pow_4[weight_branch]) * WPOW_W'(gain_4[weight_branch]);
-    shift_5   <= shift_4[weight_branch];
+    wnum_re_5 <= WNUM_W'(num_re_4[weight_branch]) * WNUM_W'($signed({1'b0, gain_4[weight_branch]}));
+    wnum_im_5 <= WNUM_W'(num_im_4[weight_branch]) * WNUM_W'($signed({1'b0, gain_4[weight_branch]}));
+    wpow_5 <= WPOW_W'(pow_4[weight_branch]) * WPOW_W'(gain_4[weight_branch]);
+    shift_5 <= shift_4[weight_branch];
   end
 
   // Weight shifts

@@ -2,12 +2,11 @@
 //
 // The state of every carrier is the log2 of its residual power per branch, in
 // 1/128 steps, held in one single-port RAM word per carrier. The equalizer
-// reads a carrier's word when the cell enters and hands us the cell with its
-// per-branch products. We pick the branch whose |H|^2 / s is larger, decide
-// the sent point from that branch alone, measure |Y_b - H_b d|^2 on every
-// branch and move each state by 2^-noise_shift of the difference of the logs,
-// then write the word back. A symbol that starts afresh measures every branch
-// against its own decision.
+// reads the word when the cell enters and hands us the cell with its
+// per-branch products. The branch with the larger |H|^2 / s decides the sent
+// point (each branch its own in a symbol that starts afresh), and every
+// branch's state moves by 2^-noise_shift of the log difference to
+// |Y_b - H_b d|^2 before the word is written back.
 module scv_eq_noise
   import scv_pkg::*;
   import scv_eq_noise_pkg::*;
@@ -18,32 +17,32 @@ module scv_eq_noise
     parameter  int unsigned DEPTH   = CARRIERS_8K,
     localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  logic          [             3:0]                     noise_shift,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic          [             3:0]              noise_shift,
     // Lookup, one cycle after the cell is taken
-    input  logic                                                 lookup_valid,
-    input  logic          [   CARRIER_W-1:0]                     lookup_carrier,
-    output logic          [NUM_BRANCHES-1:0][       STATE_W-1:0] state,
+    input  logic                                          lookup_valid,
+    input  logic          [   CARRIER_W-1:0]              lookup_carrier,
+    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] state,
     // Cell capture, two cycles after the lookup
-    input  logic                                                 capture_valid,
-    input  scv_cell_val_t [NUM_BRANCHES-1:0]                     capture_y,
-    input  scv_chan_val_t [NUM_BRANCHES-1:0]                     capture_h,
+    input  logic                                          capture_valid,
+    input  scv_cell_val_t [NUM_BRANCHES-1:0]              capture_y,
+    input  scv_chan_val_t [NUM_BRANCHES-1:0]              capture_h,
     // conj(H) Y and |H|^2 of every branch
-    input  logic          [NUM_BRANCHES-1:0][         NUM_W-1:0] capture_num_re,
-    input  logic          [NUM_BRANCHES-1:0][         NUM_W-1:0] capture_num_im,
-    input  logic          [NUM_BRANCHES-1:0][         DEN_W-1:0] capture_pow,
+    input  logic          [NUM_BRANCHES-1:0][  NUM_W-1:0] capture_num_re,
+    input  logic          [NUM_BRANCHES-1:0][  NUM_W-1:0] capture_num_im,
+    input  logic          [NUM_BRANCHES-1:0][  DEN_W-1:0] capture_pow,
     // The tag is read for the constellation only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  scv_cell_hdr_t                                        capture_hdr,
+    input  scv_cell_hdr_t                                 capture_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                 capture_init,
-    output logic                                                 ready,
-    output logic                                                 busy,
-    output logic                                                 write_next,
+    input  logic                                          capture_init,
+    output logic                                          ready,
+    output logic                                          busy,
+    output logic                                          write_next,
     // Level below which states weigh 1, frozen at each symbol start
-    input  logic                                                 symbol_start,
-    output logic          [     STATE_W-1:0]                     floor_level
+    input  logic                                          symbol_start,
+    output logic          [     STATE_W-1:0]              floor_level
 );
 
   localparam int unsigned SCALE_W = 12;
@@ -77,19 +76,19 @@ module scv_eq_noise
   } grid_t;
 
   typedef struct packed {
-    scv_cell_val_t [NUM_BRANCHES-1:0]                 y;
-    scv_chan_val_t [NUM_BRANCHES-1:0]                 h;
-    logic [NUM_BRANCHES-1:0][NUM_W-1:0]               num_re;
-    logic [NUM_BRANCHES-1:0][NUM_W-1:0]               num_im;
-    logic [NUM_BRANCHES-1:0][DEN_W-1:0]               pow;
-    logic [NUM_BRANCHES-1:0][STATE_W-1:0]             state;
-    logic [ADDR_W-1:0]                                carrier;
-    scv_cell_type_e                                   kind;
-    scv_const_e                                       constel;
-    scv_alpha_e                                       alpha;
-    logic                                             init;
-    logic                                             first;
-    logic                                             last;
+    scv_cell_val_t [NUM_BRANCHES-1:0]     y;
+    scv_chan_val_t [NUM_BRANCHES-1:0]     h;
+    logic [NUM_BRANCHES-1:0][NUM_W-1:0]   num_re;
+    logic [NUM_BRANCHES-1:0][NUM_W-1:0]   num_im;
+    logic [NUM_BRANCHES-1:0][DEN_W-1:0]   pow;
+    logic [NUM_BRANCHES-1:0][STATE_W-1:0] state;
+    logic [ADDR_W-1:0]                    carrier;
+    scv_cell_type_e                       kind;
+    scv_const_e                           constel;
+    scv_alpha_e                           alpha;
+    logic                                 init;
+    logic                                 first;
+    logic                                 last;
   } cell_t;
 
   // What a branch item carries past its decision
@@ -164,8 +163,8 @@ module scv_eq_noise
   // Captured cell
   // Cells come at least two cycles apart, so each cell register below holds
   // its cell for two cycles, long enough for both branch items to read it.
-  cell_t      cell_1;
-  logic [3:1] valid_q;
+  cell_t       cell_1;
+  logic  [3:1] valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,17 +236,17 @@ module scv_eq_noise
   // Branch items
   // Branch 0 goes through the decision and residual stages in the cycle after
   // the pick and branch 1 in the next, on one set of multipliers.
-  logic                         second;
-  logic                         item_valid;
-  logic                         item_branch;
-  logic                         item_source;
-  logic signed    [  NUM_W-1:0] item_num_re;
-  logic signed    [  NUM_W-1:0] item_num_im;
-  logic           [  DEN_W-1:0] item_pow;
-  grid_t                        item_grid;
-  logic                         item_tps;
-  item_t                        item_in;
-  logic           [ALPHA_W-1:0] item_alpha;
+  logic                      second;
+  logic                      item_valid;
+  logic                      item_branch;
+  logic                      item_source;
+  logic signed [  NUM_W-1:0] item_num_re;
+  logic signed [  NUM_W-1:0] item_num_im;
+  logic        [  DEN_W-1:0] item_pow;
+  grid_t                     item_grid;
+  logic                      item_tps;
+  item_t                     item_in;
+  logic        [ALPHA_W-1:0] item_alpha;
 
   assign item_valid  = valid_q[3] || second;
   assign item_branch = second;
@@ -277,9 +276,9 @@ module scv_eq_noise
     end
   end
 
-  logic [ITEM_STAGES:1] item_valid_q;
-  logic [ITEM_STAGES:1] item_branch_q;
-  item_t                item_q       [1:ITEM_STAGES];
+  logic  [ITEM_STAGES:1] item_valid_q;
+  logic  [ITEM_STAGES:1] item_branch_q;
+  item_t                 item_q        [1:ITEM_STAGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,25 +297,25 @@ module scv_eq_noise
   end
 
   // Decision products: |conj(H) Y| K against |H|^2 (alpha + 1 + 2 j) 256
-  logic          [COMPARE_W-1:0]              scaled_re_1;
-  logic          [COMPARE_W-1:0]              scaled_im_1;
-  logic          [COMPARE_W-1:0]              bound_1     [RINGS];
-  logic                                       negative_re_1;
-  logic                                       negative_im_1;
-  logic                                       tps_1;
-  logic          [        1:0]                top_1;
-  logic          [ALPHA_W-1:0]                alpha_1;
-  scv_cell_val_t                              y_1;
-  scv_chan_val_t                              h_1;
-  logic          [  SCALE_W-1:0]              scale_1;
+  logic          [COMPARE_W-1:0] scaled_re_1;
+  logic          [COMPARE_W-1:0] scaled_im_1;
+  logic          [COMPARE_W-1:0] bound_1       [RINGS];
+  logic                          negative_re_1;
+  logic                          negative_im_1;
+  logic                          tps_1;
+  logic          [          1:0] top_1;
+  logic          [  ALPHA_W-1:0] alpha_1;
+  scv_cell_val_t                 y_1;
+  scv_chan_val_t                 h_1;
+  logic          [  SCALE_W-1:0] scale_1;
 
   always_ff @(posedge clk) begin
     logic [NUM_W-1:0] magnitude_re;
     logic [NUM_W-1:0] magnitude_im;
     magnitude_re = (item_num_re < 0) ? NUM_W'(-item_num_re) : NUM_W'(item_num_re);
     magnitude_im = (item_num_im < 0) ? NUM_W'(-item_num_im) : NUM_W'(item_num_im);
-    scaled_re_1   <= COMPARE_W'(magnitude_re) * COMPARE_W'(item_grid.scale);
-    scaled_im_1   <= COMPARE_W'(magnitude_im) * COMPARE_W'(item_grid.scale);
+    scaled_re_1 <= COMPARE_W'(magnitude_re) * COMPARE_W'(item_grid.scale);
+    scaled_im_1 <= COMPARE_W'(magnitude_im) * COMPARE_W'(item_grid.scale);
     for (int j = 0; j < int'(RINGS); j++) begin
       bound_1[j] <= (COMPARE_W'(item_pow) * (COMPARE_W'(item_alpha) + COMPARE_W'(1 + 2 * j))) << 8;
     end
@@ -534,7 +533,7 @@ module scv_eq_noise
   logic        [     STATE_W-1:0]              new_9;
 
   assign branch_9 = item_branch_q[9];
-  assign delta_9  = (LEVEL_W + 1)'(level_9) - (LEVEL_W + 1)'({1'b0, item_q[9].old});
+  assign delta_9 = (LEVEL_W + 1)'(level_9) - (LEVEL_W + 1)'({1'b0, item_q[9].old});
   assign step_9   = (noise_shift == '0) ? delta_9 :
       (delta_9 + ((LEVEL_W + 1)'(1) <<< (noise_shift - STEP_W'(1)))) >>> noise_shift;
 
