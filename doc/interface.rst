@@ -262,9 +262,29 @@ to the guard as possible. With paths at 0 (0 dB) and 96 samples (-6 dB) and a
 64-sample guard, the window starts on the first path, so the echo reaches 32
 samples past the guard. For such a channel the equalized-cell MER must come
 within 0.3 dB of the model's MER computed for the
-block's own window positions, the same rule as for every other channel. Ctrl
-moves the window toward the target by at most 16 samples per step and lets
-four results pass between steps.
+block's own window positions, the same rule as for every other channel.
+
+The target is given in the frame set at acquisition. Postsync's ramp cancels
+every window move that ctrl has committed, so the target does not move with
+the window. Ctrl acts on every chest result from the pilot-store fill on. It
+keeps the sum of the moves it has committed and steps the window by the whole
+difference between the target and that sum, bounded to one guard length less
+one sample. A result from a symbol framed before a move therefore gives the
+same target and causes no second step, and no move is ever counted twice. A
+difference of two samples or less causes no move. The step is handed to the
+framer in the cycle after a boundary strobe and applies to the next window
+start. The first chest result comes when the first symbol of the fill leaves
+chest, that is after four symbols of the fill have entered it.
+
+A window up to one guard length less one sample from the target therefore
+reaches it at the second window start after the result, at most two symbol
+periods after the result, and stays within two samples of it while the
+target holds. A window further off needs one more result per guard length.
+For example, in 2K guard 1/4 with one path, acquisition starts the window on
+the path and one step of -256 samples puts the path in the middle of the
+guard. In 2K guard 1/32, a window 300 samples after the first path (target
+-332) takes six steps, five of 63 samples and one of 17, on six consecutive
+results.
 
 Configuration
 -------------

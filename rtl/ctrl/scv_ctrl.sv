@@ -645,7 +645,10 @@ module scv_ctrl
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (state_q == SEQ_COARSE),
-      .active      (locked_q && state_q == SEQ_TRACK),
+      .active      (state_q == SEQ_FILL || state_q == SEQ_TRACK),
+      .boundary    (boundary),
+      .mode        (mode_q),
+      .guard       (guard_q),
       .chest_result(chest_result),
       .move_valid  (move_valid),
       .move_samples(move_samples)

@@ -1,9 +1,11 @@
 // FFT window placement towards the chest target
 //
-// Chest reports an absolute window target in the frame set at acquisition. We
-// keep the sum of the moves already committed to the framer and step towards
-// the target by at most MOVE_STEP_MAX samples, then let MOVE_HOLD results pass
-// so that the CIR has seen the move before the next one.
+// Chest reports an absolute window target in the frame set at acquisition,
+// and postsync's ramp cancels every committed move, so the target does not
+// move with the window. We keep the sum of the moves committed to the framer
+// and on every result step the whole distance to the target, bounded to one
+// guard. The move is handed over in the cycle after a boundary strobe, so it
+// always lands on the next window start and never on one already due.
 module scv_ctrl_window
   import scv_pkg::*;
 (
@@ -14,6 +16,9 @@ module scv_ctrl_window
     /* verilator lint_on SYNCASYNCNET */
     input logic clear,
     input logic active,
+    input logic boundary,
+    input scv_mode_e mode,
+    input scv_guard_e guard,
     // The spread and interpolator fields go to scv_regs
     /* verilator lint_off UNUSEDSIGNAL */
     input scv_chest_result_t chest_result,
@@ -22,49 +27,76 @@ module scv_ctrl_window
     output logic signed [WIN_OFS_W-1:0] move_samples
 );
 
-  localparam int unsigned MOVE_HOLD = 4;
-  localparam int MOVE_STEP_MAX = 16;
+  // Targets jitter by a sample between results, and such moves buy nothing
+  localparam int MOVE_DEAD = 2;
   localparam int unsigned ERROR_W = WIN_OFS_W + 1;
+  // Cycles from a result to a step that reflects it
+  localparam int unsigned STEP_LAT = 3;
 
-  logic        [          2:0] hold_q;
+  logic        [ STEP_LAT-1:0] arm_q;
+  logic                        pending_q;
+  logic signed [WIN_OFS_W-1:0] target_q;
   logic signed [WIN_OFS_W-1:0] total_q;
-  logic                        target_valid_q;
   logic signed [  ERROR_W-1:0] error_q;
+  logic signed [  ERROR_W-1:0] bound_q;
+  logic signed [WIN_OFS_W-1:0] step_q;
+  logic                        dead_q;
 
+  // Distance to the target and the bounded step, one register each. A
+  // negative step of at most one guard keeps the next start behind the end of
+  // the window being collected.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q         <= '0;
-      total_q        <= '0;
-      target_valid_q <= 1'b0;
-      error_q        <= '0;
-      move_valid     <= 1'b0;
-      move_samples   <= '0;
+      bound_q <= '0;
+      error_q <= '0;
+      step_q  <= '0;
+      dead_q  <= 1'b1;
     end else begin
-      // Distance to the target
-      target_valid_q <= chest_result.valid && active;
-      error_q        <= ERROR_W'(chest_result.target) - ERROR_W'(total_q);
-      move_valid     <= 1'b0;
+      bound_q <= ERROR_W'(guard_len(mode, guard)) - 1'b1;
+      error_q <= ERROR_W'(target_q) - ERROR_W'(total_q);
+      dead_q  <= (error_q <= ERROR_W'(MOVE_DEAD)) && (error_q >= -ERROR_W'(MOVE_DEAD));
+      if (error_q > bound_q) begin
+        step_q <= WIN_OFS_W'(bound_q);
+      end else if (error_q < -bound_q) begin
+        step_q <= -WIN_OFS_W'(bound_q);
+      end else begin
+        step_q <= WIN_OFS_W'(error_q);
+      end
+    end
+  end
 
-      // One bounded step, then hold
+  // Latest target, stepped at the next strobe
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_q        <= '0;
+      pending_q    <= 1'b0;
+      target_q     <= '0;
+      total_q      <= '0;
+      move_valid   <= 1'b0;
+      move_samples <= '0;
+    end else begin
+      move_valid <= 1'b0;
+
       if (clear) begin
-        hold_q  <= '0;
-        total_q <= '0;
-      end else if (target_valid_q) begin
-        if (hold_q != '0) begin
-          hold_q <= hold_q - 1'b1;
-        end else if (error_q != '0) begin
-          move_valid <= 1'b1;
-          hold_q     <= 3'(MOVE_HOLD);
-          if (error_q > ERROR_W'(MOVE_STEP_MAX)) begin
-            move_samples <= WIN_OFS_W'(MOVE_STEP_MAX);
-            total_q      <= total_q + WIN_OFS_W'(MOVE_STEP_MAX);
-          end else if (error_q < -ERROR_W'(MOVE_STEP_MAX)) begin
-            move_samples <= -WIN_OFS_W'(MOVE_STEP_MAX);
-            total_q      <= total_q - WIN_OFS_W'(MOVE_STEP_MAX);
-          end else begin
-            move_samples <= WIN_OFS_W'(error_q);
-            total_q      <= total_q + WIN_OFS_W'(error_q);
+        arm_q     <= '0;
+        pending_q <= 1'b0;
+        total_q   <= '0;
+      end else begin
+        arm_q <= {arm_q[STEP_LAT-2:0], chest_result.valid && active};
+        if (chest_result.valid && active) begin
+          target_q <= chest_result.target;
+        end
+
+        // A result still in the step pipeline waits for the next strobe
+        if (pending_q && boundary && (arm_q == '0)) begin
+          pending_q <= 1'b0;
+          if (!dead_q) begin
+            move_valid   <= 1'b1;
+            move_samples <= step_q;
+            total_q      <= total_q + step_q;
           end
+        end else if (arm_q[STEP_LAT-1]) begin
+          pending_q <= 1'b1;
         end
       end
     end
@@ -75,10 +107,17 @@ module scv_ctrl_window
   a_move_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) move_valid |=> !move_valid);
 
+  a_move_after_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) move_valid |-> $past(boundary));
+
   a_move_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    move_valid |-> move_samples <= WIN_OFS_W'(MOVE_STEP_MAX)
-                   && move_samples >= -WIN_OFS_W'(MOVE_STEP_MAX) && move_samples != '0);
+    move_valid |-> move_samples != '0
+                   && ERROR_W'(move_samples) <= signed'(ERROR_W'(guard_len(
+      mode, guard
+  ))) && ERROR_W'(move_samples) >= -signed'(ERROR_W'(guard_len(
+      mode, guard
+  ))));
 `endif
 
 endmodule

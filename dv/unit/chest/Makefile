@@ -14,7 +14,8 @@ LINT_CFG  = $(ROOT)/dv/unit/postsync/lint.vlt
 SCENARIOS = echo preecho long
 
 test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/obj_small/V$(TB_TOP) $(BUILD)/obj_cir/Vtb_ch_cir \
-      $(foreach s,$(SCENARIOS) small,$(DATA)_$(s)/cells_in.txt)
+      $(BUILD)/obj_window/Vtb_ctrl_window $(foreach s,$(SCENARIOS) small,$(DATA)_$(s)/cells_in.txt)
+	$(BUILD)/obj_window/Vtb_ctrl_window $(SIM_ARGS_COMMON)
 	$(BUILD)/obj_cir/Vtb_ch_cir $(SIM_ARGS_COMMON) +done_delay=20
 	$(BUILD)/obj_cir/Vtb_ch_cir $(SIM_ARGS_COMMON) +done_delay=21 +edge_shift=300
 	set -e; for s in $(SCENARIOS); do \
@@ -35,6 +36,13 @@ $(BUILD)/obj_cir/Vtb_ch_cir: $(RTL_FILES) $(HARNESS) $(CURDIR)/tb_ch_cir.sv
 	mkdir -p $(BUILD)
 	$(VERILATOR) $(filter-out --top-module $(TB_TOP),$(VFLAGS_COMMON)) --top-module tb_ch_cir \
 	  -Mdir $(BUILD)/obj_cir $(RTL_FILES) $(HARNESS) $(CURDIR)/tb_ch_cir.sv
+
+WINDOW_FILES = $(PKG_FILES) $(ROOT)/rtl/ctrl/scv_ctrl_window.sv $(HARNESS) $(CURDIR)/tb_ctrl_window.sv
+
+$(BUILD)/obj_window/Vtb_ctrl_window: $(WINDOW_FILES)
+	mkdir -p $(BUILD)
+	$(VERILATOR) $(filter-out --top-module $(TB_TOP),$(VFLAGS_COMMON)) --top-module tb_ctrl_window \
+	  -Mdir $(BUILD)/obj_window $(WINDOW_FILES)
 
 $(BUILD)/obj_small/V$(TB_TOP): $(RTL_FILES) $(TB_FILES)
 	mkdir -p $(BUILD)
