@@ -306,6 +306,13 @@ samples past the guard. For such a channel the equalized-cell MER must come
 within 0.3 dB of the model's MER computed for the
 block's own window positions, the same rule as for every other channel.
 
+The first window after acquisition starts on the leading edge of presync's
+plateau, where the correlation first reaches 3/4 of its peak. The edge lies
+G/4 before a single path and (2G - D)/8 before the first of two equal paths D
+apart, so the first window is free of intersymbol interference for every
+post-echo up to about 0.86 G and for pre-echoes. A first path that is much
+weaker than a later one (a faded path) can leave the edge late.
+
 The target is given in the frame set at acquisition. Postsync's ramp cancels
 every window move that ctrl has committed, so the target does not move with
 the window. Ctrl acts on every chest result from the pilot-store fill on. It
@@ -316,17 +323,26 @@ same target and causes no second step, and no move is ever counted twice. A
 difference of two samples or less causes no move. The step is handed to the
 framer in the cycle after a boundary strobe and applies to the next window
 start. The first chest result comes when the first symbol of the fill leaves
-chest, that is after four symbols of the fill have entered it.
+chest, that is after four symbols of the fill have entered it, about 4.5
+symbol periods after the first fill window starts.
 
 A window up to one guard length less one sample from the target therefore
 reaches it at the second window start after the result, at most two symbol
 periods after the result, and stays within two samples of it while the
 target holds. A window further off needs one more result per guard length.
-For example, in 2K guard 1/4 with one path, acquisition starts the window on
-the path and one step of -256 samples puts the path in the middle of the
-guard. In 2K guard 1/32, a window 300 samples after the first path (target
--332) takes six steps, five of 63 samples and one of 17, on six consecutive
-results.
+For example, in 2K guard 1/4 with one path, acquisition starts the window
+about 130 samples before the path and one step of about -125 samples puts the
+path in the middle of the guard. In 2K guard 1/32, a window 300 samples after
+the first path (target -332) takes six steps, five of 63 samples and one of
+17, on six consecutive results.
+
+Each result with a spread of at most one guard also judges the last eight
+framed windows by the window offset in their tags. A window more than
+(guard - spread)/2 + 4 samples from the target has intersymbol interference,
+and ctrl vetoes its symbol in the delivery verdicts. With a wider spread no
+window is free of interference and none is vetoed. A veto that arrives after
+the deinterleaver has read the symbol's verdict has no effect, so the first
+one or two fill symbols are delivered on their postsync judgement alone.
 
 Configuration
 -------------

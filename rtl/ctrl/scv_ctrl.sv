@@ -602,6 +602,8 @@ module scv_ctrl
   logic                 deliver_first;
   logic [SYM_CNT_W-1:0] deliver_first_count;
   logic                 loops_settled;
+  logic                 window_bad;
+  logic [VERDICT_W-1:0] window_bad_index;
 
   assign deliver_clear = search_go || retry_go || !enable;
   assign loops_settled = 1'b1;
@@ -617,8 +619,8 @@ module scv_ctrl
       .judge_good  (lock_good),
       .judge_jumped(postsync_result.jumped),
       .settled     (loops_settled),
-      .veto        (1'b0),
-      .veto_index  ('0),
+      .veto        (window_bad),
+      .veto_index  (window_bad_index),
       .locked      (locked_q),
       .first       (deliver_first),
       .first_count (deliver_first_count),
@@ -678,16 +680,19 @@ module scv_ctrl
 
   // Window placement, restarted with the framer
   scv_ctrl_window u_window (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (state_q == SEQ_COARSE),
-      .active      (state_q == SEQ_FILL || state_q == SEQ_TRACK),
-      .boundary    (boundary),
-      .mode        (mode_q),
-      .guard       (guard_q),
-      .chest_result(chest_result),
-      .move_valid  (move_valid),
-      .move_samples(move_samples)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (state_q == SEQ_COARSE),
+      .active          (state_q == SEQ_FILL || state_q == SEQ_TRACK),
+      .boundary        (boundary),
+      .boundary_tag    (boundary_tag),
+      .mode            (mode_q),
+      .guard           (guard_q),
+      .chest_result    (chest_result),
+      .move_valid      (move_valid),
+      .move_samples    (move_samples),
+      .window_bad      (window_bad),
+      .window_bad_index(window_bad_index)
   );
 
   // TPS raw bits

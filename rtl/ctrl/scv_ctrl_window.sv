@@ -5,7 +5,10 @@
 // move with the window. We keep the sum of the moves committed to the framer
 // and on every result step the whole distance to the target, bounded to one
 // guard. The move is handed over in the cycle after a boundary strobe, so it
-// always lands on the next window start and never on one already due.
+// always lands on the next window start and never on one already due. Each
+// result also judges the last few framed windows: one that lies outside the
+// span free of intersymbol interference is reported, so its symbol is not
+// delivered.
 module scv_ctrl_window
   import scv_pkg::*;
 (
@@ -17,14 +20,20 @@ module scv_ctrl_window
     input logic clear,
     input logic active,
     input logic boundary,
+    // Only the low bits of the count and the window offset are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input scv_tag_t boundary_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
     input scv_mode_e mode,
     input scv_guard_e guard,
-    // The spread and interpolator fields go to scv_regs
+    // The interpolator field goes to scv_regs
     /* verilator lint_off UNUSEDSIGNAL */
     input scv_chest_result_t chest_result,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic move_valid,
-    output logic signed [WIN_OFS_W-1:0] move_samples
+    output logic signed [WIN_OFS_W-1:0] move_samples,
+    output logic window_bad,
+    output logic [VERDICT_W-1:0] window_bad_index
 );
 
   // Targets jitter by a sample between results, and such moves buy nothing
@@ -99,6 +108,95 @@ module scv_ctrl_window
           pending_q <= 1'b1;
         end
       end
+    end
+  end
+
+  // Windows still in flight, recorded from the tag once the framer has
+  // written it, two cycles after the strobe
+  localparam int unsigned HISTORY = 8;
+  localparam int unsigned HIST_W = $clog2(HISTORY);
+  // Allowance for the bin and threshold of chest's spread and target
+  localparam int JUDGE_MARGIN = 4;
+
+  logic        [          1:0] tag_wait_q;
+  logic        [  HISTORY-1:0] hist_valid_q;
+  logic        [VERDICT_W-1:0] hist_index_q [HISTORY];
+  logic signed [WIN_OFS_W-1:0] hist_offset_q[HISTORY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_wait_q   <= '0;
+      hist_valid_q <= '0;
+    end else begin
+      tag_wait_q <= {tag_wait_q[0], boundary && active};
+      if (clear) begin
+        hist_valid_q <= '0;
+      end else if (tag_wait_q[1]) begin
+        hist_valid_q <= {hist_valid_q[HISTORY-2:0], 1'b1};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_wait_q[1]) begin
+      hist_index_q[0]  <= boundary_tag.count[VERDICT_W-1:0];
+      hist_offset_q[0] <= boundary_tag.win_offset;
+      for (int i = 1; i < HISTORY; i++) begin
+        hist_index_q[i]  <= hist_index_q[i-1];
+        hist_offset_q[i] <= hist_offset_q[i-1];
+      end
+    end
+  end
+
+  // Half width of the span free of intersymbol interference around the
+  // target. Paths spread wider than the guard leave no such span, and then no
+  // window is judged.
+  logic                        spread_fits;
+  logic                        walk_q;
+  logic        [   HIST_W-1:0] walk_slot_q;
+  logic signed [WIN_OFS_W-1:0] judge_target_q;
+  logic signed [  ERROR_W-1:0] judge_half_q;
+  logic                        judge_valid_q;
+  logic        [VERDICT_W-1:0] judge_index_q;
+  logic signed [  ERROR_W-1:0] judge_distance_q;
+
+  assign spread_fits = (ERROR_W'(chest_result.spread) <= bound_q + 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_q           <= 1'b0;
+      walk_slot_q      <= '0;
+      judge_target_q   <= '0;
+      judge_half_q     <= '0;
+      judge_valid_q    <= 1'b0;
+      judge_index_q    <= '0;
+      judge_distance_q <= '0;
+      window_bad       <= 1'b0;
+      window_bad_index <= '0;
+    end else begin
+      // Walk the history once per result
+      if (clear) begin
+        walk_q <= 1'b0;
+      end else if (chest_result.valid && active && spread_fits) begin
+        walk_q <= 1'b1;
+        walk_slot_q <= '0;
+        judge_target_q <= chest_result.target;
+        judge_half_q   <= ((bound_q + 1'b1 - ERROR_W'(chest_result.spread)) >>> 1)
+                        + ERROR_W'(JUDGE_MARGIN);
+      end else if (walk_q) begin
+        walk_slot_q <= walk_slot_q + 1'b1;
+        if (walk_slot_q == HIST_W'(HISTORY - 1)) begin
+          walk_q <= 1'b0;
+        end
+      end
+
+      // Distance of one recorded window from the target, then the verdict
+      judge_valid_q <= walk_q && hist_valid_q[walk_slot_q] && !clear;
+      judge_index_q <= hist_index_q[walk_slot_q];
+      judge_distance_q <= ERROR_W'(hist_offset_q[walk_slot_q]) - ERROR_W'(judge_target_q);
+      window_bad       <= judge_valid_q && !clear
+                        && (judge_distance_q > judge_half_q || judge_distance_q < -judge_half_q);
+      window_bad_index <= judge_index_q;
     end
   end
 

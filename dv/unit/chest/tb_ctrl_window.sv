@@ -8,6 +8,7 @@ module tb_ctrl_window;
   localparam int SAMPLE_CYCLES = 3;
   localparam int RESULT_LAG = 4;
   localparam int DEAD = 2;
+  localparam int JUDGE_MARGIN = 4;
 
   logic                                 clk;
   logic                                 rst_n;
@@ -15,6 +16,9 @@ module tb_ctrl_window;
   logic                                 clear;
   logic                                 active;
   logic                                 boundary;
+  scv_tag_t                             boundary_tag;
+  logic                                 window_bad;
+  logic              [ VERDICT_W-1:0]   window_bad_index;
   scv_mode_e                            mode;
   scv_guard_e                           guard;
   scv_chest_result_t                    chest_result;
@@ -36,11 +40,14 @@ module tb_ctrl_window;
       .clear       (clear),
       .active      (active),
       .boundary    (boundary),
+      .boundary_tag(boundary_tag),
       .mode        (mode),
       .guard       (guard),
       .chest_result(chest_result),
       .move_valid  (move_valid),
-      .move_samples(move_samples)
+      .move_samples    (move_samples),
+      .window_bad      (window_bad),
+      .window_bad_index(window_bad_index)
   );
 
   int errors;
@@ -81,6 +88,7 @@ module tb_ctrl_window;
       win_offset_q   <= 0;
       collect_left   <= 0;
       boundary       <= 1'b0;
+      boundary_tag   <= '0;
     end else if (!run) begin
       sample_timer   <= 0;
       sample_valid_q <= 1'b0;
@@ -94,6 +102,12 @@ module tb_ctrl_window;
       sample_timer   <= (sample_timer == SAMPLE_CYCLES - 1) ? 0 : sample_timer + 1;
       sample_valid_q <= in_valid;
       boundary       <= start_now;
+      // The tag is written the cycle after the strobe, as the framer does
+      if (boundary) begin
+        boundary_tag            <= '0;
+        boundary_tag.count      <= SYM_CNT_W'(win_phys.size() - 1);
+        boundary_tag.win_offset <= WIN_OFS_W'(win_tag[win_tag.size()-1]);
+      end
       if (in_valid) begin
         sample_index <= sample_index + 1;
         due_q        <= (sample_index - next_start_q) >= 0;
@@ -170,6 +184,17 @@ module tb_ctrl_window;
   int total;
   int goal;
   int moves;
+  bit reported_bad[int];
+
+  // A reported index names the latest window with that count modulo the map
+  always @(posedge clk) begin
+    int w;
+    if (rst_n && window_bad) begin
+      w = win_phys.size() - 1;
+      while (w >= 0 && (w % NUM_VERDICTS) != int'(window_bad_index)) w--;
+      if (w >= 0) reported_bad[w] = 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     int step;
@@ -213,6 +238,8 @@ module tb_ctrl_window;
     int window_error;
     int settle;
     int reach;
+    int half;
+    int distance;
     mode       = case_mode;
     guard      = case_guard;
     window_len = 1 << fft_log2(case_mode);
@@ -224,6 +251,7 @@ module tb_ctrl_window;
     total      = 0;
     moves      = 0;
     reported   = 0;
+    reported_bad.delete();
     win_phys.delete();
     win_tag.delete();
     @(negedge clk);
@@ -254,6 +282,26 @@ module tb_ctrl_window;
         errors++;
       end
     end
+    // Window verdicts: every window outside the span free of intersymbol
+    // interference and still among the last eight at a result is reported,
+    // and no window inside it is
+    half = (guard_samples - case_spread) / 2 + JUDGE_MARGIN;
+    for (int w = 0; w < win_phys.size(); w++) begin
+      distance = win_tag[w] - goal;
+      if (distance < 0) distance = -distance;
+      if (reported_bad.exists(w) && (distance <= half - jitter || case_spread > guard_samples)) begin
+        $error("%s: window %0d reported at %0d from the target, half span %0d", name, w, distance,
+               half);
+        errors++;
+      end
+      if (!reported_bad.exists(w) && case_spread <= guard_samples && distance > half + jitter
+          && w + 7 >= first_report
+          && w < win_phys.size() - 2) begin
+        $error("%s: window %0d at %0d from the target not reported, half span %0d", name, w,
+               distance, half);
+        errors++;
+      end
+    end
     if (settle >= win_phys.size()) begin
       $error("%s: the run ends before the window can settle", name);
       errors++;
@@ -262,8 +310,9 @@ module tb_ctrl_window;
       $error("%s: %0d moves, at most %0d expected", name, moves, max_moves);
       errors++;
     end
-    $display("%s: guard %0d, target %0d, %0d moves, last window %0d, settled from window %0d of %0d",
-             name, guard_samples, goal, moves, win_tag[win_tag.size()-1], settle, win_phys.size());
+    $display("%s: guard %0d, target %0d, %0d moves, last window %0d, settled from window %0d of %0d, %0d reported bad",
+             name, guard_samples, goal, moves, win_tag[win_tag.size()-1], settle, win_phys.size(),
+             reported_bad.size());
   endtask
 
   initial begin
@@ -289,6 +338,9 @@ module tb_ctrl_window;
     run_case("2k_g8_early", MODE_2K, GUARD_1_8, 228, 40, 0, 12, 1);
     // Targets that jitter by a sample cause no moves after the first
     run_case("2k_g16_jitter", MODE_2K, GUARD_1_16, -40, 10, 1, 20, 1);
+    // Paths wider than the guard: no window is free of intersymbol
+    // interference, so none is reported
+    run_case("2k_g32_long_echo", MODE_2K, GUARD_1_32, -50, 96, 0, 12, 1);
 
     if (errors == 0) begin
       $display("tb_ctrl_window PASSED");
