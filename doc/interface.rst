@@ -179,9 +179,10 @@ default of two comes about two periods before the first of them reaches the
 deinterleaver. A symbol is good when its continual-pilot correlation reaches a
 quarter of the running mean of the good symbols before it (the first symbol of
 a fill sets that mean). Once locked, a symbol is also bad when presync has
-missed the guard peak twice in a row. A symbol whose mean CPE jumped against
-the previous ones (``jumped`` in the postsync result, a frequency step inside
-its window) counts for neither lock nor loss.
+missed the guard peak twice in a row. A good symbol whose mean CPE jumped
+against the previous ones (``jumped`` in the postsync result, a frequency step
+inside its window) counts for neither lock nor loss, while a bad one counts
+towards loss whether it jumped or not.
 
 The specification limit is valid soft bits within 14 symbols for 2K blind
 acquisition at 15 dB SNR, with up to +-64 carrier spacings and +-100 ppm of
@@ -241,13 +242,15 @@ Delivery
 Every symbol from the first pilot-store window on carries the deliver flag in
 its tag, but it leaves on the soft-bit ports only if all of these hold:
 
-* its own result was judged good and its mean CPE did not jump;
+* its own continual-pilot correlation reached a quarter of the running mean
+  (the guard-peak watch serves loss detection only) and its mean CPE did not
+  jump;
 * the frequency and timing loops report settled when it is judged: the last
   two results of the fill had a valid phase slope, a mean CPE below 1024 (2^-16
   of a turn per symbol) and a phase slope below 1024 in magnitude, and no
   handover or integer shift has cleared that state since;
-* none of the three symbols before it was judged bad, and none of the three
-  after it was judged bad before its last cell reached the deinterleaver,
+* none of the three symbols before it failed that pilot test, and none of the
+  three after it failed it before its last cell reached the deinterleaver,
   because chest interpolates its pilots from those symbols;
 * the window placement has not found its window outside the span free of
   intersymbol interference (see "Window placement");
@@ -256,8 +259,8 @@ its tag, but it leaves on the soft-bit ports only if all of these hold:
 
 Ctrl keeps one verdict per symbol count modulo 16. A window clears its verdict
 when it is framed, the judgement of its result sets it 16 cycles later (so that
-the loops' settled state covers that result), and a bad judgement clears the
-verdicts of the three symbols before it. The deinterleaver reads the verdict
+the loops' settled state covers that result), and a failed pilot test clears
+the verdicts of the three symbols before it. The deinterleaver reads the verdict
 with the first and again with the last cell of the symbol. A symbol that is
 refused is dropped whole and shows only as a gap in the symbol counts of
 ``tuser``, without the drop flag. At the ports this means that no soft bit

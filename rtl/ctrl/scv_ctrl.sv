@@ -234,7 +234,7 @@ module scv_ctrl
       .presync_match(presync_match),
       .result       (postsync_result),
       .measure      (lock_measure),
-      .good         (lock_good),
+      .pilots_good  (lock_good),
       .lock_ready   (lock_ready),
       .loss         (lock_loss)
   );

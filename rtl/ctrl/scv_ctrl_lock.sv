@@ -4,9 +4,13 @@
 // when the pilot correlation holds a quarter of its running reference and,
 // once locked, presync has not missed the guard peak twice in a row. A run of
 // good symbols reports lock, a run of bad ones (or no result for two symbol
-// periods) reports loss. A symbol whose mean CPE jumped (a frequency step)
-// counts for neither. Results of windows framed before the fill are not
+// periods) reports loss. A good symbol whose mean CPE jumped (a frequency
+// step) counts for neither, while a bad one always counts towards loss, so
+// noise windows with random phases still end the lock. Results of windows framed before the fill are not
 // judged, because their pilots were taken before the integer offset was known.
+// The delivery verdict takes the pilot correlation alone, because presync's
+// reports drift against the results, and a single missed pair would withdraw
+// seven symbols.
 module scv_ctrl_lock
   import scv_pkg::*;
 #(
@@ -32,7 +36,7 @@ module scv_ctrl_lock
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic measure,
-    output logic good,
+    output logic pilots_good,
     output logic lock_ready,
     output logic loss
 );
@@ -68,10 +72,10 @@ module scv_ctrl_lock
   assign loss_count = (loss_symbols == '0) ? COUNT_W'(1) : loss_symbols;
 
   assign measure = track && result.valid && !age[SYM_CNT_W-1];
-  assign counted = measure && !result.jumped;
-  assign good = symbol_good;
+  assign counted = measure && !(symbol_good && result.jumped);
+  assign pilots_good = cp_good;
   assign lock_ready = counted && symbol_good && count_up(good_q) >= lock_count;
-  assign loss = track && ((counted && !symbol_good && count_up(
+  assign loss = track && ((measure && !symbol_good && count_up(
       bad_q
   ) >= loss_count) || (!result.valid && result_timer_q >= result_limit));
 

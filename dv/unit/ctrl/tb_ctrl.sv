@@ -534,6 +534,7 @@ package tb_ctrl_pkg;
           vif.status.freq == NCO_W'((longint'(vif.nco_freq) + longint'(vif.afc_word)
                                       + (longint'(vif.derot_freq) >>> 1))),
           "FREQ sums NCO, tuner and half the derotator");
+      check(vif.status.attempts == '0, "locked on the first attempt");
       check(vif.status.acq_symbols > 4 && vif.status.acq_symbols < 20, $sformatf(
             "acquisition took %0d symbols", vif.status.acq_symbols));
       // Timing loop kept the rate loaded
@@ -606,6 +607,8 @@ package tb_ctrl_pkg;
       check(waited >= 0, "widened retry locks at 129 carriers");
       check(vif.status.int_offset == INT_OFS_W'(129), "offset 129 found");
       check(!vif.int_wide, "widening dropped after lock");
+      check(vif.status.attempts == 2'd1, $sformatf(
+            "%0d failed attempts reported", vif.status.attempts));
       w.chan.int_offset = 37;
 
       // Offset beyond 129 carriers: both tries fail and the sequencer searches again
