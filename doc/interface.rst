@@ -172,6 +172,14 @@ period later than the schedule. Chest releases a symbol three symbols after it
 entered the store, so the first soft bits leave about four periods after the
 first pilot-store window starts.
 
+The rate preload is taken from the first valid phase slope of the fill. When
+that slope reaches 8192 in magnitude (about 0.6 samples of timing drift per
+symbol, in 8K beyond about 55 ppm), the pilot store restarts with the first
+window framed after the preload, because the pilots stored before it sit
+several samples out of step with the later ones. The verdicts of the earlier
+windows are then withdrawn. In 2K, up to the +-100 ppm of use case 2, the slope
+stays below that bound and no restart happens.
+
 Lock is judged on the symbols of the pilot-store fill, from its first window
 on. Results of windows framed before the fill are not judged. Lock is declared
 on the result of the ``CFG_LOCK.LOCK``-th good symbol in a row, which with the
@@ -245,10 +253,8 @@ its tag, but it leaves on the soft-bit ports only if all of these hold:
 * its own continual-pilot correlation reached a quarter of the running mean
   (the guard-peak watch serves loss detection only) and its mean CPE did not
   jump;
-* the frequency and timing loops report settled when it is judged: the last
-  two results of the fill had a valid phase slope, a mean CPE below 1024 (2^-16
-  of a turn per symbol) and a phase slope below 1024 in magnitude, and no
-  handover or integer shift has cleared that state since;
+* the frequency and timing loops report settled when it is judged (the rule
+  is given in "Frequency and timing loops");
 * none of the three symbols before it failed that pilot test, and none of the
   three after it failed it before its last cell reached the deinterleaver,
   because chest interpolates its pilots from those symbols;

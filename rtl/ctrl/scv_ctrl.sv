@@ -254,6 +254,7 @@ module scv_ctrl
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (deliver_clear),
+      .restart     (fill_start),
       .frame       (frame_q),
       .frame_index (boundary_tag.count[VERDICT_W-1:0]),
       .judge       (lock_measure),

@@ -24,6 +24,7 @@ module scv_ctrl_deliver
     /* verilator lint_on SYNCASYNCNET */
 
     input logic                 clear,
+    input logic                 restart,
     input logic                 frame,
     input logic [VERDICT_W-1:0] frame_index,
     input logic                 judge,
@@ -120,6 +121,11 @@ module scv_ctrl_deliver
         released_q <= 1'b1;
       end
 
+      if (restart) begin
+        verdict_q  <= '0;
+        any_good_q <= 1'b0;
+        released_q <= 1'b0;
+      end
       if (clear) begin
         verdict_q   <= '0;
         pending_q   <= 1'b0;

@@ -86,6 +86,10 @@ module scv_ctrl_seq
   // Smallest slope worth a rate preload, about 30 ppm in 2K and 7 ppm in 8K.
   // Noise alone gives a few hundred LSB at 15 dB, and the loop pulls in less.
   localparam int PRELOAD_MIN = 1024;
+  // A preload from a slope this large (about 0.6 samples of drift per symbol)
+  // restarts the pilot-store fill, because the pilots stored before it sit
+  // several samples out of step with the ones after it.
+  localparam int RESTART_MIN = 8192;
 
   function automatic int unsigned period_samples(scv_mode_e format_mode, scv_guard_e format_guard);
     return (1 << fft_log2(format_mode)) + guard_len(format_mode, format_guard);
@@ -132,12 +136,18 @@ module scv_ctrl_seq
                        && (presync_result.guard == guard);
   assign result_valid = postsync_result.valid;
 
-  // Slope magnitude against the preload threshold
+  // Slope magnitude against the preload and restart thresholds
   logic slope_large;
+  logic slope_restart;
   assign slope_large = (postsync_result.slope >= $signed(
       PHASE_W'(PRELOAD_MIN)
   )) || (postsync_result.slope <= -$signed(
       PHASE_W'(PRELOAD_MIN)
+  ));
+  assign slope_restart = (postsync_result.slope >= $signed(
+      PHASE_W'(RESTART_MIN)
+  )) || (postsync_result.slope <= -$signed(
+      PHASE_W'(RESTART_MIN)
   ));
 
   // Decisions of the waiting states
@@ -257,6 +267,7 @@ module scv_ctrl_seq
         preload_due_q <= 1'b0;
         preload_req   <= slope_large;
         preload_slope <= postsync_result.slope;
+        restart_q     <= slope_restart;
       end
 
       // Loop updates from each judged symbol
