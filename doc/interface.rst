@@ -594,11 +594,14 @@ enters the symbol's tag, saturating at 1023.
 The front removes a DC offset from each ADC component with a first-order loop
 whose gain starts at 2\ :sup:`-12` when the receiver is enabled and halves each
 time the number of samples since then doubles, from 2\ :sup:`13` samples on,
-down to 2\ :sup:`-17` from 2\ :sup:`17` samples on. The estimate is then close
-to a running mean of everything received, so it takes little of the centre
-carriers' own content. Note that at a frequency offset of exactly zero the
-centre carrier falls on 0 Hz of the ADC, and the mean of its scattered pilot
-(a third of a carrier's amplitude) is removed with the offset.
+down to 2\ :sup:`-(17 - DC_TRIM)`. With ``DC_TRIM`` at 0 the last gain
+2\ :sup:`-17` applies from 2\ :sup:`17` samples on, and the estimate is then
+close to a running mean of everything received, so it takes little of the
+centre carriers' own content. A larger ``DC_TRIM`` stops the gears earlier and
+follows a drifting offset faster (values above 5 act as 5, which keeps the loop
+at 2\ :sup:`-12`). Note that at a frequency offset of exactly zero the centre
+carrier falls on 0 Hz of the ADC, and the mean of its scattered pilot (a third
+of a carrier's amplitude) is removed with the offset.
 
 With ``IQ_ENABLE`` at zero IF the front corrects a gain mismatch of up to
 +-1 dB and a phase error of up to +-5 degrees between the I and Q arms of

@@ -32,9 +32,10 @@ module scv_front_branch
   localparam int unsigned STAGES = 14;
   localparam int unsigned MIN_SPACING = 16;
   // The DC loop starts at a gain of 2^-12 and halves its gain each time the
-  // sample count since enable doubles, from 2^13 samples on, down to 2^-17. It
-  // then averages like a running mean over everything seen so far, because any
-  // faster gear leaves the centre carriers' own content in the estimate.
+  // sample count since enable doubles, from 2^13 samples on, down to
+  // 2^-(17 - dc_trim). It then averages like a running mean over everything
+  // seen so far, because any faster gear leaves the centre carriers' own
+  // content in the estimate.
   localparam int unsigned DC_SHIFT = 17;
   localparam int unsigned DC_FAST_SHIFT = 12;
   localparam int unsigned DC_GEARS = DC_SHIFT - DC_FAST_SHIFT;
@@ -94,6 +95,8 @@ module scv_front_branch
   logic          [ DC_COUNT_W-1:0] dc_settle_count;
   logic                            dc_settled;
   logic          [            2:0] dc_gear;
+  logic          [            2:0] dc_gear_count;
+  logic          [            2:0] dc_gear_last;
   logic          [  ENV_ACC_W-1:0] env_acc;
   logic signed   [ COEF_ACC_W-1:0] phase_acc;
   logic signed   [ COEF_ACC_W-1:0] gain_acc;
@@ -116,14 +119,18 @@ module scv_front_branch
   assign iq_active     = cfg.input_zif && cfg.iq_enable;
   assign threshold_raw = (THRESHOLD_W'(envelope) * THRESHOLD_W'(cfg.blank_factor)) >> 1;
 
-  // DC gear: 0 below 2^13 samples, one more per doubling, DC_GEARS from 2^17 on
+  // DC gear: 0 below 2^13 samples, one more per doubling, DC_GEARS from 2^17 on,
+  // and never past the last gear that dc_trim leaves
+  assign dc_gear_last = (cfg.dc_trim > 3'(DC_GEARS)) ? '0 : 3'(DC_GEARS) - cfg.dc_trim;
+
   always_comb begin
-    dc_gear = 3'(DC_GEARS);
+    dc_gear_count = 3'(DC_GEARS);
     for (int g = DC_GEARS - 1; g >= 0; g--) begin
       if ((dc_settle_count >> (DC_FAST_SHIFT + 1 + g)) == '0) begin
-        dc_gear = 3'(g);
+        dc_gear_count = 3'(g);
       end
     end
+    dc_gear = (dc_gear_count > dc_gear_last) ? dc_gear_last : dc_gear_count;
   end
 
   // Stage 1: ADC word to sample scale, DC offset removed

@@ -6,7 +6,7 @@ import sys
 
 import numpy as np
 
-from gen_front import EDGE_PROBES
+from gen_front import DC_STEP, DC_STEP_AT, EDGE_PROBES
 
 TUNER_DB_PER_STEP = 0.025
 
@@ -155,6 +155,30 @@ def check_edge(out_dir, res):
                 kept == EDGE_PROBES)
 
 
+def check_dc_trim(out_dir, res):
+    """DC step late in a case: the default gears are at 2^-15 there, DC_TRIM 5 keeps 2^-12.
+
+    27,000 samples after the step the slow loop still holds exp(-27000 / 2^15),
+    about 44 % of it, and the fast one 0.1 %. The fast loop's own estimate
+    moves by a few LSB with the signal, hence the margin on that side.
+    """
+    for name, low, high in (("dcslow", 0.3 * DC_STEP, None), ("dcfast", None, 0.1 * DC_STEP)):
+        out, adc = load(out_dir, name)
+        lag, _ = align(out[:, 0], adc[:, 0], 0)
+        # whole generated symbols at least 27,000 samples after the step
+        first = -(-(DC_STEP_AT + 27000) // 4096) * 4096 - lag
+        last = first + 2 * 4096
+        for b in range(2):
+            whole = out[first:last, 3 * b] + 1j * out[first:last, 3 * b + 1]
+            dc = np.abs(np.mean(whole)) / 16 / np.sqrt(2)
+            if high is not None:
+                res.add(name, f"branch {b} DC left of a {DC_STEP:.0f} LSB step", f"{dc:.2f} LSB",
+                        f"< {high:.0f} LSB", dc < high)
+            else:
+                res.add(name, f"branch {b} DC left of a {DC_STEP:.0f} LSB step", f"{dc:.2f} LSB",
+                        f"> {low:.0f} LSB", dc > low)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out_dir")
@@ -166,6 +190,7 @@ def main():
     check_blank(args.out_dir, args.case_dir, res)
     check_lowif(args.out_dir, res)
     check_edge(args.out_dir, res)
+    check_dc_trim(args.out_dir, res)
     res.report()
     if res.failed:
         print("check_front: FAIL")

@@ -90,6 +90,7 @@ module tb_front;
     int    adc_reset_len;
     int    core_reset_at;
     int    length;
+    int    dc_trim;
     int    fd;
 
     function bit open(string path);
@@ -99,7 +100,7 @@ module tb_front;
       end
       return $fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           name,
           zif,
           iq_enable,
@@ -112,8 +113,9 @@ module tb_front;
           adc_reset_at,
           adc_reset_len,
           core_reset_at,
-          length
-      ) == 13;
+          length,
+          dc_trim
+      ) == 14;
     endfunction
   endclass
 
@@ -280,6 +282,7 @@ module tb_front;
     cfg.blank_factor = 4'(c.blank_factor);
     cfg.agc_target   = 8'(c.agc_target);
     cfg.agc_shift    = 4'(c.agc_shift);
+    cfg.dc_trim      = 3'(c.dc_trim);
 
     // Both resets, then enable
     enable           = 1'b0;
