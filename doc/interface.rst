@@ -630,7 +630,9 @@ enters the symbol's tag, saturating at 1023.
 The front removes a DC offset from each ADC component with a first-order loop
 whose gain starts at 2\ :sup:`-12` when the receiver is enabled and halves each
 time the number of samples since then doubles, from 2\ :sup:`13` samples on,
-down to 2\ :sup:`-(17 - DC_TRIM)`. With ``DC_TRIM`` at 0 the last gain
+down to 2\ :sup:`-(17 - DC_TRIM)`. The count restarts when the receiver is
+enabled again or reset, and the estimate holds on samples the blanker zeroes
+(it still counts them). With ``DC_TRIM`` at 0 the last gain
 2\ :sup:`-17` applies from 2\ :sup:`17` samples on, and the estimate is then
 close to a running mean of everything received, so it takes little of the
 centre carriers' own content. A larger ``DC_TRIM`` stops the gears earlier and
