@@ -10,7 +10,7 @@ SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl
          $(ROOT)/dv/unit/common/scv_tb_harness.sv tb_eq.sv
 SEED  ?= 7
 
-.PHONY: test test_full test_small test_cw test_hit_csi lint clean
+.PHONY: test test_full test_small test_cw test_hit_csi test_constel lint clean
 
 # The small build used by the proofs: 16 carriers, 6-bit carrier index
 SMALL_BUILD := $(BUILD)/small
@@ -45,6 +45,20 @@ test_hit_csi: $(BUILD)/obj/V$(TB_TOP)
 	  +mon=$(BUILD)/hit_mon.txt +summary=$(BUILD)/hit_summary.txt +split=800
 	$(PYTHON) check_eq.py $(BUILD)/hit_stim.txt $(BUILD)/hit_out.txt $(BUILD)/hit_mon.txt 800 \
 	  $(BUILD)/hit_summary.txt --hit-csi
+
+# Every constellation and alpha against the model, the decision thresholds included
+CONSTELS := 0:0 1:0 1:2 1:3 2:0 2:2 2:3
+
+test_constel: $(BUILD)/obj/V$(TB_TOP)
+	@set -e; for pair in $(CONSTELS); do \
+	  constel=$${pair%%:*}; alpha=$${pair##*:}; \
+	  echo "constellation $$constel alpha $$alpha"; \
+	  $(PYTHON) gen_eq.py --seed $(SEED) --constel $$constel --alpha $$alpha --out $(BUILD)/c_stim.txt; \
+	  $(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +stim=$(BUILD)/c_stim.txt +out=$(BUILD)/c_out.txt \
+	    +mon=$(BUILD)/c_mon.txt +summary=$(BUILD)/c_summary.txt +split=800 > $(BUILD)/c_sim.log; \
+	  $(PYTHON) check_eq.py $(BUILD)/c_stim.txt $(BUILD)/c_out.txt $(BUILD)/c_mon.txt 800 \
+	    $(BUILD)/c_summary.txt; \
+	done
 
 $(SMALL_BUILD)/obj/V$(TB_TOP): $(SRCS)
 	mkdir -p $(SMALL_BUILD)
