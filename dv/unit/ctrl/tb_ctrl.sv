@@ -852,6 +852,7 @@ package tb_ctrl_pkg;
       int     total;
       int     moves;
       int     target;
+      bit     counting;
       $display("test: window moves");
       restart_dut();
       w.chan.present = 1;
@@ -859,29 +860,40 @@ package tb_ctrl_pkg;
       wait_locked(40 * symbol_cycles(), waited);
       check(waited >= 0, "locked before the moves");
       wait_cycles(3 * symbol_cycles());
-      total  = 0;
-      moves  = 0;
-      target = 40;
-      // One chest result per symbol with an absolute target
-      for (int n = 0; n < 32; n++) begin
-        @(negedge vif.clk);
-        vif.chest_result.valid  = 1'b1;
-        vif.chest_result.target = WIN_OFS_W'(target);
-        @(negedge vif.clk);
-        vif.chest_result.valid = 1'b0;
-        for (int c = 0; c < 8; c++) begin
+      total    = 0;
+      moves    = 0;
+      target   = 40;
+      counting = 1;
+      // Ctrl steps the whole distance to the latest target, bounded to one
+      // guard, in the cycle after the next boundary strobe
+      fork
+        while (counting) begin
           @(negedge vif.clk);
           #1;
           if (vif.move_valid) begin
             moves++;
             total += int'(vif.move_samples);
-            check(vif.move_samples <= 16 && vif.move_samples >= -16, "bounded step");
+            check(vif.move_samples != 0
+                  && int'(vif.move_samples) < int'(guard_len(w.chan.mode, w.chan.guard))
+                  && int'(vif.move_samples) > -int'(guard_len(w.chan.mode, w.chan.guard)),
+                  "step bounded to one guard");
           end
         end
-        if (n == 12) target = -5;
+      join_none
+      // One chest result per symbol with an absolute target
+      for (int n = 0; n < 8; n++) begin
+        @(negedge vif.clk);
+        vif.chest_result.valid  = 1'b1;
+        vif.chest_result.target = WIN_OFS_W'(target);
+        @(negedge vif.clk);
+        vif.chest_result.valid = 1'b0;
+        wait_cycles(symbol_cycles());
+        if (n == 3) target = -5;
       end
+      counting = 0;
+      @(negedge vif.clk);
       check(total == -5, $sformatf("window moved %0d samples in total", total));
-      check(moves == 6, $sformatf("%0d moves", moves));
+      check(moves == 2, $sformatf("%0d moves", moves));
       check(vif.status.locked, "lock held through the moves");
       // Positive CPE drives the derotator up once tracking updates run
       wait_cycles(4 * symbol_cycles());
