@@ -769,12 +769,10 @@ within a cell in rising bit index e. Without hierarchy every bit goes to the HP
 port and the LP port is idle. With hierarchy (``ALPHA`` not 0) bits 0 and 1 of
 every cell go to HP and the rest to LP, so HP carries D beats and LP D or 2D.
 Only symbols whose tag says they are to be delivered appear, and each appears
-whole on every enabled port or not at all. The deinterleaver also reads the
-sequencer's delivery verdict of the symbol (see "Acquisition timeline") with
-its first and again with its last cell. A symbol refused at either point is left
-out like one whose tag says no delivery: it counts in no statistic, raises no
-interrupt and sets no drop flag, so it shows only as a gap in the counts. A drop
-flag that a withdrawn symbol had taken over passes on to the next delivered
+whole on every enabled port or not at all. A symbol refused by its delivery
+verdict (see "Delivery") is left out like one whose tag says no delivery. It
+counts in no statistic and raises no interrupt. When it is refused only at its
+last cell, a drop flag it had taken over passes on to the next delivered
 symbol.
 
 The deinterleaver admits a symbol to its two-symbol output buffer only when a
