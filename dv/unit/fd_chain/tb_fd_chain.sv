@@ -573,6 +573,7 @@ module tb_fd_chain;
       .in_valid        (soft_valid),
       .in_ready        (soft_ready),
       .in_cell         (soft_cell),
+      .deliver_ok      ('1),
       .m_axis_hp_tvalid(vif.hp_valid),
       .m_axis_hp_tready(vif.hp_ready),
       .m_axis_hp_tdata (vif.hp_data),
