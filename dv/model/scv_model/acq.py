@@ -166,7 +166,37 @@ class Trial:
             self.check_int_offset()
         if "attempts" in self.checks:
             self.check_attempts()
+        if self.checks.get("locked"):
+            self.check_locked()
         return not self.problems
+
+    def check_locked(self):
+        """No soft bit leaves while STATUS.LOCKED is 0.
+
+        The trace holds STATUS as polled every TRACE_POLL cycles, so a change
+        it records at cycle t happened after the poll before it. A beat counts
+        as unlocked only where every possible time of the change puts it there.
+        """
+        slack = TRACE_POLL + 64
+        steps = [(cycle, bool(status & LOCKED)) for cycle, status, _ in self.trace]
+        changes = [steps[0]] if steps else []
+        for step in steps[1:]:
+            if step[1] != changes[-1][1]:
+                changes.append(step)
+        unlocked = []
+        for index, (cycle, locked) in enumerate(changes):
+            if not locked:
+                end = changes[index + 1][0] - slack if index + 1 < len(changes) else None
+                unlocked.append((cycle, end))
+        early = []
+        for count, first, last, _ in self.times:
+            if any(start <= beat and (end is None or beat < end) for beat in (first, last)
+                   for start, end in unlocked):
+                early.append(int(count))
+        if not self.trace:
+            self.problem("no STATUS trace to judge LOCKED by")
+        elif early:
+            self.problem(f"soft bits of symbol counts {early} leave while STATUS.LOCKED is 0")
 
     def check_attempts(self):
         """ACQ[15:8] counts the failed attempts of the last acquisition."""
@@ -254,6 +284,14 @@ class Trial:
         relock_bound = 2 * cases_sync.ACQ_LIMIT * self.period(1) + window * lost
         if not any(index == 0 for index, _ in [self.model.symbols[tx] for _, tx, _, _ in valid]):
             self.problem("no valid symbol before the signal was lost")
+        # windows after the lost segment hold no signal, so its last three
+        # symbols have such a window among their three neighbours
+        last = self.model.segments[0].symbols - 1
+        near_end = [tx for _, tx, _, _ in valid if self.model.symbols[tx] in
+                    [(0, s) for s in range(last - 2, last + 1)]]
+        if near_end:
+            self.problem(f"transmitted symbols {near_end} delivered, within three symbols of a window "
+                         f"without signal")
         raised = [cycle for cycle, _, irq in self.trace if irq & IRQ_LOSS]
         early = [cycle for cycle in raised if cycle < end]
         if early:

@@ -39,19 +39,19 @@ SYNC_CASES = {
         case([segment("2k", "g16", QAM16, 17)], {"snr_db": 15.0}, config={"blind": 1}, min_symbols=1,
              lead=0, tail=0,
              draw={"guard": 1, "freq_offset": 64.0, "sco_ppm": 100.0, "delay": -2560.0}),
-        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15}),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15, "locked": 1}),
 
     # integer offset at the edge of the widened search and half a carrier past
     # it, which only the retry can find; the limit is the relock bound
     "sync_int_p128_2k": timed(
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": 128.0, "sco_ppm": 20.0}, min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT}),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1}),
     "sync_int_m128_2k": timed(
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": -128.0, "sco_ppm": -20.0}, min_symbols=1),
         {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT}),
     "sync_int_edge_2k": timed(
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": 128.5, "sco_ppm": 20.0}, min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT}),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1}),
 
     # 129 carriers after the fractional part lies outside the first integer
     # search (+-128), so the first attempt fails and the widened search of the
@@ -59,12 +59,12 @@ SYNC_CASES = {
     # trace, so ACQ[15:8] must count the one failed attempt.
     "sync_retry_p129_2k": timed(
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": 129.3, "sco_ppm": 20.0}, min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "int_offset": 129, "attempts": 1}),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "int_offset": 129, "attempts": 1, "locked": 1}),
 
     # 8K timing range: tracking at the resampler limit, and review R6
     "sync_8k_200ppm": timed(
         case([segment("8k", "g32", QAM16, 34)], {"freq_offset": 3.3, "sco_ppm": 200.0}, min_symbols=20),
-        {"rows": SOFT_ROWS, "no_slip": 1}),
+        {"rows": SOFT_ROWS, "no_slip": 1, "locked": 1}),
 
     # review R3 at -200 ppm: a -10 dB path 300 samples ahead of the main one,
     # so the first window, placed on the main path, starts 300 samples past the
@@ -74,10 +74,10 @@ SYNC_CASES = {
     "sync_8k_pre300_m200ppm": timed(
         case([segment("8k", "g16", QAM16, 46)],
              {"paths": [[0.0, -10.0], [300.0, 0.0]], "freq_offset": -2.6, "sco_ppm": -200.0}, min_symbols=20),
-        {"rows": SOFT_ROWS, "no_slip": 1, "converge": (WINDOW_STEP, 6, 3)}, window_reach=640),
+        {"rows": SOFT_ROWS, "no_slip": 1, "converge": (WINDOW_STEP, 6, 3), "locked": 1}, window_reach=640),
     "sync_8k_g4_117ppm": timed(
         case([segment("8k", "g4", QAM16, 16)], {"freq_offset": 64.2, "sco_ppm": 117.0}, min_symbols=2),
-        {"rows": SOFT_ROWS}),
+        {"rows": SOFT_ROWS, "locked": 1}),
 
     # a frequency step of 0.2 carrier and a drift of 0.5 carrier per 100,000
     # samples (about 20 symbols), both from symbol 18 while tracking
@@ -94,7 +94,7 @@ SYNC_CASES = {
     "sync_afc_tuner_2k": timed(
         case([segment("2k", "g4", QAM16, 30)], {"freq_offset": 37.4, "sco_ppm": 30.0},
              config={"afc_tuner": 1, "tuner_settle": 460}, min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT}, afc_settle=20000),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "locked": 1}, afc_settle=20000),
 
     # impulses in every symbol during acquisition with the blanker off; the
     # blanker-on run is bad_impulse_2k. One retry is allowed (relock bound)
@@ -123,5 +123,5 @@ SYNC_CASES = {
         {"rows": CLEAN_ROWS, "image": (-40.0, 60000)}),
     "bad_loss_2k_8k": from_model("loss_2k_to_8k", {"rows": ("files", "tuner", "HP whole symbols", "HP order",
                                                             "HP soft values", "HP BER", "LP idle"),
-                                                   "loss": 1}),
+                                                   "loss": 1, "locked": 1}),
 }
