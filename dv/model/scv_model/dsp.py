@@ -2,6 +2,7 @@
 
 import numpy as np
 from scipy import special
+from scipy.signal import lfilter
 
 TAPS = 32
 BETA = 9.0
@@ -68,3 +69,30 @@ def delay(x, samples):
             out[:d] = x[-d:]
         return out
     return interpolate(x, np.arange(len(x)) - samples)
+
+
+def dc_removal(x, restarts=(0,)):
+    """The front's DC loop on ADC words (samples, branches), restarted at each given sample.
+
+    The loop gain is 2^-12 and halves each time the count of samples since the
+    restart doubles from 2^13 on, down to 2^-17, and the estimate starts at zero.
+    """
+    x = np.asarray(x)
+    x = x.astype(complex if np.iscomplexobj(x) else float)
+    out = x.copy()
+    bounds = sorted(set(int(r) for r in restarts if 0 <= r < len(x))) + [len(x)]
+    for start, stop in zip(bounds, bounds[1:]):
+        estimate = np.zeros(x.shape[1], dtype=out.dtype)
+        for shift in range(12, 18):
+            first = start + (0 if shift == 12 else 1 << shift)
+            last = stop if shift == 17 else min(stop, start + (1 << (shift + 1)))
+            if first >= last:
+                continue
+            gain = 2.0 ** -shift
+            block = x[first:last]
+            # dc[n + 1] = dc[n] + gain (x[n] - dc[n]), and the output is x[n] - dc[n]
+            after = lfilter([gain], [1, -(1 - gain)], block, axis=0, zi=((1 - gain) * estimate)[None, :])[0]
+            before = np.vstack([estimate[None, :], after[:-1]])
+            out[first:last] = block - before
+            estimate = after[-1]
+    return out

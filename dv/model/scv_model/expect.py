@@ -4,7 +4,7 @@ import os
 
 import numpy as np
 
-from . import fileio, rx, tuner
+from . import dsp, fileio, rx, tuner
 from . import params as P
 from .mapping import mer_against
 from .gen import build_segments, counted_symbols
@@ -35,8 +35,10 @@ class Expected:
         """driven: (samples, 7) rows of i0 q0 i1 q1 agc0 agc1 afc."""
         samples = self.run["samples"]
         rows = driven[:samples]
-        adc_i = rows[:, [0, 2]]
-        adc_q = rows[:, [1, 3]]
+        # the front's DC loop starts with the receiver's enable, again after a core reset
+        restarts = [0] + [self.run["reset_core_at"]] * (self.run.get("reset_core_at", -1) >= 0)
+        adc_i = dsp.dc_removal(rows[:, [0, 2]], restarts)
+        adc_q = dsp.dc_removal(rows[:, [1, 3]], restarts)
         pre = tuner.undo(adc_i, adc_q, rows[:, 4:6], rows[:, 6], self.zero_if)
         fi_set = None if self.config.get("fi_auto", 0) else self.config.get("fi_set", 3)
         self.receiver = rx.Receiver(pre, self.genie, self.segments, self.starts, self.tables,
