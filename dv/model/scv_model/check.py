@@ -237,10 +237,13 @@ class Checker:
     # drop flags and counters
 
     def check_drops(self, whole):
+        # A symbol refused by its delivery verdict leaves a gap without the drop
+        # flag, so only a counted drop (output buffer, overrun, cell count) needs
+        # one, and every flag needs a gap and a counted drop.
         resets = self.model.run["reset_core_at"] >= 0 or self.model.run["reset_adc_at"] >= 0
         single = len(self.model.segments) == 1 and not resets
         bad = []
-        missing = 0
+        missing = flagged = 0
         for i in range(1, len(whole)):
             (occ_a, tx_a), (occ_b, tx_b) = whole[i - 1], whole[i]
             step = (int(occ_b[0, 0]) - int(occ_a[0, 0])) % 65536
@@ -248,16 +251,17 @@ class Checker:
             same_epoch = step == tx_b - tx_a
             if same_epoch and step > 1:
                 missing += step - 1
-                if single and not flag:
-                    bad.append(f"count {occ_b[0, 0]} follows a gap without the drop flag")
+                flagged += flag
             if flag and step == 1:
                 bad.append(f"count {occ_b[0, 0]} has the drop flag without a gap")
             if single and not same_epoch:
                 bad.append(f"count {occ_b[0, 0]} breaks the count-to-symbol step")
         dropped = sum(self.regs.get(k, 0) for k in ("OUTBUF_DROPS", "OVERRUNS", "CELL_ERRORS"))
-        if single and missing > dropped:
-            bad.append(f"{missing} symbols missing, drop counters say {dropped}")
-        detail = bad[0] if bad else f"{missing} missing symbols, counters {dropped}"
+        if single and flagged > dropped:
+            bad.append(f"{flagged} gaps with the drop flag, drop counters say {dropped}")
+        if single and dropped > 0 and missing > 0 and flagged == 0:
+            bad.append(f"{dropped} counted drops and {missing} missing symbols, but no drop flag")
+        detail = bad[0] if bad else f"{missing} missing symbols, {flagged} gaps flagged, counters {dropped}"
         return self.report.add("drop flags", not bad, detail)
 
     # monitor stream
@@ -500,6 +504,7 @@ class Checker:
             self.report.add("LP idle", len(self.lp) == 0, f"{len(self.lp)} beats")
         self.check_drops(whole)
         delivered_tx = {tx for _, tx in whole}
+        self.delivered_tx = delivered_tx
         self.first_tx = min(delivered_tx) if delivered_tx else None
         aligned = self.check_monitor(delivered_tx)
         self.check_cells(aligned, delivered_tx)

@@ -67,8 +67,10 @@ def symbol_log(checker):
 
 
 def check_windows(checker):
+    """Every delivered symbol's window inside the span free of intersymbol interference."""
     worst, limit = 0.0, None
-    for tx, offset in checker.windows.items():
+    delivered = {tx: offset for tx, offset in checker.windows.items() if tx in checker.delivered_tx}
+    for tx, offset in delivered.items():
         seg, _ = checker.model.segment_of(tx)
         delays = checker.model.genie["path_delays"]
         half = (seg.Ng - (delays.max() - delays.min())) / 2
@@ -77,7 +79,7 @@ def check_windows(checker):
     ok = limit is not None and worst <= limit
     checker.report.add("window on the first path", ok,
                        f"largest window offset {worst:.1f} samples from the centre of the ISI-free span, "
-                       f"limit {limit if limit is not None else 0:.1f}, {len(checker.windows)} symbols")
+                       f"limit {limit if limit is not None else 0:.1f}, {len(delivered)} delivered symbols")
 
 
 def check_window_energy(checker):
