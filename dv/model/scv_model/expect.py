@@ -116,7 +116,7 @@ class Expected:
         return list(self.receiver.centre_shift)
 
     def restart_lists(self, restarts):
-        starts = [[0] for _ in self.segments]
+        starts = [[] if seg.continues else [0] for seg in self.segments]
         for tx in restarts:
             index, s = self.symbols[tx]
             starts[index].append(s)

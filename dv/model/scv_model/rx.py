@@ -19,6 +19,8 @@ LEVEL_FLOOR = 2.0 ** -18
 
 # A noise state weighs only above the higher branch mean plus 4 (12 dB), in log2 units
 WEIGHT_FLOOR = 4.0
+# symbols on either side of a segment boundary whose pilots the temporal interpolation can reach
+PILOT_REACH = 4
 
 # passband of frequency set 0..3 as a fraction of the pilot grid's delay span
 FI_BANDWIDTH = (0.125, 0.25, 0.5, 1.0)
@@ -210,17 +212,30 @@ class Receiver:
         return self.spectra[key]
 
     def run(self, offsets=None, restarts=None, only=None):
+        shifts = [np.zeros(seg.symbols) if offsets is None else offsets[i] for i, seg in enumerate(self.segments)]
+        starts = [((() if seg.continues else (0,)) if restarts is None else restarts[i])
+                  for i, seg in enumerate(self.segments)]
         results = []
         for index, seg in enumerate(self.segments):
             if only is not None and index != only:
                 results.append(None)
                 continue
-            shift = np.zeros(seg.symbols) if offsets is None else offsets[index]
-            Y = self.segment_spectra(index, shift)
-            results.append(self.estimate(index, Y, (0,) if restarts is None else restarts[index]))
+            Y = self.segment_spectra(index, shifts[index])
+            # a segment that continues the one before it (a constellation or
+            # alpha change) shares its pilots across the boundary
+            before = after = None
+            if seg.continues:
+                before = self.segment_spectra(index - 1, shifts[index - 1])[:, -PILOT_REACH:]
+                before_restarts = [r - self.segments[index - 1].symbols + before.shape[1]
+                                   for r in starts[index - 1]]
+            if index + 1 < len(self.segments) and self.segments[index + 1].continues:
+                cut = min(list(starts[index + 1]) + [PILOT_REACH])
+                after = self.segment_spectra(index + 1, shifts[index + 1])[:, :cut] if cut > 0 else None
+            results.append(self.estimate(index, Y, starts[index], before, after,
+                                         before_restarts if before is not None else ()))
         return results
 
-    def estimate(self, index, Y, restarts):
+    def estimate(self, index, Y, restarts, before=None, after=None, before_restarts=()):
         seg = self.segments[index]
         cells = self.tx_cells[index]
         cmap = self.tables.maps[seg.mode]
@@ -234,11 +249,16 @@ class Receiver:
             if self.genie_channel:
                 H[b] = np.sum(Y[b] * np.conj(cells), axis=0) / np.sum(np.abs(cells) ** 2, axis=0)
             else:
-                pilots = np.zeros((S, K), dtype=complex)
-                for s in range(S):
-                    sp = cmap.sp[seg.phase(s)]
-                    pilots[s, sp] = Y[b, s, sp] / cmap.pilot_value[sp]
-                grid = temporal_interpolate(pilots, cmap, seg.sp_start, restarts)
+                lead = 0 if before is None else before.shape[1]
+                blocks = [Y[b]] if before is None else [before[b], Y[b]]
+                blocks += [] if after is None else [after[b]]
+                extended = np.concatenate(blocks, axis=0)
+                pilots = np.zeros((len(extended), K), dtype=complex)
+                for s in range(len(extended)):
+                    sp = cmap.sp[seg.phase(s - lead)]
+                    pilots[s, sp] = extended[s, sp] / cmap.pilot_value[sp]
+                marks = [r for r in before_restarts if r >= 0] + [r + lead for r in restarts]
+                grid = temporal_interpolate(pilots, cmap, seg.phase(-lead), marks or (0,))[lead:lead + S]
                 choice = self.fi_choice.get(index)
                 if choice is None and self.fi_set is None:
                     need = spans / (N / 3.0) * 1.25
