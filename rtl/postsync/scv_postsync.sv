@@ -63,7 +63,7 @@ module scv_postsync
   localparam int unsigned FRAC = 4;
   localparam int unsigned SUM_W = 30;
   localparam int unsigned OUT_DEPTH = 16;
-  localparam int unsigned NUM_VECTORS = NUM_BRANCHES + 3;
+  localparam int unsigned NUM_VECTORS = NUM_BRANCHES + 7;
   localparam int signed SEARCH_RANGE = 128;
 
   typedef enum logic [2:0] {
@@ -91,6 +91,8 @@ module scv_postsync
   logic signed [       TAU_W-1:0]            tau;
   logic        [      RAMP_W-1:0]            step;
   logic        [   CARRIER_W-1:0]            centre;
+  logic        [   CARRIER_W-1:0]            quarter_low;
+  logic        [   CARRIER_W-1:0]            quarter_high;
   logic        [   CARRIER_W-1:0]            last_carrier;
   logic        [   CARRIER_W-1:0]            bin_mask;
   logic        [      LIST_W-1:0]            list_size;
@@ -241,14 +243,21 @@ module scv_postsync
   logic                                      peak_clear;
   logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] cpe_re;
   logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] cpe_im;
-  logic signed [             1:0][SUM_W-1:0] half_re;
-  logic signed [             1:0][SUM_W-1:0] half_im;
+  logic signed [             3:0][SUM_W-1:0] quarter_re;
+  logic signed [             3:0][SUM_W-1:0] quarter_im;
   logic                                      pilot_done;
   logic                                      drain_done;
   logic        [             1:0]            sp_phase;
   logic                                      tps_prev_ok;
 
   assign est_clear = (state == ST_SETUP) && (setup_step == 3'd0);
+
+  // Band quarter of a continual pilot, for the unwrapping of the phase slope
+  function automatic logic [1:0] quarter_of(logic [CARRIER_W-1:0] carrier);
+    logic upper;
+    upper = carrier > centre;
+    return {upper, upper ? (carrier > quarter_high) : (carrier > quarter_low)};
+  endfunction
 
   scv_ps_search #(
       .Y_W    (CELL_W),
@@ -285,7 +294,7 @@ module scv_postsync
       .in_pilot      (post_hdr.pass == PASS_PILOT),
       .in_tps        (post_hdr.pass == PASS_DRAIN && post_hdr.map.tps),
       .in_last       (post_hdr.last),
-      .in_upper      (post_hdr.carrier > centre),
+      .in_quarter    (quarter_of(post_hdr.carrier)),
       .in_sp         (post_hdr.map.sp),
       .in_index      (post_hdr.store_index),
       .in_y          (rot_y),
@@ -293,8 +302,8 @@ module scv_postsync
       .count         (tag.count),
       .cpe_re        (cpe_re),
       .cpe_im        (cpe_im),
-      .half_re       (half_re),
-      .half_im       (half_im),
+      .quarter_re    (quarter_re),
+      .quarter_im    (quarter_im),
       .pilot_done    (pilot_done),
       .drain_done    (drain_done),
       .sp_phase      (sp_phase),
@@ -317,6 +326,17 @@ module scv_postsync
   logic        [NUM_VECTORS-1:0][ANGLE_W-1:0] angles;
   logic        [        VEC_W:0]              total_magnitude;
 
+  // Half-band sums, registered because the quarters are stable by the angle pass
+  logic signed [            1:0][  VEC_W-1:0] half_re;
+  logic signed [            1:0][  VEC_W-1:0] half_im;
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < 2; h++) begin
+      half_re[h] <= VEC_W'($signed(quarter_re[2*h])) + VEC_W'($signed(quarter_re[2*h+1]));
+      half_im[h] <= VEC_W'($signed(quarter_im[2*h])) + VEC_W'($signed(quarter_im[2*h+1]));
+    end
+  end
+
   always_comb begin
     vector_re = '0;
     vector_im = '0;
@@ -326,17 +346,25 @@ module scv_postsync
         vector_im = VEC_W'($signed(cpe_im[b]));
       end
     end
+    // Halves, quarters and the whole band, the whole band last for its magnitude
     if (32'(vector_index) == NUM_BRANCHES) begin
-      vector_re = VEC_W'($signed(half_re[1]));
-      vector_im = VEC_W'($signed(half_im[1]));
+      vector_re = half_re[1];
+      vector_im = half_im[1];
     end else if (32'(vector_index) == NUM_BRANCHES + 1) begin
-      vector_re = VEC_W'($signed(half_re[0]));
-      vector_im = VEC_W'($signed(half_im[0]));
-    end else if (32'(vector_index) == NUM_BRANCHES + 2) begin
-      vector_re = VEC_W'($signed(half_re[0])) + VEC_W'($signed(half_re[1]));
-      vector_im = VEC_W'($signed(half_im[0])) + VEC_W'($signed(half_im[1]));
+      vector_re = half_re[0];
+      vector_im = half_im[0];
+    end else if (32'(vector_index) == NUM_VECTORS - 1) begin
+      vector_re = half_re[0] + half_re[1];
+      vector_im = half_im[0] + half_im[1];
+    end
+    for (int q = 0; q < 4; q++) begin
+      if (32'(vector_index) == NUM_BRANCHES + 2 + q) begin
+        vector_re = VEC_W'($signed(quarter_re[q]));
+        vector_im = VEC_W'($signed(quarter_im[q]));
+      end
     end
   end
+
 
   scv_ps_vector #(
       .IN_W(VEC_W)
@@ -350,6 +378,53 @@ module scv_postsync
       .angle    (vector_angle),
       .magnitude(vector_magnitude)
   );
+
+  // ---------------------------------------------------------------------------
+  // Phase slope
+  // ---------------------------------------------------------------------------
+  // The half-band difference wraps at half a turn, which an 8K symbol reaches
+  // at about 117 ppm of clock offset. The quarters are a quarter band apart, so
+  // their weighted differences reach twice as far and pick the turn to add.
+  // The result saturates at the PHASE_W range, which still steers the loop the
+  // right way.
+  localparam int unsigned WIDE_W = ANGLE_W + 3;
+  localparam logic signed [WIDE_W-1:0] TURN = WIDE_W'(1) <<< ANGLE_W;
+  localparam logic signed [WIDE_W-1:0] SLOPE_MAX = (WIDE_W'(1) <<< (ANGLE_W - 1)) - 1;
+
+  logic signed [ANGLE_W-1:0] slope_half;
+  logic signed [ANGLE_W-1:0] slope_d10;
+  logic signed [ANGLE_W-1:0] slope_d21;
+  logic signed [ANGLE_W-1:0] slope_d32;
+  logic signed [ WIDE_W-1:0] slope_quarters;
+  logic signed [ WIDE_W-1:0] slope_gap;
+  logic signed [ WIDE_W-1:0] slope_unwrapped;
+  logic signed [ WIDE_W-1:0] slope_clamped;
+  logic signed [PHASE_W-1:0] slope_word;
+
+  assign slope_half = angles[NUM_BRANCHES] - angles[NUM_BRANCHES+1];
+  assign slope_d10  = angles[NUM_BRANCHES+3] - angles[NUM_BRANCHES+2];
+  assign slope_d21  = angles[NUM_BRANCHES+4] - angles[NUM_BRANCHES+3];
+  assign slope_d32  = angles[NUM_BRANCHES+5] - angles[NUM_BRANCHES+4];
+
+  always_ff @(posedge clk) begin
+    slope_quarters <= (WIDE_W'(slope_d10) + (WIDE_W'(slope_d21) <<< 1) + WIDE_W'(slope_d32)) >>> 1;
+    slope_gap <= slope_quarters - WIDE_W'(slope_half);
+    if (slope_gap > (TURN >>> 1)) begin
+      slope_unwrapped <= WIDE_W'(slope_half) + TURN;
+    end else if (slope_gap < -(TURN >>> 1)) begin
+      slope_unwrapped <= WIDE_W'(slope_half) - TURN;
+    end else begin
+      slope_unwrapped <= WIDE_W'(slope_half);
+    end
+    if (slope_unwrapped > SLOPE_MAX) begin
+      slope_clamped <= SLOPE_MAX;
+    end else if (slope_unwrapped < -SLOPE_MAX) begin
+      slope_clamped <= -SLOPE_MAX;
+    end else begin
+      slope_clamped <= slope_unwrapped;
+    end
+    slope_word <= PHASE_W'(slope_clamped >>> (ANGLE_W - PHASE_W));
+  end
 
   // ---------------------------------------------------------------------------
   // Sequencing
@@ -401,6 +476,8 @@ module scv_postsync
       setup_step      <= '0;
       drift_acc       <= '0;
       centre          <= '0;
+      quarter_low     <= '0;
+      quarter_high    <= '0;
       last_carrier    <= '0;
       bin_mask        <= '0;
       list_size       <= '0;
@@ -441,6 +518,8 @@ module scv_postsync
             setup_step     <= '0;
             drift_acc      <= sym_info.tag.flags.restart ? '0 : drift_acc + TAU_W'(timing_drift);
             centre         <= CARRIER_W'((carriers(sym_info.tag.cfg.mode) - 1) / 2);
+            quarter_low    <= CARRIER_W'((carriers(sym_info.tag.cfg.mode) - 1) / 4);
+            quarter_high   <= CARRIER_W'(3 * (carriers(sym_info.tag.cfg.mode) - 1) / 4);
             last_carrier   <= CARRIER_W'(carriers(sym_info.tag.cfg.mode) - 1);
             bin_mask       <= CARRIER_W'((1 << fft_log2(sym_info.tag.cfg.mode)) - 1);
             list_size      <= LIST_W'((sym_info.tag.cfg.mode == MODE_8K) ? CP_LIST_8K : CP_LIST_2K);
@@ -534,8 +613,7 @@ module scv_postsync
             end
             // The slope compares pilots with the previous symbol, like the CPE, so
             // it reads 0 where that symbol used another offset or a restart came
-            result.slope <= frame_ok ? PHASE_W'((angles[NUM_BRANCHES] - angles[NUM_BRANCHES+1])
-                                                >> (ANGLE_W - PHASE_W)) : '0;
+            result.slope <= frame_ok ? slope_word : '0;
             result.slope_valid <= frame_ok;
             result.int_valid <= int_found;
             result.int_offset <= applied_offset;

@@ -16,7 +16,7 @@ module scv_ps_pilots
     input  logic                                                        in_pilot,
     input  logic                                                        in_tps,
     input  logic                                                        in_last,
-    input  logic                                                        in_upper,
+    input  logic          [                             1:0]            in_quarter,
     input  logic          [                             3:0]            in_sp,
     input  logic          [$clog2(CP_DEPTH + TPS_DEPTH)-1:0]            in_index,
     input  scv_cell_val_t [                NUM_BRANCHES-1:0]            in_y,
@@ -24,8 +24,8 @@ module scv_ps_pilots
     input  logic          [                   SYM_CNT_W-1:0]            count,
     output logic signed   [                NUM_BRANCHES-1:0][SUM_W-1:0] cpe_re,
     output logic signed   [                NUM_BRANCHES-1:0][SUM_W-1:0] cpe_im,
-    output logic signed   [                             1:0][SUM_W-1:0] half_re,
-    output logic signed   [                             1:0][SUM_W-1:0] half_im,
+    output logic signed   [                             3:0][SUM_W-1:0] quarter_re,
+    output logic signed   [                             3:0][SUM_W-1:0] quarter_im,
     output logic                                                        pilot_done,
     output logic                                                        drain_done,
     output logic          [                             1:0]            sp_phase,
@@ -42,16 +42,16 @@ module scv_ps_pilots
     logic                             pilot;
     logic                             tps;
     logic                             last;
-    logic                             upper;
+    logic [1:0]                       quarter;
     logic [3:0]                       sp;
     scv_cell_val_t [NUM_BRANCHES-1:0] y;
   } item_t;
 
   typedef struct packed {
-    logic pilot;
-    logic tps;
-    logic last;
-    logic upper;
+    logic       pilot;
+    logic       tps;
+    logic       last;
+    logic [1:0] quarter;
   } flags_t;
 
   // Store of the previous symbol, read then overwritten
@@ -94,7 +94,7 @@ module scv_ps_pilots
         pilot: in_pilot,
         tps: in_tps,
         last: in_last,
-        upper: in_upper,
+        quarter: in_quarter,
         sp: in_sp,
         y: in_y
     };
@@ -121,7 +121,7 @@ module scv_ps_pilots
         pilot: item_s[1].pilot,
         tps: item_s[1].tps,
         last: item_s[1].last,
-        upper: item_s[1].upper
+        quarter: item_s[1].quarter
     };
   end
 
@@ -139,7 +139,7 @@ module scv_ps_pilots
     z_item <= prod_item;
   end
 
-  // Branch combination for the half-band sums and the TPS value
+  // Branch combination for the quarter-band sums and the TPS value
   logic signed [ SUM_W-1:0] comb_re;
   logic signed [ SUM_W-1:0] comb_im;
   logic signed [PROD_W+2:0] tps_sum;
@@ -176,19 +176,19 @@ module scv_ps_pilots
     end
   end
 
-  // CPE and half-band accumulation
+  // CPE and quarter-band accumulation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpe_re     <= '0;
       cpe_im     <= '0;
-      half_re    <= '0;
-      half_im    <= '0;
+      quarter_re <= '0;
+      quarter_im <= '0;
       pilot_done <= 1'b0;
     end else if (clear) begin
       cpe_re     <= '0;
       cpe_im     <= '0;
-      half_re    <= '0;
-      half_im    <= '0;
+      quarter_re <= '0;
+      quarter_im <= '0;
       pilot_done <= 1'b0;
     end else begin
       pilot_done <= 1'b0;
@@ -199,9 +199,9 @@ module scv_ps_pilots
         end
       end
       if (comb_valid && comb_item.pilot) begin
-        half_re[comb_item.upper] <= half_re[comb_item.upper] + comb_re;
-        half_im[comb_item.upper] <= half_im[comb_item.upper] + comb_im;
-        pilot_done               <= comb_item.last;
+        quarter_re[comb_item.quarter] <= quarter_re[comb_item.quarter] + comb_re;
+        quarter_im[comb_item.quarter] <= quarter_im[comb_item.quarter] + comb_im;
+        pilot_done                    <= comb_item.last;
       end
     end
   end

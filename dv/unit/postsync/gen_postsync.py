@@ -19,6 +19,26 @@ def rnd(x):
     return np.floor(x + 0.5)
 
 
+def wrap(turns):
+    return (turns + 0.5) % 1.0 - 0.5
+
+
+def slope_of(carriers, z, kc):
+    """Half-band phase slope in 2^-16 turn, unwrapped by the quarter bands and saturated."""
+    c, low, high = (kc - 1) // 2, (kc - 1) // 4, 3 * (kc - 1) // 4
+    upper = carriers > c
+    quarter = 2 * upper + np.where(upper, carriers > high, carriers > low)
+    a = [np.angle(np.sum(z[quarter == q])) / (2 * np.pi) for q in range(4)]
+    half = wrap(np.angle(np.sum(z[upper])) / (2 * np.pi) - np.angle(np.sum(z[~upper])) / (2 * np.pi))
+    quarters = (wrap(a[1] - a[0]) + 2 * wrap(a[2] - a[1]) + wrap(a[3] - a[2])) / 2
+    if quarters - half > 0.5:
+        half += 1.0
+    elif quarters - half < -0.5:
+        half -= 1.0
+    word = int(np.clip(rnd(half * 65536), -32768, 32767))
+    return word % 65536
+
+
 class Scenario:
     def __init__(self, seed, name):
         self.rng = np.random.default_rng(seed)
@@ -125,10 +145,8 @@ class Scenario:
             increments = np.zeros(2)
             slope_word = 0
             if prev_ok:
-                upper = cm.cp_list > c
                 z = sum(pilots[b] * np.conj(cp_state[2][b]) for b in range(2))
-                slope = np.angle(np.sum(z[upper])) - np.angle(np.sum(z[~upper]))
-                slope_word = int(rnd(slope / (2 * np.pi) * 65536)) % 65536
+                slope_word = slope_of(cm.cp_list, z, kc)
             for b in range(2):
                 if prev_ok:
                     increments[b] = np.angle(np.sum(pilots[b] * np.conj(cp_state[2][b])))
