@@ -345,6 +345,7 @@ package scv_pkg;
     logic signed [NUM_BRANCHES-1:0][PHASE_W-1:0] cpe;
     logic signed [PHASE_W-1:0] slope;
     logic slope_valid;  // previous symbol read at the same offset
+    logic jumped;  // mean CPE jumped against the previous symbols, kept out of the pilot store
     logic int_valid;
     logic signed [INT_OFS_W-1:0] int_offset;
     logic [METRIC_W-1:0] int_metric;

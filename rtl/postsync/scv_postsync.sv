@@ -427,6 +427,38 @@ module scv_postsync
   end
 
   // ---------------------------------------------------------------------------
+  // Common-phase jump
+  // ---------------------------------------------------------------------------
+  // A frequency step inside a window spoils that symbol and the pilots that
+  // chest would interpolate from it. We flag a symbol whose mean CPE moves
+  // by more than JUMP_FLOOR plus three times the running mean of such moves,
+  // so the limit follows the channel's own phase noise, and keep its pilots
+  // out of the store. The branch angles are final several vectors before the
+  // drain starts, so the chain below has settled by then.
+  localparam int unsigned JUDGE_W = PHASE_W + 2;
+  localparam int JUMP_FLOOR = 256;
+  localparam int JUMP_START = 512;
+
+  logic signed [JUDGE_W-1:0] cpe_mean_q;
+  logic signed [JUDGE_W-1:0] cpe_prev_q;
+  logic                      cpe_prev_ok_q;
+  logic        [JUDGE_W-1:0] jump_q;
+  logic        [JUDGE_W-1:0] jump_mean_q;
+  logic        [JUDGE_W+1:0] jump_limit_q;
+  logic                      jumped_q;
+  logic signed [JUDGE_W-1:0] jump_diff;
+
+  assign jump_diff = cpe_mean_q - cpe_prev_q;
+
+  always_ff @(posedge clk) begin
+    cpe_mean_q   <= (JUDGE_W'(signed'(PHASE_W'(angles[0] >> (ANGLE_W - PHASE_W))))
+                   + JUDGE_W'(signed'(PHASE_W'(angles[NUM_BRANCHES-1] >> (ANGLE_W - PHASE_W))))) >>> 1;
+    jump_q <= (jump_diff < 0) ? JUDGE_W'(-jump_diff) : JUDGE_W'(jump_diff);
+    jump_limit_q <= (JUDGE_W + 2)'(JUMP_FLOOR) + ((JUDGE_W + 2)'(jump_mean_q) << 1)
+                  + (JUDGE_W + 2)'(jump_mean_q);
+  end
+
+  // ---------------------------------------------------------------------------
   // Sequencing
   // ---------------------------------------------------------------------------
   logic                        cp_valid;
@@ -500,6 +532,10 @@ module scv_postsync
       total_magnitude <= '0;
       drain_any       <= 1'b0;
       frame_ok        <= 1'b0;
+      jumped_q        <= 1'b0;
+      cpe_prev_q      <= '0;
+      cpe_prev_ok_q   <= 1'b0;
+      jump_mean_q     <= JUDGE_W'(JUMP_START);
       finish_wait     <= '0;
       sym_release     <= 1'b0;
       result          <= '0;
@@ -579,6 +615,7 @@ module scv_postsync
                                          : '0;
               end
               frame_ok  <= cp_prev_ok;
+              jumped_q  <= cp_prev_ok && cpe_prev_ok_q && ((JUDGE_W + 2)'(jump_q) > jump_limit_q);
               cp_valid  <= 1'b1;
               cp_mode   <= tag.cfg.mode;
               cp_offset <= applied_offset;
@@ -615,6 +652,14 @@ module scv_postsync
             // it reads 0 where that symbol used another offset or a restart came
             result.slope <= frame_ok ? slope_word : '0;
             result.slope_valid <= frame_ok;
+            result.jumped <= jumped_q;
+            cpe_prev_q <= cpe_mean_q;
+            cpe_prev_ok_q <= frame_ok;
+            if (!frame_ok || !cpe_prev_ok_q) begin
+              jump_mean_q <= JUDGE_W'(JUMP_START);
+            end else if (!jumped_q) begin
+              jump_mean_q <= jump_mean_q + JUDGE_W'((signed'(jump_q) - signed'(jump_mean_q)) >>> 2);
+            end
             result.int_valid <= int_found;
             result.int_offset <= applied_offset;
             result.int_metric <= best_metric;
@@ -680,9 +725,10 @@ module scv_postsync
   );
 
   always_comb begin
-    out_cell                    = cell_head;
-    out_cell.hdr.tag            = tag;
-    out_cell.hdr.tag.int_offset = applied_offset;
+    out_cell                         = cell_head;
+    out_cell.hdr.tag                 = tag;
+    out_cell.hdr.tag.int_offset      = applied_offset;
+    out_cell.hdr.tag.flags.transient = tag.flags.transient || jumped_q;
   end
 
   assign out_valid = !out_empty;

@@ -11,6 +11,10 @@ REF = {"2k": 8, "8k": 9, "2k_small": 5, "8k_small": 6}
 FFT_MAX = (1 << 17) - 1
 CELL_MAX = 2047
 CP_LIST = {"2k": 64, "8k": 256, "2k_small": 2, "8k_small": 4}
+# Common-phase jump rule of the unit, in 2^-16 turn
+JUMP_FLOOR = 256
+JUMP_START = 512
+JUMP_MARGIN = 64
 # Timing slip per symbol of a 200 ppm clock offset at 8K, guard 1/4
 SLIP_200PPM = 200e-6 * (8192 + 2048)
 
@@ -50,15 +54,18 @@ class Scenario:
         # Symbol plan: true integer offset, tag offset, search flags, timing
         self.plan = []
 
-        def add(true, tag_offset, search, wide=0, restart=0, move=0, drift=37, slip=0.0):
+        def add(true, tag_offset, search, wide=0, restart=0, move=0, drift=37, slip=0.0, jump=0.0):
             self.plan.append(dict(true=true, tag_offset=tag_offset, search=search, wide=wide,
-                                  restart=restart, move=move, drift=drift, slip=slip))
+                                  restart=restart, move=move, drift=drift, slip=slip, jump=jump))
 
         if name == "2k":
             add(64, 0, 1, restart=1, drift=0)
             add(64, 0, 1, drift=0)
             add(64, 64, 0)
             add(64, 64, 0, move=2)
+            add(64, 64, 0)
+            # A common-phase step of 1.2 rad, as a frequency step leaves it
+            add(64, 64, 0, jump=1.2)
             add(64, 64, 0)
             add(-129, 0, 1, wide=1, restart=1)
             add(-129, 0, 1, wide=1)
@@ -98,6 +105,8 @@ class Scenario:
         tps_prev = None
         search_state = None      # (mode, tag offset)
         cpe_abs = np.zeros(2)
+        jump_state = None        # (previous mean CPE, running mean jump), None after a restart
+        jump_sure = True
         drift_acc = 0
         common_phase = 0.0
         win_offset = 0
@@ -108,7 +117,7 @@ class Scenario:
             win_offset += step["move"]
             timing_drift = step["drift"]
             slip += step["slip"]
-            common_phase += self.rng.normal(0, 0.15)
+            common_phase += self.rng.normal(0, 0.15) + step["jump"]
             bits = self.rng.integers(0, 2, len(cm.tps_list))
             self.tps_state = self.tps_state * (1 - 2 * bits)
             tx = symbol_cells(cm, sp_phase, self.tps_state, self.rng)
@@ -174,6 +183,30 @@ class Scenario:
             tps_prev = tps_now
             turn = 1 << 16
             cpe_words = [int(rnd(increments[b] / (2 * np.pi) * turn)) % turn for b in range(2)]
+            # Common-phase jump: -1 where the model cannot call it to the LSB
+            jumped = 0
+            if prev_ok:
+                signed_words = [w - turn if w >= turn // 2 else w for w in cpe_words]
+                mean = (signed_words[0] + signed_words[1]) >> 1
+                # The first symbol after a restart has no CPE to compare with
+                if jump_state:
+                    previous, running = jump_state
+                    jump = abs(mean - previous)
+                    limit = JUMP_FLOOR + 3 * running
+                    jumped = int(jump > limit)
+                    jump_sure = jump_sure and abs(jump - limit) > JUMP_MARGIN
+                    if not jumped:
+                        running += (jump - running) >> 2
+                else:
+                    running = JUMP_START
+                jump_state = (mean, running)
+                if not jump_sure:
+                    jumped = -1
+            else:
+                jump_state = None
+                jump_sure = True
+            for row in range(len(cells_out) - kc, len(cells_out)):
+                cells_out[row] = cells_out[row] + (jumped,)
             # Pilot power only shows the pattern when the offset is right
             expected_phase = sp_phase if applied == step["true"] else -1
             # Pilot power decides only when every pattern has about as many pilots
@@ -181,7 +214,7 @@ class Scenario:
             if counts.min() < 0.9 * counts.max():
                 expected_phase = -1
             results.append((count, cpe_words[0], cpe_words[1], int(int_valid), applied, expected_phase,
-                            slope_word, int(prev_ok)))
+                            slope_word, int(prev_ok), jumped))
 
         with open(os.path.join(out_dir, "stim.txt"), "w") as f:
             f.write(f"{len(stim)}\n")

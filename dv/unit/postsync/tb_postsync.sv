@@ -309,12 +309,12 @@ package tb_postsync_pkg;
         vif.out_ready = rng.chance(75);
         @(posedge vif.clk);
         if (vif.out_valid && vif.out_ready) begin
-          int count, carrier, kind, ref_bit, grid, first, last;
+          int count, carrier, kind, ref_bit, grid, first, last, jumped;
           int y  [4];
           int got[4];
           void'($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d",
               count,
               carrier,
               kind,
@@ -325,8 +325,17 @@ package tb_postsync_pkg;
               y[0],
               y[1],
               y[2],
-              y[3]
+              y[3],
+              jumped
           ));
+          // The stimulus never sets transient, so the flag is the jump alone
+          sb.check(jumped < 0 || int'(vif.out_cell.hdr.tag.flags.transient) == jumped, $sformatf(
+                   "symbol %0d carrier %0d transient %0d expected %0d",
+                   count,
+                   carrier,
+                   vif.out_cell.hdr.tag.flags.transient,
+                   jumped
+                   ));
           got[0] = int'(vif.out_cell.y[0].re);
           got[1] = int'(vif.out_cell.y[0].im);
           got[2] = int'(vif.out_cell.y[1].re);
@@ -395,12 +404,12 @@ package tb_postsync_pkg;
       forever begin
         @(posedge vif.clk);
         if (vif.result.valid) begin
-          int count, cpe0, cpe1, int_valid, offset, sp_phase, slope, slope_valid;
+          int count, cpe0, cpe1, int_valid, offset, sp_phase, slope, slope_valid, jumped;
           logic signed [INT_OFS_W-1:0] got_offset;
           got_offset = vif.result.int_offset;
           void'($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d",
               count,
               cpe0,
               cpe1,
@@ -408,8 +417,11 @@ package tb_postsync_pkg;
               offset,
               sp_phase,
               slope,
-              slope_valid
+              slope_valid,
+              jumped
           ));
+          sb.check(jumped < 0 || int'(vif.result.jumped) == jumped, $sformatf(
+                   "symbol %0d jumped got %0d expected %0d", count, vif.result.jumped, jumped));
           sb.check(int'(vif.result.slope_valid) == slope_valid, $sformatf(
                    "symbol %0d slope_valid %0d", count, vif.result.slope_valid));
           sb.check(slope < 0 || wrap_distance(int'(vif.result.slope), slope) <= SLOPE_TOL,
