@@ -266,6 +266,100 @@ block's own window positions, the same rule as for every other channel. Ctrl
 moves the window toward the target by at most 16 samples per step and lets
 four results pass between steps.
 
+Frequency and timing loops
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Ctrl updates the loops once per symbol on one shared add-and-shift datapath.
+Until the integer offset is found, the acquisition frequency loop runs on
+presync's fractional frequency and moves the r2c NCO, with ``AFC_KP`` and
+``AFC_KI`` each widened by two shifts. From the first symbol pair that postsync
+reads at the found offset, the mean CPE of the two branches drives a
+second-order tracking loop on the resampler's derotator instead. At that
+moment the whole output of the acquisition loop moves into the NCO base word,
+so the NCO does not step, and presync's frequency is not used again until the
+next search. The handover at lock likewise moves no frequency.
+
+The tracking loop starts in its widest gear and narrows by one gear after
+every four symbols. A symbol whose mean CPE is larger than 1024 (in units of
+2\ :sup:`-16` turn, about 0.1 rad) puts it back into the widest gear, so a
+frequency step or a drift during tracking is followed. A mean CPE above 4096
+(about 0.4 rad) is taken as a step, which moves the derotator without changing
+the loop's estimate of the drift. The shifts below are
+subtracted from the ``CFG_LOOPS`` fields and stop at 0. With the reset values
+the widest gear corrects a step almost fully on the next symbol, and the last
+gear has a time constant of about 16 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - gear
+     - symbols
+     - proportional shift
+     - integral shift
+     - pre-filter coefficient
+   * - 0
+     - 4
+     - ``AFC_KP`` - 4
+     - ``AFC_KI`` - 6
+     - 1
+   * - 1
+     - 4
+     - ``AFC_KP`` - 3
+     - ``AFC_KI`` - 5
+     - 1/2
+   * - 2
+     - 4
+     - ``AFC_KP`` - 1
+     - ``AFC_KI`` - 2
+     - 1/2
+   * - 3
+     - from then on
+     - ``AFC_KP``
+     - ``AFC_KI``
+     - 1/4
+
+Postsync marks a symbol as jumped when its mean CPE differs from that of the
+previous symbol by more than 256 plus three times the running mean of such
+differences (same units). The running mean starts at 512 after every restart
+of the pilot history and moves by a quarter of the difference for each symbol
+that is not jumped. A jumped symbol is a frequency step inside its window, so
+its pilots are kept out of the pilot store and it is not delivered (a gap in
+the symbol counts of ``tuser`` without the drop flag).
+
+The sampling-rate error comes from the pilot phase slope, the phase difference
+between the lower and the upper half of the continual pilots from one symbol
+to the next. The quarter bands of the same pilots resolve the turn, so the
+slope reads right up to 2.4 samples of timing drift per symbol (for example
++-234 ppm at 8K, guard 1/4) and saturates beyond that. The first valid slope
+after the integer search preloads the resampler rate, and the timing loop then
+follows the slope with ``TIM_KP`` and ``TIM_KI``, widened by two shifts until
+lock.
+
+A search that is retried after a failed attempt (``presync_cmd.wide`` set)
+starts from a stepped resampler rate, because at 8K a clock offset near
+200 ppm slips the guard copy by about 1.6 samples per symbol, which leaves too
+little of the guard correlation for presync. The first attempt and every
+search after a loss of lock keep the rate that was reached before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - retry count
+     - resampler rate at the start of the search
+   * - 0
+     - unchanged
+   * - 1
+     - nominal + 150 ppm
+   * - 2
+     - nominal - 150 ppm
+   * - 3
+     - +150 ppm and -150 ppm on alternate searches
+
+The loops report settled to the sequencer once two results in a row have a
+valid slope, a mean CPE below 2048 and a slope below 2048 in magnitude. Settled
+then holds until the search restarts, the integer offset is applied or the
+tuner takes the correction.
+
 Configuration
 -------------
 

@@ -2,23 +2,25 @@
 //
 // Each request (coarse step, loop update, rate preload, handover, reset) runs a
 // short program of operations dest = x +/- (y shifted), two cycles each, on a
-// small register file held with FRAC extra fraction bits. Loops are PI filters
-// behind a first-order IIR pre-filter. At the handover the acquisition
-// integrator moves into the NCO base word (or the tuner word) and restarts
-// from zero, so the correction does not jump.
+// small register file held with FRAC extra fraction bits. The acquisition
+// loops are PI filters behind a first-order IIR pre-filter. Frequency tracking
+// on the CPE is a second-order loop on the derotator, geared from wide to the
+// configured gains over the first symbols and back to wide when the CPE grows.
+// We also tell the sequencer when the loops have settled after acquisition.
 module scv_ctrl_loops
   import scv_pkg::*;
 (
-    input logic            clk,
+    input logic             clk,
     // rst_n also feeds the assertions' disable iff, which is not a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input logic            rst_n,
+    input logic             rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input scv_mode_e       mode,
-    input logic      [3:0] afc_kp,
-    input logic      [3:0] afc_ki,
-    input logic      [3:0] tim_kp,
-    input logic      [3:0] tim_ki,
+    input scv_mode_e        mode,
+    input scv_guard_e       guard,
+    input logic       [3:0] afc_kp,
+    input logic       [3:0] afc_ki,
+    input logic       [3:0] tim_kp,
+    input logic       [3:0] tim_ki,
 
     // Requests, one-cycle pulses; a later request of the same kind replaces a pending one
     input logic                        clear_all,
@@ -39,6 +41,18 @@ module scv_ctrl_loops
     input logic                        handover_full,
     input logic signed [INT_OFS_W-1:0] handover_int,
 
+    // Search attempts, for the rate preload of a retry
+    input logic       searching,
+    input logic [1:0] retry,
+
+    // Judgement of each postsync result
+    // Only the CPE, the slope and their valid bits are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  scv_postsync_result_t result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                 settled,
+    output logic                 disturbed,
+
     output logic signed [  NCO_W-1:0] nco_freq,
     output logic signed [  NCO_W-1:0] derot_freq,
     output logic signed [  NCO_W-1:0] afc_word,
@@ -56,6 +70,26 @@ module scv_ctrl_loops
   localparam int ACQ_WIDEN = 2;
   localparam int DRIFT_SHIFT = 5;
   localparam logic signed [LOOP_W-1:0] RATE_NOMINAL = LOOP_W'(64'h8000_0000) <<< FRAC;
+  // 150 ppm of the nominal rate word, the rate step of a retried search
+  localparam logic signed [LOOP_W-1:0] RATE_RETRY = LOOP_W'(64'd322123) <<< FRAC;
+
+  // Tracking gears from wide to the configured gains. The widest gear is
+  // close to dead-beat for a frequency step and learns a drift within a few
+  // symbols, the last runs AFC_KP and AFC_KI.
+  localparam int unsigned GEAR_W = 2;
+  localparam logic [GEAR_W-1:0] GEAR_LAST = 2'd3;
+  localparam int unsigned GEAR_SYMBOLS = 4;
+  localparam logic [3:0][3:0] KP_WIDEN = {4'd0, 4'd1, 4'd3, 4'd4};
+  localparam logic [3:0][3:0] KI_WIDEN = {4'd0, 4'd2, 4'd5, 4'd6};
+  localparam logic [3:0][3:0] PRE_GEAR = {4'(PRE_SHIFT), 4'd1, 4'd1, 4'd0};
+
+  // Judgement limits in CPE and slope LSB (2^-16 turn). A CPE above
+  // WIDEN_LIMIT (0.1 rad) puts the tracking loop back into its widest gear.
+  localparam int WIDEN_LIMIT = 1024;
+  localparam int HOLD_LIMIT = 4096;
+  localparam int SETTLE_CPE = 2048;
+  localparam int SETTLE_SLOPE = 2048;
+  localparam int unsigned SETTLE_RESULTS = 2;
 
   // Register file
   typedef enum logic [3:0] {
@@ -71,13 +105,16 @@ module scv_ctrl_loops
     R_RATE_BASE,
     R_RATE_OUT,
     R_T_PRE,
-    R_T_INT
+    R_T_INT,
+    R_D_PRE,
+    R_D_INT,
+    R_D_STEP
   } reg_e;
 
-  localparam int unsigned NUM_REGS = 13;
+  localparam int unsigned NUM_REGS = 16;
 
-  // Shift selections, resolved against the mode and gains
-  typedef enum logic [3:0] {
+  // Shift selections, resolved against the mode, the gains and the gear
+  typedef enum logic [4:0] {
     SH_NONE,
     SH_FRAC,
     SH_PRE,
@@ -85,11 +122,16 @@ module scv_ctrl_loops
     SH_INT,
     SH_FACQ_KI,
     SH_FACQ_KP,
-    SH_FTRK_KI,
-    SH_FTRK_KP,
     SH_T_KI,
     SH_T_KP,
-    SH_PRELOAD
+    SH_PRELOAD,
+    SH_HALF,
+    SH_QUARTER,
+    SH_GUARD,
+    SH_D_PRE,
+    SH_D_KI,
+    SH_D_KP,
+    SH_D_OUT
   } shift_e;
 
   typedef struct packed {
@@ -110,12 +152,15 @@ module scv_ctrl_loops
     PROG_SHIFT,
     PROG_COARSE,
     PROG_PRELOAD,
+    PROG_RETRY_RATE,
     PROG_FREQ,
+    PROG_ABSORB,
     PROG_TRACK,
     PROG_TIME
   } prog_e;
 
   localparam int unsigned STEP_W = 4;
+  localparam int unsigned LONGEST_PROGRAM = 13;
 
   function automatic op_t make_op(reg_e dest, reg_e x, reg_e y, shift_e shift, logic subtract,
                                   logic last);
@@ -141,10 +186,13 @@ module scv_ctrl_loops
           2: op = make_op(R_F_PRE, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
           3: op = make_op(R_F_INT, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
           4: op = make_op(R_DEROT, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
-          5: op = make_op(R_T_PRE, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
-          6: op = make_op(R_T_INT, R_ZERO, R_ZERO, SH_NONE, 1'b0, prog == PROG_CLEAR_ACQ);
-          7: op = make_op(R_AFC, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
-          8: op = make_op(R_RATE_BASE, R_ZERO, R_IN, SH_NONE, 1'b0, 1'b0);
+          5: op = make_op(R_D_PRE, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
+          6: op = make_op(R_D_INT, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
+          7: op = make_op(R_D_STEP, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
+          8: op = make_op(R_T_PRE, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
+          9: op = make_op(R_T_INT, R_ZERO, R_ZERO, SH_NONE, 1'b0, prog == PROG_CLEAR_ACQ);
+          10: op = make_op(R_AFC, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
+          11: op = make_op(R_RATE_BASE, R_ZERO, R_IN, SH_NONE, 1'b0, 1'b0);
           default: op = make_op(R_RATE_OUT, R_ZERO, R_IN, SH_NONE, 1'b0, 1'b1);
         endcase
       end
@@ -163,12 +211,32 @@ module scv_ctrl_loops
           default: op = make_op(R_NCO_OUT, R_TMP, R_F_PRE, SH_FACQ_KP, 1'b0, 1'b1);
         endcase
       end
+      // The acquisition loop hands its whole output to the base word, so the
+      // NCO does not move when the CPE takes over
+      PROG_ABSORB: begin
+        case (int'(step))
+          0: op = make_op(R_NCO_BASE, R_NCO_OUT, R_ZERO, SH_NONE, 1'b0, 1'b0);
+          1: op = make_op(R_F_INT, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
+          default: op = make_op(R_F_PRE, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b1);
+        endcase
+      end
+      // A CPE of one turn per symbol is 1/(1 + guard) carrier, so the input is
+      // scaled by 1 - 2^-(5 - guard) first. The drift integrator takes that
+      // error as it is. The CPE of a symbol also holds about three quarters of
+      // the last derotator step, which landed near the start of its window, so
+      // that part is taken off before the proportional path. Without it the
+      // loop rings at wide gains.
       PROG_TRACK: begin
         case (int'(step))
-          0: op = make_op(R_TMP, R_F_PRE, R_IN, SH_FRAC, 1'b1, 1'b0);
-          1: op = make_op(R_F_PRE, R_F_PRE, R_TMP, SH_PRE, 1'b1, 1'b0);
-          2: op = make_op(R_F_INT, R_F_INT, R_F_PRE, SH_FTRK_KI, 1'b0, 1'b0);
-          default: op = make_op(R_DEROT, R_F_INT, R_F_PRE, SH_FTRK_KP, 1'b0, 1'b1);
+          0: op = make_op(R_TMP, R_ZERO, R_IN, SH_FRAC, 1'b0, 1'b0);
+          1: op = make_op(R_TMP, R_TMP, R_IN, SH_GUARD, 1'b1, 1'b0);
+          2: op = make_op(R_D_INT, R_D_INT, R_TMP, SH_D_KI, 1'b0, 1'b0);
+          3: op = make_op(R_TMP, R_TMP, R_D_STEP, SH_HALF, 1'b1, 1'b0);
+          4: op = make_op(R_TMP, R_TMP, R_D_STEP, SH_QUARTER, 1'b1, 1'b0);
+          5: op = make_op(R_TMP, R_TMP, R_D_PRE, SH_NONE, 1'b1, 1'b0);
+          6: op = make_op(R_D_PRE, R_D_PRE, R_TMP, SH_D_PRE, 1'b0, 1'b0);
+          7: op = make_op(R_D_STEP, R_D_INT, R_D_PRE, SH_D_KP, 1'b0, 1'b0);
+          default: op = make_op(R_DEROT, R_DEROT, R_D_STEP, SH_D_OUT, 1'b0, 1'b1);
         endcase
       end
       PROG_TIME: begin
@@ -186,16 +254,26 @@ module scv_ctrl_loops
           default: op = make_op(R_RATE_OUT, R_RATE_BASE, R_ZERO, SH_NONE, 1'b0, 1'b1);
         endcase
       end
+      PROG_RETRY_RATE: begin
+        case (int'(step))
+          0: op = make_op(R_RATE_BASE, R_ZERO, R_IN, SH_NONE, 1'b0, 1'b0);
+          1: op = make_op(R_T_PRE, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
+          2: op = make_op(R_T_INT, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
+          default: op = make_op(R_RATE_OUT, R_RATE_BASE, R_ZERO, SH_NONE, 1'b0, 1'b1);
+        endcase
+      end
       PROG_SHIFT: begin
         case (int'(step))
           0: op = make_op(R_NCO_BASE, R_NCO_BASE, R_IN, SH_INT, 1'b0, 1'b0);
           default: op = make_op(R_NCO_OUT, R_NCO_OUT, R_IN, SH_INT, 1'b0, 1'b1);
         endcase
       end
+      // The base word takes the whole NCO output, proportional part included,
+      // so the handover itself moves no frequency
       PROG_HANDOVER, PROG_HANDOVER_TUNER: begin
         case (int'(step))
-          0: op = make_op(R_NCO_BASE, R_NCO_BASE, R_IN, SH_INT, 1'b0, 1'b0);
-          1: op = make_op(R_NCO_BASE, R_NCO_BASE, R_F_INT, SH_NONE, 1'b0, 1'b0);
+          0: op = make_op(R_NCO_OUT, R_NCO_OUT, R_IN, SH_INT, 1'b0, 1'b0);
+          1: op = make_op(R_NCO_BASE, R_NCO_OUT, R_ZERO, SH_NONE, 1'b0, 1'b0);
           2: op = make_op(R_F_INT, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
           3: op = make_op(R_F_PRE, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
           4: op = make_op(R_RATE_BASE, R_RATE_BASE, R_T_INT, SH_NONE, 1'b1, 1'b0);
@@ -213,6 +291,17 @@ module scv_ctrl_loops
     endcase
     return op;
   endfunction
+
+  // Tracking gear
+  logic [GEAR_W-1:0] gear_q;
+  logic [       2:0] gear_count_q;
+  logic [       3:0] track_kp;
+  logic [       3:0] track_ki;
+  logic [       3:0] track_pre;
+
+  assign track_kp  = (afc_kp > KP_WIDEN[gear_q]) ? afc_kp - KP_WIDEN[gear_q] : '0;
+  assign track_ki  = (afc_ki > KI_WIDEN[gear_q]) ? afc_ki - KI_WIDEN[gear_q] : '0;
+  assign track_pre = PRE_GEAR[gear_q];
 
   // Shift amounts, positive to the left
   // Inputs convert by powers of two. One carrier is 2^23/N NCO LSB, a CPE of
@@ -232,9 +321,33 @@ module scv_ctrl_loops
   assign afc_kp_acq = (afc_kp > 4'(ACQ_WIDEN)) ? afc_kp - 4'(ACQ_WIDEN) : '0;
   assign afc_ki_acq = (afc_ki > 4'(ACQ_WIDEN)) ? afc_ki - 4'(ACQ_WIDEN) : '0;
 
-  function automatic logic signed [SHIFT_W-1:0] shift_amount(
-      shift_e kind, logic [3:0] log2n, logic [3:0] fkp, logic [3:0] fki, logic [3:0] ckp,
-      logic [3:0] cki, logic [3:0] tkp, logic [3:0] tki);
+  typedef struct packed {
+    logic [3:0] log2n;
+    logic [1:0] guard;
+    logic [3:0] acq_kp;
+    logic [3:0] acq_ki;
+    logic [3:0] trk_kp;
+    logic [3:0] trk_ki;
+    logic [3:0] trk_pre;
+    logic [3:0] tim_kp;
+    logic [3:0] tim_ki;
+  } gains_t;
+
+  gains_t gains;
+
+  assign gains = '{
+          log2n: fft_bits,
+          guard: guard,
+          acq_kp: afc_kp_acq,
+          acq_ki: afc_ki_acq,
+          trk_kp: track_kp,
+          trk_ki: track_ki,
+          trk_pre: track_pre,
+          tim_kp: tim_kp_used,
+          tim_ki: tim_ki_used
+      };
+
+  function automatic logic signed [SHIFT_W-1:0] shift_amount(shift_e kind, gains_t g);
     // Integer arithmetic, the results fit in SHIFT_W
     /* verilator lint_off UNUSEDSIGNAL */
     int amount;
@@ -242,15 +355,20 @@ module scv_ctrl_loops
     case (kind)
       SH_FRAC:    amount = FRAC;
       SH_PRE:     amount = -PRE_SHIFT;
-      SH_COARSE:  amount = FRAC + 7 - int'(log2n);
-      SH_INT:     amount = FRAC + 23 - int'(log2n);
-      SH_FACQ_KI: amount = 7 - int'(log2n) - int'(fki);
-      SH_FACQ_KP: amount = 7 - int'(log2n) - int'(fkp);
-      SH_FTRK_KI: amount = 8 - int'(log2n) - int'(cki);
-      SH_FTRK_KP: amount = 8 - int'(log2n) - int'(ckp);
-      SH_T_KI:    amount = 16 - int'(log2n) - int'(tki);
-      SH_T_KP:    amount = 16 - int'(log2n) - int'(tkp);
-      SH_PRELOAD: amount = FRAC + 16 - int'(log2n);
+      SH_COARSE:  amount = FRAC + 7 - int'(g.log2n);
+      SH_INT:     amount = FRAC + 23 - int'(g.log2n);
+      SH_FACQ_KI: amount = 7 - int'(g.log2n) - int'(g.acq_ki);
+      SH_FACQ_KP: amount = 7 - int'(g.log2n) - int'(g.acq_kp);
+      SH_T_KI:    amount = 16 - int'(g.log2n) - int'(g.tim_ki);
+      SH_T_KP:    amount = 16 - int'(g.log2n) - int'(g.tim_kp);
+      SH_PRELOAD: amount = FRAC + 16 - int'(g.log2n);
+      SH_HALF:    amount = -1;
+      SH_QUARTER: amount = -2;
+      SH_GUARD:   amount = FRAC - 5 + int'(g.guard);
+      SH_D_PRE:   amount = -int'(g.trk_pre);
+      SH_D_KI:    amount = -int'(g.trk_ki);
+      SH_D_KP:    amount = -int'(g.trk_kp);
+      SH_D_OUT:   amount = 8 - int'(g.log2n);
       default:    amount = 0;
     endcase
     return SHIFT_W'(amount);
@@ -264,10 +382,14 @@ module scv_ctrl_loops
   logic                        pend_track_q;
   logic                        pend_time_q;
   logic                        pend_preload_q;
+  logic                        pend_retry_q;
   logic                        pend_handover_q;
   logic                        pend_tuner_q;
   logic                        pend_full_q;
   logic                        time_tracking_q;
+  logic                        tracking_q;
+  logic                        searching_q;
+  logic                        retry_minus_q;
   logic signed [  PHASE_W-1:0] coarse_value_q;
   logic signed [  PHASE_W-1:0] freq_value_q;
   logic signed [  PHASE_W-1:0] track_value_q;
@@ -293,6 +415,13 @@ module scv_ctrl_loops
   logic signed [   LOOP_W-1:0] x_q;
   logic signed [   LOOP_W-1:0] y_q;
 
+  // A new search of a retried attempt starts from a stepped rate
+  logic                        retry_start;
+  logic                        retry_minus;
+
+  assign retry_start = searching && !searching_q && retry != '0;
+  assign retry_minus = (retry == 2'd2) || (retry == 2'd3 && !retry_minus_q);
+
   always_comb begin
     next_prog  = PROG_NONE;
     next_input = '0;
@@ -301,6 +430,9 @@ module scv_ctrl_loops
       next_input = RATE_NOMINAL;
     end else if (pend_clear_acq_q) begin
       next_prog = PROG_CLEAR_ACQ;
+    end else if (pend_retry_q) begin
+      next_prog  = PROG_RETRY_RATE;
+      next_input = retry_minus_q ? RATE_NOMINAL - RATE_RETRY : RATE_NOMINAL + RATE_RETRY;
     end else if (pend_handover_q) begin
       next_prog  = !pend_full_q ? PROG_SHIFT : (pend_tuner_q ? PROG_HANDOVER_TUNER : PROG_HANDOVER);
       next_input = LOOP_W'(int_value_q);
@@ -310,7 +442,9 @@ module scv_ctrl_loops
     end else if (pend_preload_q) begin
       next_prog  = PROG_PRELOAD;
       next_input = LOOP_W'(preload_value_q);
-    end else if (pend_freq_q) begin
+    end else if (pend_track_q && !tracking_q) begin
+      next_prog = PROG_ABSORB;
+    end else if (pend_freq_q && !tracking_q) begin
       next_prog  = PROG_FREQ;
       next_input = LOOP_W'(freq_value_q);
     end else if (pend_track_q) begin
@@ -322,11 +456,25 @@ module scv_ctrl_loops
     end
   end
 
-  op_t current_op;
-  assign current_op = program_op(prog_q, step_q);
+  // A CPE above HOLD_LIMIT is a frequency step, not a drift, so it moves the
+  // derotator without charging the drift integrator, which would then ring
+  // for many symbols
+  logic track_hold_q;
+  op_t  current_op;
+
+  always_comb begin
+    current_op = program_op(prog_q, step_q);
+    if (prog_q == PROG_TRACK && current_op.dest == R_D_INT && track_hold_q) begin
+      current_op.y = R_ZERO;
+    end
+  end
 
   logic start_prog;
   assign start_prog = !active_q && (next_prog != PROG_NONE);
+
+  // CPE magnitude of a tracking request, for the gear
+  logic signed [PHASE_W-1:0] track_abs;
+  assign track_abs = (track_cpe < 0) ? -track_cpe : track_cpe;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,10 +485,17 @@ module scv_ctrl_loops
       pend_track_q     <= 1'b0;
       pend_time_q      <= 1'b0;
       pend_preload_q   <= 1'b0;
+      pend_retry_q     <= 1'b0;
       pend_handover_q  <= 1'b0;
       pend_tuner_q     <= 1'b0;
       pend_full_q      <= 1'b0;
       time_tracking_q  <= 1'b0;
+      tracking_q       <= 1'b0;
+      searching_q      <= 1'b0;
+      track_hold_q     <= 1'b0;
+      retry_minus_q    <= 1'b0;
+      gear_q           <= '0;
+      gear_count_q     <= '0;
       coarse_value_q   <= '0;
       freq_value_q     <= '0;
       track_value_q    <= '0;
@@ -353,6 +508,8 @@ module scv_ctrl_loops
       active_q         <= 1'b0;
       input_q          <= '0;
     end else begin
+      searching_q <= searching;
+
       // Take the next program; a clear drops every other pending request
       if (start_prog) begin
         prog_q   <= next_prog;
@@ -363,12 +520,17 @@ module scv_ctrl_loops
         case (next_prog)
           PROG_CLEAR_ALL:      pend_clear_all_q <= 1'b0;
           PROG_CLEAR_ACQ:      pend_clear_acq_q <= 1'b0;
+          PROG_RETRY_RATE:     pend_retry_q <= 1'b0;
           PROG_HANDOVER:       pend_handover_q <= 1'b0;
           PROG_HANDOVER_TUNER: pend_handover_q <= 1'b0;
           PROG_SHIFT:          pend_handover_q <= 1'b0;
           PROG_COARSE:         pend_coarse_q <= 1'b0;
           PROG_PRELOAD:        pend_preload_q <= 1'b0;
           PROG_FREQ:           pend_freq_q <= 1'b0;
+          PROG_ABSORB: begin
+            tracking_q  <= 1'b1;
+            pend_freq_q <= 1'b0;
+          end
           PROG_TRACK:          pend_track_q <= 1'b0;
           PROG_TIME:           pend_time_q <= 1'b0;
           default:             active_q <= 1'b0;
@@ -386,6 +548,18 @@ module scv_ctrl_loops
         end
       end
 
+      // The gear narrows after each GEAR_SYMBOLS tracking updates and goes
+      // back to the widest when the CPE grows, so a step or drift is followed
+      if (start_prog && next_prog == PROG_TRACK) begin
+        if (gear_q != GEAR_LAST) begin
+          gear_count_q <= gear_count_q + 1'b1;
+          if (32'(gear_count_q) == GEAR_SYMBOLS - 1) begin
+            gear_q       <= gear_q + 1'b1;
+            gear_count_q <= '0;
+          end
+        end
+      end
+
       if (coarse_req) begin
         pend_coarse_q  <= 1'b1;
         coarse_value_q <= coarse_frac;
@@ -397,6 +571,11 @@ module scv_ctrl_loops
       if (track_req) begin
         pend_track_q  <= 1'b1;
         track_value_q <= track_cpe;
+        track_hold_q  <= track_abs > PHASE_W'(HOLD_LIMIT);
+        if (track_abs > PHASE_W'(WIDEN_LIMIT)) begin
+          gear_q       <= '0;
+          gear_count_q <= '0;
+        end
       end
       if (time_req) begin
         pend_time_q     <= 1'b1;
@@ -406,6 +585,10 @@ module scv_ctrl_loops
       if (preload_req) begin
         pend_preload_q  <= 1'b1;
         preload_value_q <= preload_slope;
+      end
+      if (retry_start) begin
+        pend_retry_q  <= 1'b1;
+        retry_minus_q <= retry_minus;
       end
       if (handover_req) begin
         pend_handover_q <= 1'b1;
@@ -421,8 +604,12 @@ module scv_ctrl_loops
         pend_preload_q   <= 1'b0;
         pend_handover_q  <= 1'b0;
         pend_clear_acq_q <= 1'b1;
+        tracking_q       <= 1'b0;
+        gear_q           <= '0;
+        gear_count_q     <= '0;
         if (clear_all) begin
           pend_clear_all_q <= 1'b1;
+          pend_retry_q     <= 1'b0;
         end
         // A clear also stops the program in flight
         active_q <= 1'b0;
@@ -442,8 +629,7 @@ module scv_ctrl_loops
     y_value = (current_op.y == R_IN) ? input_q : regs_q[current_op.y];
     if (current_op.x == R_ZERO) x_value = '0;
     if (current_op.y == R_ZERO) y_value = '0;
-    y_shift = shift_amount(current_op.shift, fft_bits, afc_kp_acq, afc_ki_acq, afc_kp, afc_ki,
-                           tim_kp_used, tim_ki_used);
+    y_shift = shift_amount(current_op.shift, gains);
   end
 
   assign tim_kp_used = time_tracking_q ? tim_kp
@@ -520,13 +706,55 @@ module scv_ctrl_loops
   assign freq_total  = freq_sum_q[FRAC+:NCO_W];
   assign rate_offset = rate_offset_q[FRAC+:RATE_W];
 
+  // Result judgement
+  // Postsync judges the CPE jump itself, before the drain, so we only pass it
+  // on. Settling needs two results in a row within the limits and then holds
+  // until a clear, the integer shift or the tuner handover.
+  localparam int unsigned JUDGE_W = PHASE_W + 2;
+
+  logic        [        1:0] settle_count_q;
+  logic signed [JUDGE_W-1:0] cpe_mean;
+  logic        [JUDGE_W-1:0] cpe_abs;
+  logic        [JUDGE_W-1:0] slope_abs;
+  logic                      within_limits;
+
+  assign cpe_mean = (JUDGE_W'(signed'(result.cpe[0])) + JUDGE_W'(signed'(result.cpe[NUM_BRANCHES-1])))
+                  >>> 1;
+  assign cpe_abs = (cpe_mean < 0) ? JUDGE_W'(-cpe_mean) : JUDGE_W'(cpe_mean);
+  assign slope_abs = (result.slope < 0) ? JUDGE_W'(-JUDGE_W'(result.slope))
+                                        : JUDGE_W'(JUDGE_W'(result.slope));
+  assign within_limits = result.slope_valid && cpe_abs < JUDGE_W'(SETTLE_CPE)
+                       && slope_abs < JUDGE_W'(SETTLE_SLOPE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count_q <= '0;
+      disturbed      <= 1'b0;
+    end else begin
+      disturbed <= result.valid && result.jumped;
+      if (result.valid && !settled) begin
+        settle_count_q <= within_limits ? settle_count_q + 1'b1 : '0;
+      end
+      if (clear_acq || clear_all || (handover_req && (handover_tuner || !handover_full))) begin
+        settle_count_q <= '0;
+      end
+    end
+  end
+
+  assign settled = (32'(settle_count_q) >= SETTLE_RESULTS);
+
+
+
 `ifndef SYNTHESIS
   // Assertions
   a_write_after_issue :
   assert property (@(posedge clk) disable iff (!rst_n) exec_q |-> !$past(exec_q));
 
   a_program_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) active_q |-> 32'(step_q) < 12);
+  assert property (@(posedge clk) disable iff (!rst_n) active_q |-> 32'(step_q) < LONGEST_PROGRAM);
+
+  a_disturbed_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) disturbed |=> !disturbed);
 `endif
 
 endmodule
