@@ -442,8 +442,9 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
      - ``TPS_FIFO``
      - RO
      - 0
-     - a read pops one entry: [0] raw bit, [8:1] symbol count [7:0], [31]
-       valid. An empty FIFO reads 0
+     - a read pops one entry: [0] raw bit, [8:1] symbol count [7:0], [9]
+       ``START``, first bit of a new acquisition (see TPS), [31] valid. An
+       empty FIFO reads 0
    * - 0x020
      - ``FREQ``
      - RO
@@ -464,7 +465,8 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
      - RO
      - 0
      - [7:0] symbols from enable or loss to the first delivered symbol of the
-       last acquisition, [31:16] relock count
+       last acquisition, [15:8] failed attempts before the last lock (0 to 3,
+       3 meaning three or more), [31:16] relock count
    * - 0x030
      - ``MER``
      - RO
@@ -619,18 +621,19 @@ samples or a 2K spread of 99. ``SPREAD`` reads the spread in samples of the
 symbol's own mode.
 
 ``AGC_TARGET`` is the wanted RMS level of the ADC input in units of 8 LSB of a
-12-bit ADC word. ``BLANK_FACTOR`` sets the blanker threshold at
-``BLANK_FACTOR``/2 times the tracked envelope.
+12-bit ADC word. At zero IF the level is that of the complex sample I + jQ, so
+each component settles 3 dB below it. ``BLANK_FACTOR`` sets the blanker
+threshold at ``BLANK_FACTOR``/2 times the tracked envelope.
 
-The AGC measures the mean square of each component over blocks of 256 ADC
-samples and moves ``agc_word`` by the error to the target, shifted right by
-``AGC_SHIFT``. The word reads 2048 after a processing-domain reset, holds while
-the receiver is disabled and moves only at the end of a measured block. When a
-block clips with the word at 0 or 4095, ``STATUS`` shows the branch as AGC
-saturated until a block ends without that condition. The word then stays at its
-limit, ``CLIP0`` or ``CLIP1`` counts every clipped ADC word of an enabled
-receiver, and the samples keep flowing, so the receiver carries on with the
-clipped signal.
+The AGC measures the mean of I\ :sup:`2` + Q\ :sup:`2` (I\ :sup:`2` alone at
+low IF) over blocks of 256 ADC samples and moves ``agc_word`` by the error to
+the square of the target, shifted right by ``AGC_SHIFT``. The word reads 2048
+after a processing-domain reset, holds while the receiver is disabled and moves
+only at the end of a measured block. When a block clips with the word at 0 or
+4095, ``STATUS`` shows the branch as AGC saturated until a block ends without
+that condition. The word then stays at its limit, ``CLIP0`` or ``CLIP1`` counts
+every clipped ADC word of an enabled receiver, and the samples keep flowing, so
+the receiver carries on with the clipped signal.
 
 A sample whose L1 magnitude (abs(I) + abs(Q) at zero IF, abs(I) at low IF,
 after DC removal) is above the blanker threshold is set to zero and flagged
@@ -638,6 +641,15 @@ when ``BLANK_ENABLE`` is set. A sample exactly at the threshold is kept. The
 flag travels with the sample, the guard correlator ignores flagged samples, and
 the number of samples of an FFT window in which either branch was blanked
 enters the symbol's tag, saturating at 1023.
+
+The front removes a DC offset from each ADC component with a first-order loop
+whose gain starts at 2\ :sup:`-12` when the receiver is enabled and halves each
+time the number of samples since then doubles, from 2\ :sup:`13` samples on,
+down to 2\ :sup:`-17` from 2\ :sup:`17` samples on. The estimate is then close
+to a running mean of everything received, so it takes little of the centre
+carriers' own content. Note that at a frequency offset of exactly zero the
+centre carrier falls on 0 Hz of the ADC, and the mean of its scattered pilot
+(a third of a carrier's amplitude) is removed with the offset.
 
 With ``IQ_ENABLE`` at zero IF the front corrects a gain mismatch of up to
 +-1 dB and a phase error of up to +-5 degrees between the I and Q arms of
@@ -772,7 +784,13 @@ within a cell in rising bit index e. Without hierarchy every bit goes to the HP
 port and the LP port is idle. With hierarchy (``ALPHA`` not 0) bits 0 and 1 of
 every cell go to HP and the rest to LP, so HP carries D beats and LP D or 2D.
 Only symbols whose tag says they are to be delivered appear, and each appears
-whole on every enabled port or not at all.
+whole on every enabled port or not at all. The deinterleaver also reads the
+sequencer's delivery verdict of the symbol (see "Acquisition timeline") with
+its first and again with its last cell. A symbol refused at either point is left
+out like one whose tag says no delivery: it counts in no statistic, raises no
+interrupt and sets no drop flag, so it shows only as a gap in the counts. A drop
+flag that a withdrawn symbol had taken over passes on to the next delivered
+symbol.
 
 The deinterleaver admits a symbol to its two-symbol output buffer only when a
 whole slot is free at the symbol's start. Otherwise the symbol is dropped whole,
@@ -891,15 +909,34 @@ sit in one 24-bit word of a single-port RAM of 6817 words (``scv_ram_sp``, four
 and written back when its residual is known, and only the relative values of
 the states matter, because CSI is normalized per symbol.
 
-Data and TPS cells are measured on every branch. The reference d is +-1 by the
-sign of Re x for TPS cells, and for data cells the constellation point nearest
-to the equalized cell x on each axis (levels alpha + 2j of the symbol's
-constellation and alpha, as the demapper uses them). Pilot cells are not
-measured, because the channel estimate at a pilot is built from that pilot.
-They keep their state, and in a symbol that starts afresh they take the level
-last measured on the same branch (the data or TPS carrier just below them, or
-0 after a reset). With the grid scale k (the square root of the mean power, 1
-for TPS) and K = round(256 k), the residual per axis is
+Data and TPS cells are measured on every branch against one point d, the
+decision of a single branch c. Pilot cells are not measured, because the
+channel estimate at a pilot is built from that pilot. They keep their state,
+and in a symbol that starts afresh they take the level last measured on the
+same branch (the data or TPS carrier just below them, or 0 after a reset).
+
+The deciding branch is the one whose cell is the more reliable by the states
+the symbol is combined with. With p and f taken from P\ :sub:`b` =
+abs(H\ :sub:`b`)\ :sup:`2` as for levels below, the score of branch b is
+128 p + T(f) - N\ :sub:`b`, and c is branch 1 when its score is the higher one,
+otherwise branch 0. A branch with P\ :sub:`b` = 0 is taken only when the other
+has P = 0 as well. In a symbol that starts afresh there are no states yet, so
+every branch is measured against its own decision (c = b). Taking c from the
+states keeps a branch hit by an interferer from deciding for the clean one, so
+the clean branch's state stays at its noise, while the hit branch is measured
+against the clean decision and its state rises to the full interference. A
+branch measured against its own decision alone would see at most half a grid
+step of a strong interferer.
+
+The decision of branch c is the constellation point nearest to
+conj(H\ :sub:`c`) Y\ :sub:`c` / P\ :sub:`c` on each axis (levels alpha + 2j of
+the symbol's constellation with alpha as the demapper uses it), and +-1 by the
+sign of Re conj(H\ :sub:`c`) Y\ :sub:`c` for TPS cells. In integers, with z one
+axis of conj(H\ :sub:`c`) Y\ :sub:`c` and K below, the level is alpha + 2r,
+where r counts the j below the top ring for which abs(z) K >= 256 (alpha + 1 +
+2j) P\ :sub:`c`, and it takes the sign of z (positive for z = 0). With the grid
+scale k (the square root of the constellation's mean power, 1 for TPS) and
+K = round(256 k), the residual per axis is
 e = floor((Y K + 128) / 256) - (H a), where a is d on the unnormalized grid, and
 the measured level is l = 128 p + T(f) - round(128 log2 k\ :sup:`2`). Here p is
 the position of the leading one of P = e\ :sub:`re`\ :sup:`2` +
@@ -911,7 +948,7 @@ symbol, with S = ``CFG_CHEST.NOISE_SHIFT`` (S = 0 takes l). A symbol starts the
 states afresh (N = l) when its tag has the restart flag, and also after a reset
 or after a symbol that started afresh was cut short. Such a symbol is combined
 with weight 1 on every branch. Note that the first cell of a symbol is taken
-only after every state of the previous symbol has been written, about 30
+only after every state of the previous symbol has been written, about 22
 cycles.
 
 The weights are taken against a floor F common to both branches, because a
@@ -962,9 +999,37 @@ For every TPS cell the product of the cell and the conjugate of the same carrier
 in the previous symbol is summed over the branches. The real parts are summed
 over the TPS carriers of the symbol and the raw bit is 1 when that sum is
 negative (a phase change). One raw bit per symbol enters the TPS FIFO with
-bits [7:0] of the symbol count, so a dropped symbol shows as a gap in the
-counts. The FIFO holds 16 entries. When it is full the newest bit is dropped
-and ``IRQ_STATUS.TPS_OVERFLOW`` is set.
+bits [7:0] of the symbol count. The FIFO holds 16 entries. When it is full the
+newest bit is dropped and ``IRQ_STATUS.TPS_OVERFLOW`` is set.
+
+The reference of symbol n is always symbol n - 1 of the same acquisition, and a
+symbol yields a bit only while the receiver tracks. Exactly these symbols yield
+no bit:
+
+* every symbol framed before the first symbol of an acquisition that is framed
+  for delivery (the first after enable, a gap, a loss of lock, a
+  re-synchronization, which includes a committed mode change, or the re-measure
+  after a tuner AFC step), and that first symbol itself, because the pilot store
+  starts afresh with it;
+* a symbol whose predecessor n - 1 was dropped at the framer (``OVERRUNS``, or
+  the symbol being collected when a gap came);
+* a symbol whose TPS cells reach the pilot pass after the receiver has left
+  tracking.
+
+So after a re-synchronization the first bit comes from the symbol that follows
+the first one framed for delivery. A symbol dropped after the pilot pass (at a gap, by the
+data-cell count check, at the output buffer or by the delivery verdict) still
+yields its bit and serves as the next symbol's reference. A symbol without a bit
+shows as a gap in the counts.
+
+The symbol count runs on across acquisitions, but no windows are framed during
+search, so the relation between count and transmitted symbol changes with each
+acquisition. ``TPS_FIFO.START`` marks the first entry after the pilot store
+started afresh (a new acquisition, or the re-measure after a tuner AFC step).
+That entry and every later one, up to the next marked entry, belong to the same
+acquisition. For example, after an ADC reset the FIFO may read counts 6, 7 and
+8 (symbols framed before the gap), then 14 with ``START`` set, 15, 16 and so
+on, where 13 was the first symbol framed for delivery after the gap.
 
 Errors and their outcomes
 -------------------------
