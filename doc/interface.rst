@@ -279,15 +279,17 @@ moment the whole output of the acquisition loop moves into the NCO base word,
 so the NCO does not step, and presync's frequency is not used again until the
 next search. The handover at lock likewise moves no frequency.
 
-The tracking loop starts in its widest gear and narrows by one gear after
-every four symbols. A symbol whose mean CPE is larger than 1024 (in units of
-2\ :sup:`-16` turn, about 0.1 rad) puts it back into the widest gear, so a
-frequency step or a drift during tracking is followed. A mean CPE above 4096
+The tracking loop starts in gear 1, because presync has already brought the
+frequency close, and narrows by one gear after every four symbols. Its drift
+estimate stays at zero until it leaves gear 1, because the offset left by
+presync is a step. A symbol whose mean CPE is larger than 1024 (in units of
+2\ :sup:`-16` turn, about 0.1 rad) puts the loop back into the widest gear, so
+a frequency step or a drift during tracking is followed. A mean CPE above 4096
 (about 0.4 rad) is taken as a step, which moves the derotator without changing
-the loop's estimate of the drift. The shifts below are
-subtracted from the ``CFG_LOOPS`` fields and stop at 0. With the reset values
-the widest gear corrects a step almost fully on the next symbol, and the last
-gear has a time constant of about 16 symbols.
+the drift estimate. The shifts below are subtracted from the ``CFG_LOOPS``
+fields and stop at 0. With the reset values the widest gear corrects a step
+almost fully on the next symbol, and the last gear has a time constant of
+about 16 symbols.
 
 .. list-table::
    :header-rows: 1
@@ -300,12 +302,12 @@ gear has a time constant of about 16 symbols.
    * - 0
      - 4
      - ``AFC_KP`` - 4
-     - ``AFC_KI`` - 6
+     - ``AFC_KI`` - 7
      - 1
    * - 1
      - 4
      - ``AFC_KP`` - 3
-     - ``AFC_KI`` - 5
+     - ``AFC_KI`` - 6
      - 1/2
    * - 2
      - 4
@@ -321,10 +323,12 @@ gear has a time constant of about 16 symbols.
 Postsync marks a symbol as jumped when its mean CPE differs from that of the
 previous symbol by more than 256 plus three times the running mean of such
 differences (same units). The running mean starts at 512 after every restart
-of the pilot history and moves by a quarter of the difference for each symbol
-that is not jumped. A jumped symbol is a frequency step inside its window, so
-its pilots are kept out of the pilot store and it is not delivered (a gap in
-the symbol counts of ``tuser`` without the drop flag).
+of the pilot history and moves by a quarter of the way to each new difference,
+or to the limit for a jumped symbol, so that the loop's own corrections after
+a step are not all taken for further jumps. A jumped symbol is a frequency
+step inside its window, so its pilots are kept out of the pilot store and it
+is not delivered (a gap in the symbol counts of ``tuser`` without the drop
+flag).
 
 The sampling-rate error comes from the pilot phase slope, the phase difference
 between the lower and the upper half of the continual pilots from one symbol
@@ -356,9 +360,12 @@ search after a loss of lock keep the rate that was reached before.
      - +150 ppm and -150 ppm on alternate searches
 
 The loops report settled to the sequencer once two results in a row have a
-valid slope, a mean CPE below 2048 and a slope below 2048 in magnitude. Settled
-then holds until the search restarts, the integer offset is applied or the
-tuner takes the correction.
+valid slope and a mean CPE below 2048 in magnitude, while the timing is
+settled. The timing counts as settled from the first result whose slope is
+below 2048 in magnitude or whose slope was taken as the rate preload, because
+the preload removes the measured rate error in one step. Settled then holds
+until the search restarts, the integer offset is applied or the tuner takes
+the correction.
 
 Configuration
 -------------

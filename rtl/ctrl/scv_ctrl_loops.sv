@@ -68,6 +68,9 @@ module scv_ctrl_loops
   localparam int unsigned SHIFT_W = 7;
   localparam int PRE_SHIFT = 2;
   localparam int ACQ_WIDEN = 2;
+  // The rate preload leaves a few ppm where the slope saturates or the pilots
+  // sit unevenly, so the timing integrator runs this much wider until lock
+  localparam int TIM_ACQ_WIDEN = 4;
   localparam int DRIFT_SHIFT = 5;
   localparam logic signed [LOOP_W-1:0] RATE_NOMINAL = LOOP_W'(64'h8000_0000) <<< FRAC;
   // 150 ppm of the nominal rate word, the rate step of a retried search
@@ -78,9 +81,15 @@ module scv_ctrl_loops
   // symbols, the last runs AFC_KP and AFC_KI.
   localparam int unsigned GEAR_W = 2;
   localparam logic [GEAR_W-1:0] GEAR_LAST = 2'd3;
+  // Tracking starts one gear below the widest, because presync has already
+  // brought the frequency close and the widest gear rings on acquisition
+  // noise. Its first gear leaves the drift integrator alone, because the
+  // offset left by presync is a step that the proportional path removes,
+  // and a drift estimate charged by it would outlast the narrower gears.
+  localparam logic [GEAR_W-1:0] GEAR_START = 2'd1;
   localparam int unsigned GEAR_SYMBOLS = 4;
   localparam logic [3:0][3:0] KP_WIDEN = {4'd0, 4'd1, 4'd3, 4'd4};
-  localparam logic [3:0][3:0] KI_WIDEN = {4'd0, 4'd2, 4'd5, 4'd6};
+  localparam logic [3:0][3:0] KI_WIDEN = {4'd0, 4'd2, 4'd6, 4'd7};
   localparam logic [3:0][3:0] PRE_GEAR = {4'(PRE_SHIFT), 4'd1, 4'd1, 4'd0};
 
   // Judgement limits in CPE and slope LSB (2^-16 turn). A CPE above
@@ -460,11 +469,12 @@ module scv_ctrl_loops
   // derotator without charging the drift integrator, which would then ring
   // for many symbols
   logic track_hold_q;
+  logic track_start_q;
   op_t  current_op;
 
   always_comb begin
     current_op = program_op(prog_q, step_q);
-    if (prog_q == PROG_TRACK && current_op.dest == R_D_INT && track_hold_q) begin
+    if (prog_q == PROG_TRACK && current_op.dest == R_D_INT && (track_hold_q || track_start_q)) begin
       current_op.y = R_ZERO;
     end
   end
@@ -493,6 +503,7 @@ module scv_ctrl_loops
       tracking_q       <= 1'b0;
       searching_q      <= 1'b0;
       track_hold_q     <= 1'b0;
+      track_start_q    <= 1'b0;
       retry_minus_q    <= 1'b0;
       gear_q           <= '0;
       gear_count_q     <= '0;
@@ -528,8 +539,11 @@ module scv_ctrl_loops
           PROG_PRELOAD:        pend_preload_q <= 1'b0;
           PROG_FREQ:           pend_freq_q <= 1'b0;
           PROG_ABSORB: begin
-            tracking_q  <= 1'b1;
-            pend_freq_q <= 1'b0;
+            tracking_q    <= 1'b1;
+            pend_freq_q   <= 1'b0;
+            gear_q        <= GEAR_START;
+            track_start_q <= 1'b1;
+            gear_count_q  <= '0;
           end
           PROG_TRACK:          pend_track_q <= 1'b0;
           PROG_TIME:           pend_time_q <= 1'b0;
@@ -554,8 +568,9 @@ module scv_ctrl_loops
         if (gear_q != GEAR_LAST) begin
           gear_count_q <= gear_count_q + 1'b1;
           if (32'(gear_count_q) == GEAR_SYMBOLS - 1) begin
-            gear_q       <= gear_q + 1'b1;
-            gear_count_q <= '0;
+            gear_q        <= gear_q + 1'b1;
+            track_start_q <= 1'b0;
+            gear_count_q  <= '0;
           end
         end
       end
@@ -573,8 +588,9 @@ module scv_ctrl_loops
         track_value_q <= track_cpe;
         track_hold_q  <= track_abs > PHASE_W'(HOLD_LIMIT);
         if (track_abs > PHASE_W'(WIDEN_LIMIT)) begin
-          gear_q       <= '0;
-          gear_count_q <= '0;
+          gear_q        <= '0;
+          track_start_q <= 1'b0;
+          gear_count_q  <= '0;
         end
       end
       if (time_req) begin
@@ -635,7 +651,7 @@ module scv_ctrl_loops
   assign tim_kp_used = time_tracking_q ? tim_kp
                      : ((tim_kp > 4'(ACQ_WIDEN)) ? tim_kp - 4'(ACQ_WIDEN) : '0);
   assign tim_ki_used = time_tracking_q ? tim_ki
-                     : ((tim_ki > 4'(ACQ_WIDEN)) ? tim_ki - 4'(ACQ_WIDEN) : '0);
+                     : ((tim_ki > 4'(TIM_ACQ_WIDEN)) ? tim_ki - 4'(TIM_ACQ_WIDEN) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -708,40 +724,58 @@ module scv_ctrl_loops
 
   // Result judgement
   // Postsync judges the CPE jump itself, before the drain, so we only pass it
-  // on. Settling needs two results in a row within the limits and then holds
-  // until a clear, the integer shift or the tuner handover.
+  // on. Settling needs two results in a row with a small CPE while the timing
+  // is settled, which it is once a slope was small or the rate preload was
+  // taken, because the preload removes the measured error in one step. The
+  // timing part is decided a cycle after the result, when a preload request
+  // for that result has arrived. Settled then holds until a clear, the
+  // integer shift or the tuner handover.
   localparam int unsigned JUDGE_W = PHASE_W + 2;
 
+  logic                      judge_q;
+  logic                      cpe_ok_q;
+  logic                      slope_ok_q;
+  logic                      timing_ok_q;
+  logic                      timing_ok;
   logic        [        1:0] settle_count_q;
   logic signed [JUDGE_W-1:0] cpe_mean;
   logic        [JUDGE_W-1:0] cpe_abs;
   logic        [JUDGE_W-1:0] slope_abs;
-  logic                      within_limits;
 
   assign cpe_mean = (JUDGE_W'(signed'(result.cpe[0])) + JUDGE_W'(signed'(result.cpe[NUM_BRANCHES-1])))
                   >>> 1;
   assign cpe_abs = (cpe_mean < 0) ? JUDGE_W'(-cpe_mean) : JUDGE_W'(cpe_mean);
   assign slope_abs = (result.slope < 0) ? JUDGE_W'(-JUDGE_W'(result.slope))
                                         : JUDGE_W'(JUDGE_W'(result.slope));
-  assign within_limits = result.slope_valid && cpe_abs < JUDGE_W'(SETTLE_CPE)
-                       && slope_abs < JUDGE_W'(SETTLE_SLOPE);
+  assign timing_ok = timing_ok_q || slope_ok_q || preload_req;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      judge_q        <= 1'b0;
+      cpe_ok_q       <= 1'b0;
+      slope_ok_q     <= 1'b0;
+      timing_ok_q    <= 1'b0;
       settle_count_q <= '0;
       disturbed      <= 1'b0;
     end else begin
-      disturbed <= result.valid && result.jumped;
-      if (result.valid && !settled) begin
-        settle_count_q <= within_limits ? settle_count_q + 1'b1 : '0;
+      judge_q    <= result.valid;
+      cpe_ok_q   <= result.slope_valid && cpe_abs < JUDGE_W'(SETTLE_CPE);
+      slope_ok_q <= result.slope_valid && slope_abs < JUDGE_W'(SETTLE_SLOPE);
+      disturbed  <= result.valid && result.jumped;
+      if (judge_q && !settled) begin
+        timing_ok_q    <= timing_ok;
+        settle_count_q <= (cpe_ok_q && timing_ok) ? settle_count_q + 1'b1 : '0;
       end
       if (clear_acq || clear_all || (handover_req && (handover_tuner || !handover_full))) begin
+        timing_ok_q    <= 1'b0;
         settle_count_q <= '0;
       end
     end
   end
 
   assign settled = (32'(settle_count_q) >= SETTLE_RESULTS);
+
+
 
 
 

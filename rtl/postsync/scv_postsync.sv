@@ -450,6 +450,12 @@ module scv_postsync
 
   assign jump_diff = cpe_mean_q - cpe_prev_q;
 
+  // A jumped symbol moves the running mean as if it had just reached the
+  // limit, so the loop's own corrections in the next symbols are not all
+  // taken for further jumps
+  logic [JUDGE_W-1:0] jump_seen;
+  assign jump_seen = jumped_q ? JUDGE_W'(jump_limit_q) : jump_q;
+
   always_ff @(posedge clk) begin
     cpe_mean_q   <= (JUDGE_W'(signed'(PHASE_W'(angles[0] >> (ANGLE_W - PHASE_W))))
                    + JUDGE_W'(signed'(PHASE_W'(angles[NUM_BRANCHES-1] >> (ANGLE_W - PHASE_W))))) >>> 1;
@@ -657,8 +663,8 @@ module scv_postsync
             cpe_prev_ok_q <= frame_ok;
             if (!frame_ok || !cpe_prev_ok_q) begin
               jump_mean_q <= JUDGE_W'(JUMP_START);
-            end else if (!jumped_q) begin
-              jump_mean_q <= jump_mean_q + JUDGE_W'((signed'(jump_q) - signed'(jump_mean_q)) >>> 2);
+            end else begin
+              jump_mean_q <= jump_mean_q + JUDGE_W'((signed'(jump_seen) - signed'(jump_mean_q)) >>> 2);
             end
             result.int_valid <= int_found;
             result.int_offset <= applied_offset;

@@ -195,8 +195,7 @@ class Scenario:
                     limit = JUMP_FLOOR + 3 * running
                     jumped = int(jump > limit)
                     jump_sure = jump_sure and abs(jump - limit) > JUMP_MARGIN
-                    if not jumped:
-                        running += (jump - running) >> 2
+                    running += (min(jump, limit) - running) >> 2
                 else:
                     running = JUMP_START
                 jump_state = (mean, running)
