@@ -248,7 +248,6 @@ module scv_ctrl
   logic [VERDICT_W-1:0] window_bad_index;
 
   assign deliver_clear = search_go || retry_go || !enable;
-  assign loops_settled = 1'b1;
 
   scv_ctrl_deliver u_deliver (
       .clk         (clk),
@@ -315,7 +314,6 @@ module scv_ctrl
       .retry           (attempt_q),
       .result          (postsync_result),
       .settled         (loops_settled),
-      .disturbed       (loops_disturbed),
       .nco_freq        (nco_freq),
       .derot_freq      (derot_freq),
       .afc_word        (afc_word),

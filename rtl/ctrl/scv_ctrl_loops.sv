@@ -51,7 +51,6 @@ module scv_ctrl_loops
     input  scv_postsync_result_t result,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                 settled,
-    output logic                 disturbed,
 
     output logic signed [  NCO_W-1:0] nco_freq,
     output logic signed [  NCO_W-1:0] derot_freq,
@@ -723,8 +722,7 @@ module scv_ctrl_loops
   assign rate_offset = rate_offset_q[FRAC+:RATE_W];
 
   // Result judgement
-  // Postsync judges the CPE jump itself, before the drain, so we only pass it
-  // on. Settling needs two results in a row with a small CPE while the timing
+  // Settling needs two results in a row with a small CPE while the timing
   // is settled, which it is once a slope was small or the rate preload was
   // taken, because the preload removes the measured error in one step. The
   // timing part is decided a cycle after the result, when a preload request
@@ -756,12 +754,10 @@ module scv_ctrl_loops
       slope_ok_q     <= 1'b0;
       timing_ok_q    <= 1'b0;
       settle_count_q <= '0;
-      disturbed      <= 1'b0;
     end else begin
       judge_q    <= result.valid;
       cpe_ok_q   <= result.slope_valid && cpe_abs < JUDGE_W'(SETTLE_CPE);
       slope_ok_q <= result.slope_valid && slope_abs < JUDGE_W'(SETTLE_SLOPE);
-      disturbed  <= result.valid && result.jumped;
       if (judge_q && !settled) begin
         timing_ok_q    <= timing_ok;
         settle_count_q <= (cpe_ok_q && timing_ok) ? settle_count_q + 1'b1 : '0;
@@ -787,8 +783,9 @@ module scv_ctrl_loops
   a_program_ends :
   assert property (@(posedge clk) disable iff (!rst_n) active_q |-> 32'(step_q) < LONGEST_PROGRAM);
 
-  a_disturbed_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) disturbed |=> !disturbed);
+  a_settled_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled && !clear_acq && !clear_all && !handover_req |=> settled);
 `endif
 
 endmodule

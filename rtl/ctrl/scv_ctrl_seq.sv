@@ -266,7 +266,7 @@ module scv_ctrl_seq
         time_tracking <= locked_q;
         time_slope    <= postsync_result.slope;
         // Frequency tracking on the mean CPE of the branches
-        if (locked_q && !handover_wait_q && !handover_armed_q) begin
+        if (postsync_result.slope_valid && !handover_wait_q && !handover_armed_q) begin
           track_req <= 1'b1;
           track_cpe <= PHASE_W'((32'(signed'(postsync_result.cpe[0]))
                                    + 32'(signed'(postsync_result.cpe[NUM_BRANCHES-1]))) >>> 1);
