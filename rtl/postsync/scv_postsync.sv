@@ -380,91 +380,6 @@ module scv_postsync
   );
 
   // ---------------------------------------------------------------------------
-  // Phase slope
-  // ---------------------------------------------------------------------------
-  // The half-band difference wraps at half a turn, which an 8K symbol reaches
-  // at about 117 ppm of clock offset. The quarters are a quarter band apart, so
-  // their weighted differences reach twice as far and pick the turn to add.
-  // The result saturates at the PHASE_W range, which still steers the loop the
-  // right way.
-  localparam int unsigned WIDE_W = ANGLE_W + 3;
-  localparam logic signed [WIDE_W-1:0] TURN = WIDE_W'(1) <<< ANGLE_W;
-  localparam logic signed [WIDE_W-1:0] SLOPE_MAX = (WIDE_W'(1) <<< (ANGLE_W - 1)) - 1;
-
-  logic signed [ANGLE_W-1:0] slope_half;
-  logic signed [ANGLE_W-1:0] slope_d10;
-  logic signed [ANGLE_W-1:0] slope_d21;
-  logic signed [ANGLE_W-1:0] slope_d32;
-  logic signed [ WIDE_W-1:0] slope_quarters;
-  logic signed [ WIDE_W-1:0] slope_gap;
-  logic signed [ WIDE_W-1:0] slope_unwrapped;
-  logic signed [ WIDE_W-1:0] slope_clamped;
-  logic signed [PHASE_W-1:0] slope_word;
-
-  assign slope_half = angles[NUM_BRANCHES] - angles[NUM_BRANCHES+1];
-  assign slope_d10  = angles[NUM_BRANCHES+3] - angles[NUM_BRANCHES+2];
-  assign slope_d21  = angles[NUM_BRANCHES+4] - angles[NUM_BRANCHES+3];
-  assign slope_d32  = angles[NUM_BRANCHES+5] - angles[NUM_BRANCHES+4];
-
-  always_ff @(posedge clk) begin
-    slope_quarters <= (WIDE_W'(slope_d10) + (WIDE_W'(slope_d21) <<< 1) + WIDE_W'(slope_d32)) >>> 1;
-    slope_gap <= slope_quarters - WIDE_W'(slope_half);
-    if (slope_gap > (TURN >>> 1)) begin
-      slope_unwrapped <= WIDE_W'(slope_half) + TURN;
-    end else if (slope_gap < -(TURN >>> 1)) begin
-      slope_unwrapped <= WIDE_W'(slope_half) - TURN;
-    end else begin
-      slope_unwrapped <= WIDE_W'(slope_half);
-    end
-    if (slope_unwrapped > SLOPE_MAX) begin
-      slope_clamped <= SLOPE_MAX;
-    end else if (slope_unwrapped < -SLOPE_MAX) begin
-      slope_clamped <= -SLOPE_MAX;
-    end else begin
-      slope_clamped <= slope_unwrapped;
-    end
-    slope_word <= PHASE_W'(slope_clamped >>> (ANGLE_W - PHASE_W));
-  end
-
-  // ---------------------------------------------------------------------------
-  // Common-phase jump
-  // ---------------------------------------------------------------------------
-  // A frequency step inside a window spoils that symbol and the pilots that
-  // chest would interpolate from it. We flag a symbol whose mean CPE moves
-  // by more than JUMP_FLOOR plus three times the running mean of such moves,
-  // so the limit follows the channel's own phase noise, and keep its pilots
-  // out of the store. The branch angles are final several vectors before the
-  // drain starts, so the chain below has settled by then.
-  localparam int unsigned JUDGE_W = PHASE_W + 2;
-  localparam int JUMP_FLOOR = 256;
-  localparam int JUMP_START = 512;
-
-  logic signed [JUDGE_W-1:0] cpe_mean_q;
-  logic signed [JUDGE_W-1:0] cpe_prev_q;
-  logic                      cpe_prev_ok_q;
-  logic        [JUDGE_W-1:0] jump_q;
-  logic        [JUDGE_W-1:0] jump_mean_q;
-  logic        [JUDGE_W+1:0] jump_limit_q;
-  logic                      jumped_q;
-  logic signed [JUDGE_W-1:0] jump_diff;
-
-  assign jump_diff = cpe_mean_q - cpe_prev_q;
-
-  // A jumped symbol moves the running mean as if it had just reached the
-  // limit, so the loop's own corrections in the next symbols are not all
-  // taken for further jumps
-  logic [JUDGE_W-1:0] jump_seen;
-  assign jump_seen = jumped_q ? JUDGE_W'(jump_limit_q) : jump_q;
-
-  always_ff @(posedge clk) begin
-    cpe_mean_q   <= (JUDGE_W'(signed'(PHASE_W'(angles[0] >> (ANGLE_W - PHASE_W))))
-                   + JUDGE_W'(signed'(PHASE_W'(angles[NUM_BRANCHES-1] >> (ANGLE_W - PHASE_W))))) >>> 1;
-    jump_q <= (jump_diff < 0) ? JUDGE_W'(-jump_diff) : JUDGE_W'(jump_diff);
-    jump_limit_q <= (JUDGE_W + 2)'(JUMP_FLOOR) + ((JUDGE_W + 2)'(jump_mean_q) << 1)
-                  + (JUDGE_W + 2)'(jump_mean_q);
-  end
-
-  // ---------------------------------------------------------------------------
   // Sequencing
   // ---------------------------------------------------------------------------
   logic                        cp_valid;
@@ -503,6 +418,28 @@ module scv_postsync
   assign cell_push = post_valid && (post_hdr.pass == PASS_DRAIN);
   assign sym_ready = (state == ST_IDLE);
 
+  // Phase slope and common-phase jump
+  logic signed [PHASE_W-1:0] slope_word;
+  logic                      jumped_q;
+  logic                      phase_judge;
+  logic                      result_issue;
+
+  assign phase_judge = (state == ST_ANGLES) && vector_done
+                     && (32'(vector_index) == NUM_VECTORS - 1);
+  assign result_issue = (state == ST_FINISH) && (finish_wait == 3'd7) && (out_count == '0);
+
+  scv_ps_phase u_phase (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .angles  (angles[NUM_VECTORS-2:0]),
+      .judge   (phase_judge),
+      .judge_ok(cp_prev_ok),
+      .close   (result_issue),
+      .close_ok(frame_ok),
+      .slope   (slope_word),
+      .jumped  (jumped_q)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state           <= ST_IDLE;
@@ -538,10 +475,6 @@ module scv_postsync
       total_magnitude <= '0;
       drain_any       <= 1'b0;
       frame_ok        <= 1'b0;
-      jumped_q        <= 1'b0;
-      cpe_prev_q      <= '0;
-      cpe_prev_ok_q   <= 1'b0;
-      jump_mean_q     <= JUDGE_W'(JUMP_START);
       finish_wait     <= '0;
       sym_release     <= 1'b0;
       result          <= '0;
@@ -621,7 +554,6 @@ module scv_postsync
                                          : '0;
               end
               frame_ok  <= cp_prev_ok;
-              jumped_q  <= cp_prev_ok && cpe_prev_ok_q && ((JUDGE_W + 2)'(jump_q) > jump_limit_q);
               cp_valid  <= 1'b1;
               cp_mode   <= tag.cfg.mode;
               cp_offset <= applied_offset;
@@ -659,13 +591,6 @@ module scv_postsync
             result.slope <= frame_ok ? slope_word : '0;
             result.slope_valid <= frame_ok;
             result.jumped <= jumped_q;
-            cpe_prev_q <= cpe_mean_q;
-            cpe_prev_ok_q <= frame_ok;
-            if (!frame_ok || !cpe_prev_ok_q) begin
-              jump_mean_q <= JUDGE_W'(JUMP_START);
-            end else begin
-              jump_mean_q <= jump_mean_q + JUDGE_W'((signed'(jump_seen) - signed'(jump_mean_q)) >>> 2);
-            end
             result.int_valid <= int_found;
             result.int_offset <= applied_offset;
             result.int_metric <= best_metric;
