@@ -414,11 +414,11 @@ to the next. The quarter bands of the same pilots resolve the turn, so the
 slope reads right up to 2.4 samples of timing drift per symbol (for example
 +-234 ppm at 8K, guard 1/4) and saturates beyond that. The first valid slope
 after the integer search preloads the resampler rate, and the timing loop then
-follows the slope with ``TIM_KP`` and ``TIM_KI``, widened by two shifts until
-lock.
+follows the slope with ``TIM_KP`` widened by two shifts and ``TIM_KI`` widened
+by four until lock, and with the configured gains from then on.
 
-A search that is retried after a failed attempt (``presync_cmd.wide`` set)
-starts from a stepped resampler rate, because at 8K a clock offset near
+A search that follows a failed attempt (the same condition that widens the
+integer search) starts from a stepped resampler rate, because at 8K a clock offset near
 200 ppm slips the guard copy by about 1.6 samples per symbol, which leaves too
 little of the guard correlation for presync. The first attempt and every
 search after a loss of lock keep the rate that was reached before.
