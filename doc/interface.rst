@@ -435,7 +435,7 @@ search after a loss of lock keep the rate that was reached before.
    * - 2
      - nominal - 150 ppm
    * - 3
-     - +150 ppm and -150 ppm on alternate searches
+     - nominal, +150 ppm and -150 ppm in turn, one per search
 
 The loops report settled to the sequencer once two results in a row have a
 valid slope and a mean CPE below 2048 in magnitude, while the timing is

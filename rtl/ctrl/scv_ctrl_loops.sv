@@ -75,6 +75,12 @@ module scv_ctrl_loops
   // 150 ppm of the nominal rate word, the rate step of a retried search
   localparam logic signed [LOOP_W-1:0] RATE_RETRY = LOOP_W'(64'd322123) <<< FRAC;
 
+  typedef enum logic [1:0] {
+    RETRY_NOMINAL,
+    RETRY_PLUS,
+    RETRY_MINUS
+  } retry_step_e;
+
   // Tracking gears from wide to the configured gains. The widest gear is
   // close to dead-beat for a frequency step and learns a drift within a few
   // symbols, the last runs AFC_KP and AFC_KI.
@@ -397,7 +403,7 @@ module scv_ctrl_loops
   logic                        time_tracking_q;
   logic                        tracking_q;
   logic                        searching_q;
-  logic                        retry_minus_q;
+  retry_step_e                 retry_step_q;
   logic signed [  PHASE_W-1:0] coarse_value_q;
   logic signed [  PHASE_W-1:0] freq_value_q;
   logic signed [  PHASE_W-1:0] track_value_q;
@@ -425,10 +431,24 @@ module scv_ctrl_loops
 
   // A new search of a retried attempt starts from a stepped rate
   logic                        retry_start;
-  logic                        retry_minus;
+  retry_step_e                 retry_step;
 
   assign retry_start = searching && !searching_q && retry != '0;
-  assign retry_minus = (retry == 2'd2) || (retry == 2'd3 && !retry_minus_q);
+  // Retry 1 and 2 try both signs, and while the count stays at 3 the searches
+  // cycle through nominal, +150 and -150 ppm, so a signal near the nominal
+  // rate that returns after a run of failed searches is still found
+  always_comb begin
+    retry_step = RETRY_PLUS;
+    if (retry == 2'd2) begin
+      retry_step = RETRY_MINUS;
+    end else if (retry == 2'd3) begin
+      case (retry_step_q)
+        RETRY_MINUS: retry_step = RETRY_NOMINAL;
+        RETRY_NOMINAL: retry_step = RETRY_PLUS;
+        default: retry_step = RETRY_MINUS;
+      endcase
+    end
+  end
 
   always_comb begin
     next_prog  = PROG_NONE;
@@ -439,8 +459,12 @@ module scv_ctrl_loops
     end else if (pend_clear_acq_q) begin
       next_prog = PROG_CLEAR_ACQ;
     end else if (pend_retry_q) begin
-      next_prog  = PROG_RETRY_RATE;
-      next_input = retry_minus_q ? RATE_NOMINAL - RATE_RETRY : RATE_NOMINAL + RATE_RETRY;
+      next_prog = PROG_RETRY_RATE;
+      case (retry_step_q)
+        RETRY_PLUS: next_input = RATE_NOMINAL + RATE_RETRY;
+        RETRY_MINUS: next_input = RATE_NOMINAL - RATE_RETRY;
+        default: next_input = RATE_NOMINAL;
+      endcase
     end else if (pend_handover_q) begin
       next_prog  = !pend_full_q ? PROG_SHIFT : (pend_tuner_q ? PROG_HANDOVER_TUNER : PROG_HANDOVER);
       next_input = LOOP_W'(int_value_q);
@@ -503,7 +527,7 @@ module scv_ctrl_loops
       searching_q      <= 1'b0;
       track_hold_q     <= 1'b0;
       track_start_q    <= 1'b0;
-      retry_minus_q    <= 1'b0;
+      retry_step_q     <= RETRY_NOMINAL;
       gear_q           <= '0;
       gear_count_q     <= '0;
       coarse_value_q   <= '0;
@@ -602,8 +626,8 @@ module scv_ctrl_loops
         preload_value_q <= preload_slope;
       end
       if (retry_start) begin
-        pend_retry_q  <= 1'b1;
-        retry_minus_q <= retry_minus;
+        pend_retry_q <= 1'b1;
+        retry_step_q <= retry_step;
       end
       if (handover_req) begin
         pend_handover_q <= 1'b1;
