@@ -63,7 +63,7 @@ module scv_postsync
   localparam int unsigned FRAC = 4;
   localparam int unsigned SUM_W = 30;
   localparam int unsigned OUT_DEPTH = 16;
-  localparam int unsigned NUM_VECTORS = NUM_BRANCHES + 3;
+  localparam int unsigned NUM_VECTORS = NUM_BRANCHES + 7;
   localparam int signed SEARCH_RANGE = 128;
 
   typedef enum logic [2:0] {
@@ -91,6 +91,8 @@ module scv_postsync
   logic signed [       TAU_W-1:0]            tau;
   logic        [      RAMP_W-1:0]            step;
   logic        [   CARRIER_W-1:0]            centre;
+  logic        [   CARRIER_W-1:0]            quarter_low;
+  logic        [   CARRIER_W-1:0]            quarter_high;
   logic        [   CARRIER_W-1:0]            last_carrier;
   logic        [   CARRIER_W-1:0]            bin_mask;
   logic        [      LIST_W-1:0]            list_size;
@@ -241,14 +243,21 @@ module scv_postsync
   logic                                      peak_clear;
   logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] cpe_re;
   logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] cpe_im;
-  logic signed [             1:0][SUM_W-1:0] half_re;
-  logic signed [             1:0][SUM_W-1:0] half_im;
+  logic signed [             3:0][SUM_W-1:0] quarter_re;
+  logic signed [             3:0][SUM_W-1:0] quarter_im;
   logic                                      pilot_done;
   logic                                      drain_done;
   logic        [             1:0]            sp_phase;
   logic                                      tps_prev_ok;
 
   assign est_clear = (state == ST_SETUP) && (setup_step == 3'd0);
+
+  // Band quarter of a continual pilot, for the unwrapping of the phase slope
+  function automatic logic [1:0] quarter_of(logic [CARRIER_W-1:0] carrier);
+    logic upper;
+    upper = carrier > centre;
+    return {upper, upper ? (carrier > quarter_high) : (carrier > quarter_low)};
+  endfunction
 
   scv_ps_search #(
       .Y_W    (CELL_W),
@@ -285,7 +294,7 @@ module scv_postsync
       .in_pilot      (post_hdr.pass == PASS_PILOT),
       .in_tps        (post_hdr.pass == PASS_DRAIN && post_hdr.map.tps),
       .in_last       (post_hdr.last),
-      .in_upper      (post_hdr.carrier > centre),
+      .in_quarter    (quarter_of(post_hdr.carrier)),
       .in_sp         (post_hdr.map.sp),
       .in_index      (post_hdr.store_index),
       .in_y          (rot_y),
@@ -293,8 +302,8 @@ module scv_postsync
       .count         (tag.count),
       .cpe_re        (cpe_re),
       .cpe_im        (cpe_im),
-      .half_re       (half_re),
-      .half_im       (half_im),
+      .quarter_re    (quarter_re),
+      .quarter_im    (quarter_im),
       .pilot_done    (pilot_done),
       .drain_done    (drain_done),
       .sp_phase      (sp_phase),
@@ -317,6 +326,17 @@ module scv_postsync
   logic        [NUM_VECTORS-1:0][ANGLE_W-1:0] angles;
   logic        [        VEC_W:0]              total_magnitude;
 
+  // Half-band sums, registered because the quarters are stable by the angle pass
+  logic signed [            1:0][  VEC_W-1:0] half_re;
+  logic signed [            1:0][  VEC_W-1:0] half_im;
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < 2; h++) begin
+      half_re[h] <= VEC_W'($signed(quarter_re[2*h])) + VEC_W'($signed(quarter_re[2*h+1]));
+      half_im[h] <= VEC_W'($signed(quarter_im[2*h])) + VEC_W'($signed(quarter_im[2*h+1]));
+    end
+  end
+
   always_comb begin
     vector_re = '0;
     vector_im = '0;
@@ -326,17 +346,25 @@ module scv_postsync
         vector_im = VEC_W'($signed(cpe_im[b]));
       end
     end
+    // Halves, quarters and the whole band, the whole band last for its magnitude
     if (32'(vector_index) == NUM_BRANCHES) begin
-      vector_re = VEC_W'($signed(half_re[1]));
-      vector_im = VEC_W'($signed(half_im[1]));
+      vector_re = half_re[1];
+      vector_im = half_im[1];
     end else if (32'(vector_index) == NUM_BRANCHES + 1) begin
-      vector_re = VEC_W'($signed(half_re[0]));
-      vector_im = VEC_W'($signed(half_im[0]));
-    end else if (32'(vector_index) == NUM_BRANCHES + 2) begin
-      vector_re = VEC_W'($signed(half_re[0])) + VEC_W'($signed(half_re[1]));
-      vector_im = VEC_W'($signed(half_im[0])) + VEC_W'($signed(half_im[1]));
+      vector_re = half_re[0];
+      vector_im = half_im[0];
+    end else if (32'(vector_index) == NUM_VECTORS - 1) begin
+      vector_re = half_re[0] + half_re[1];
+      vector_im = half_im[0] + half_im[1];
+    end
+    for (int q = 0; q < 4; q++) begin
+      if (32'(vector_index) == NUM_BRANCHES + 2 + q) begin
+        vector_re = VEC_W'($signed(quarter_re[q]));
+        vector_im = VEC_W'($signed(quarter_im[q]));
+      end
     end
   end
+
 
   scv_ps_vector #(
       .IN_W(VEC_W)
@@ -390,6 +418,28 @@ module scv_postsync
   assign cell_push = post_valid && (post_hdr.pass == PASS_DRAIN);
   assign sym_ready = (state == ST_IDLE);
 
+  // Phase slope and common-phase jump
+  logic signed [PHASE_W-1:0] slope_word;
+  logic                      jumped_q;
+  logic                      phase_judge;
+  logic                      result_issue;
+
+  assign phase_judge = (state == ST_ANGLES) && vector_done
+                     && (32'(vector_index) == NUM_VECTORS - 1);
+  assign result_issue = (state == ST_FINISH) && (finish_wait == 3'd7) && (out_count == '0);
+
+  scv_ps_phase u_phase (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .angles  (angles[NUM_VECTORS-2:0]),
+      .judge   (phase_judge),
+      .judge_ok(cp_prev_ok),
+      .close   (result_issue),
+      .close_ok(frame_ok),
+      .slope   (slope_word),
+      .jumped  (jumped_q)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state           <= ST_IDLE;
@@ -401,6 +451,8 @@ module scv_postsync
       setup_step      <= '0;
       drift_acc       <= '0;
       centre          <= '0;
+      quarter_low     <= '0;
+      quarter_high    <= '0;
       last_carrier    <= '0;
       bin_mask        <= '0;
       list_size       <= '0;
@@ -441,6 +493,8 @@ module scv_postsync
             setup_step     <= '0;
             drift_acc      <= sym_info.tag.flags.restart ? '0 : drift_acc + TAU_W'(timing_drift);
             centre         <= CARRIER_W'((carriers(sym_info.tag.cfg.mode) - 1) / 2);
+            quarter_low    <= CARRIER_W'((carriers(sym_info.tag.cfg.mode) - 1) / 4);
+            quarter_high   <= CARRIER_W'(3 * (carriers(sym_info.tag.cfg.mode) - 1) / 4);
             last_carrier   <= CARRIER_W'(carriers(sym_info.tag.cfg.mode) - 1);
             bin_mask       <= CARRIER_W'((1 << fft_log2(sym_info.tag.cfg.mode)) - 1);
             list_size      <= LIST_W'((sym_info.tag.cfg.mode == MODE_8K) ? CP_LIST_8K : CP_LIST_2K);
@@ -534,9 +588,9 @@ module scv_postsync
             end
             // The slope compares pilots with the previous symbol, like the CPE, so
             // it reads 0 where that symbol used another offset or a restart came
-            result.slope <= frame_ok ? PHASE_W'((angles[NUM_BRANCHES] - angles[NUM_BRANCHES+1])
-                                                >> (ANGLE_W - PHASE_W)) : '0;
+            result.slope <= frame_ok ? slope_word : '0;
             result.slope_valid <= frame_ok;
+            result.jumped <= jumped_q;
             result.int_valid <= int_found;
             result.int_offset <= applied_offset;
             result.int_metric <= best_metric;
@@ -602,9 +656,10 @@ module scv_postsync
   );
 
   always_comb begin
-    out_cell                    = cell_head;
-    out_cell.hdr.tag            = tag;
-    out_cell.hdr.tag.int_offset = applied_offset;
+    out_cell                         = cell_head;
+    out_cell.hdr.tag                 = tag;
+    out_cell.hdr.tag.int_offset      = applied_offset;
+    out_cell.hdr.tag.flags.transient = tag.flags.transient || jumped_q;
   end
 
   assign out_valid = !out_empty;
