@@ -287,9 +287,15 @@ reports. When that edge cannot be related to the symbol's window (no edge yet,
 or one more than a few symbol periods away), the window start takes its place.
 A path later than N/4 or earlier than N/12 is read one period off, as an early
 or a late path. The interval moves only when the edge moves by more than N/64
-samples, and then the average starts again. A path counts when its averaged power is at least 1/32 of the
-strongest (-15 dB). The spread is the distance from the first to the last
-counted path.
+samples, and then the average starts again. A path counts when its averaged
+power is at least 1/32 of the strongest (-15 dB). The spread is the distance
+from the first to the last counted path.
+
+Before frequency interpolation chest turns the grid so that the middle of the
+counted paths sits at delay zero, and turns the estimates back afterwards.
+Until the first impulse response after a reset or a flush it does not turn the
+grid, so the first symbol out of a fill is interpolated around the window
+start.
 
 When the counted paths span at most one guard length, the window target puts
 them in the middle of the guard, so the window starts (guard - spread)/2
@@ -308,10 +314,10 @@ block's own window positions, the same rule as for every other channel.
 
 The first window after acquisition starts on the leading edge of presync's
 plateau, where the correlation first reaches 3/4 of its peak. The edge lies
-G/4 before a single path and (2G - D)/8 before the first of two equal paths D
-apart, so the first window is free of intersymbol interference for every
-post-echo up to about 0.86 G and for pre-echoes. A first path that is much
-weaker than a later one (a faded path) can leave the edge late.
+about G/4 before a single path and (2G - D)/8 before the first of two equal
+paths D apart, so the first window is free of intersymbol interference for
+every post-echo up to about 0.86 G and for pre-echoes. A first path that is
+much weaker than a later one (a faded path) can leave the edge late.
 
 The target is given in the frame set at acquisition. Postsync's ramp cancels
 every window move that ctrl has committed, so the target does not move with
@@ -330,19 +336,22 @@ A window up to one guard length less one sample from the target therefore
 reaches it at the second window start after the result, at most two symbol
 periods after the result, and stays within two samples of it while the
 target holds. A window further off needs one more result per guard length.
-For example, in 2K guard 1/4 with one path, acquisition starts the window
-about 130 samples before the path and one step of about -125 samples puts the
-path in the middle of the guard. In 2K guard 1/32, a window 300 samples after
-the first path (target -332) takes six steps, five of 63 samples and one of
-17, on six consecutive results.
+For example, in 2K guard 1/4 with one path at 20 dB SNR
+(``top-awgn_2k_g4_16qam``), acquisition starts the window about 160 samples
+before the path and one step of about -100 samples puts the path in the
+middle of the guard. In 2K guard 1/32, a window 300 samples after the first
+path (target -332) takes six steps, five of 63 samples and one of 17, on six
+consecutive results.
 
 Each result with a spread of at most one guard also judges the last eight
 framed windows by the window offset in their tags. A window more than
 (guard - spread)/2 + 4 samples from the target has intersymbol interference,
 and ctrl vetoes its symbol in the delivery verdicts. With a wider spread no
 window is free of interference and none is vetoed. A veto that arrives after
-the deinterleaver has read the symbol's verdict has no effect, so the first
-one or two fill symbols are delivered on their postsync judgement alone.
+the deinterleaver has read the symbol's verdict has no effect. The first
+result comes shortly after the last cell of the first fill symbol has left
+chest (about 0.1 ms in 8K), so that symbol is delivered on its postsync
+judgement alone.
 
 Configuration
 -------------
