@@ -261,6 +261,13 @@ class Checker:
             bad.append(f"{flagged} gaps with the drop flag, drop counters say {dropped}")
         if single and dropped > 0 and missing > 0 and flagged == 0:
             bad.append(f"{dropped} counted drops and {missing} missing symbols, but no drop flag")
+        # a clean single path gives the sequencer no reason to refuse a symbol
+        chan = self.model.case["channel"]
+        clean = (single and len(chan.get("paths", [[0.0, 0.0]])) == 1 and not chan.get("doppler_hz")
+                 and not chan.get("fades") and chan.get("level_db", 0.0) <= 20.0
+                 and not any(chan.get(key) for key in ("impulse", "cw", "adjacent", "iq", "lo")))
+        if clean and missing > dropped:
+            bad.append(f"{missing} symbols missing on a clean channel, drop counters say {dropped}")
         detail = bad[0] if bad else f"{missing} missing symbols, {flagged} gaps flagged, counters {dropped}"
         return self.report.add("drop flags", not bad, detail)
 
