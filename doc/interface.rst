@@ -296,9 +296,15 @@ reports. When that edge cannot be related to the symbol's window (no edge yet,
 or one more than a few symbol periods away), the window start takes its place.
 A path later than N/4 or earlier than N/12 is read one period off, as an early
 or a late path. The interval moves only when the edge moves by more than N/64
-samples, and then the average starts again. A path counts when its averaged power is at least 1/32 of the
-strongest (-15 dB). The spread is the distance from the first to the last
-counted path.
+samples, and then the average starts again. A path counts when its averaged
+power is at least 1/32 of the strongest (-15 dB). The spread is the distance
+from the first to the last counted path.
+
+Before frequency interpolation chest turns the grid so that the middle of the
+counted paths sits at delay zero, and turns the estimates back afterwards.
+Until the first impulse response after a reset or a flush it does not turn the
+grid, so the first symbol out of a fill is interpolated around the window
+start.
 
 When the counted paths span at most one guard length, the window target puts
 them in the middle of the guard, so the window starts (guard - spread)/2
@@ -317,10 +323,10 @@ block's own window positions, the same rule as for every other channel.
 
 The first window after acquisition starts on the leading edge of presync's
 plateau, where the correlation first reaches 3/4 of its peak. The edge lies
-G/4 before a single path and (2G - D)/8 before the first of two equal paths D
-apart, so the first window is free of intersymbol interference for every
-post-echo up to about 0.86 G and for pre-echoes. A first path that is much
-weaker than a later one (a faded path) can leave the edge late.
+about G/4 before a single path and (2G - D)/8 before the first of two equal
+paths D apart, so the first window is free of intersymbol interference for
+every post-echo up to about 0.86 G and for pre-echoes. A first path that is
+much weaker than a later one (a faded path) can leave the edge late.
 
 The target is given in the frame set at acquisition. Postsync's ramp cancels
 every window move that ctrl has committed, so the target does not move with
@@ -339,19 +345,123 @@ A window up to one guard length less one sample from the target therefore
 reaches it at the second window start after the result, at most two symbol
 periods after the result, and stays within two samples of it while the
 target holds. A window further off needs one more result per guard length.
-For example, in 2K guard 1/4 with one path, acquisition starts the window
-about 130 samples before the path and one step of about -125 samples puts the
-path in the middle of the guard. In 2K guard 1/32, a window 300 samples after
-the first path (target -332) takes six steps, five of 63 samples and one of
-17, on six consecutive results.
+For example, in 2K guard 1/4 with one path at 20 dB SNR
+(``top-awgn_2k_g4_16qam``), acquisition starts the window about 160 samples
+before the path and one step of about -100 samples puts the path in the
+middle of the guard. In 2K guard 1/32, a window 300 samples after the first
+path (target -332) takes six steps, five of 63 samples and one of 17, on six
+consecutive results.
 
 Each result with a spread of at most one guard also judges the last eight
 framed windows by the window offset in their tags. A window more than
 (guard - spread)/2 + 4 samples from the target has intersymbol interference,
 and ctrl vetoes its symbol in the delivery verdicts. With a wider spread no
 window is free of interference and none is vetoed. A veto that arrives after
-the deinterleaver has read the symbol's verdict has no effect, so the first
-one or two fill symbols are delivered on their postsync judgement alone.
+the deinterleaver has read the symbol's verdict has no effect. The first
+result comes shortly after the last cell of the first fill symbol has left
+chest (about 0.1 ms in 8K), so that symbol is delivered on its postsync
+judgement alone.
+
+Frequency and timing loops
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Ctrl updates the loops once per symbol on one shared add-and-shift datapath.
+Until the integer offset is found, the acquisition frequency loop runs on
+presync's fractional frequency and moves the r2c NCO, with ``AFC_KP`` and
+``AFC_KI`` each widened by two shifts. From the first symbol pair that postsync
+reads at the found offset, the mean CPE of the two branches drives a
+second-order tracking loop on the resampler's derotator instead. At that
+moment the whole output of the acquisition loop moves into the NCO base word,
+so the NCO does not step, and presync's frequency is not used again until the
+next search. The handover at lock likewise moves no frequency.
+
+The tracking loop starts in gear 1, because presync has already brought the
+frequency close, and narrows by one gear after every four symbols. Its drift
+estimate stays at zero until it leaves gear 1, because the offset left by
+presync is a step. A symbol whose mean CPE is larger than 1024 (in units of
+2\ :sup:`-16` turn, about 0.1 rad) puts the loop back into the widest gear, so
+a frequency step or a drift during tracking is followed. A mean CPE above 4096
+(about 0.4 rad) is taken as a step, which moves the derotator without changing
+the drift estimate. The shifts below are subtracted from the ``CFG_LOOPS``
+fields and stop at 0. With the reset values the widest gear corrects a step
+almost fully on the next symbol, and the last gear has a time constant of
+about 16 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - gear
+     - symbols
+     - proportional shift
+     - integral shift
+     - pre-filter coefficient
+   * - 0
+     - 4
+     - ``AFC_KP`` - 4
+     - ``AFC_KI`` - 7
+     - 1
+   * - 1
+     - 4
+     - ``AFC_KP`` - 3
+     - ``AFC_KI`` - 6
+     - 1/2
+   * - 2
+     - 4
+     - ``AFC_KP`` - 1
+     - ``AFC_KI`` - 2
+     - 1/2
+   * - 3
+     - from then on
+     - ``AFC_KP``
+     - ``AFC_KI``
+     - 1/4
+
+Postsync marks a symbol as jumped when its mean CPE differs from that of the
+previous symbol by more than 256 plus three times the running mean of such
+differences (same units). The running mean starts at 512 after every restart
+of the pilot history and moves by a quarter of the way to each new difference,
+or to the limit for a jumped symbol, so that the loop's own corrections after
+a step are not all taken for further jumps. A jumped symbol is a frequency
+step inside its window, so its pilots are kept out of the pilot store and it
+is not delivered (a gap in the symbol counts of ``tuser`` without the drop
+flag).
+
+The sampling-rate error comes from the pilot phase slope, the phase difference
+between the lower and the upper half of the continual pilots from one symbol
+to the next. The quarter bands of the same pilots resolve the turn, so the
+slope reads right up to 2.4 samples of timing drift per symbol (for example
++-234 ppm at 8K, guard 1/4) and saturates beyond that. The first valid slope
+after the integer search preloads the resampler rate, and the timing loop then
+follows the slope with ``TIM_KP`` widened by two shifts and ``TIM_KI`` widened
+by four until lock, and with the configured gains from then on.
+
+A search that follows a failed attempt (the same condition that widens the
+integer search) starts from a stepped resampler rate, because at 8K a clock offset near
+200 ppm slips the guard copy by about 1.6 samples per symbol, which leaves too
+little of the guard correlation for presync. The first attempt and every
+search after a loss of lock keep the rate that was reached before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - retry count
+     - resampler rate at the start of the search
+   * - 0
+     - unchanged
+   * - 1
+     - nominal + 150 ppm
+   * - 2
+     - nominal - 150 ppm
+   * - 3
+     - nominal, +150 ppm and -150 ppm in turn, one per search
+
+The loops report settled to the sequencer once two results in a row have a
+valid slope and a mean CPE below 2048 in magnitude, while the timing is
+settled. The timing counts as settled from the first result whose slope is
+below 2048 in magnitude or whose slope was taken as the rate preload, because
+the preload removes the measured rate error in one step. Settled then holds
+until the search restarts, the integer offset is applied or the tuner takes
+the correction.
 
 Configuration
 -------------
@@ -639,11 +749,16 @@ enters the symbol's tag, saturating at 1023.
 The front removes a DC offset from each ADC component with a first-order loop
 whose gain starts at 2\ :sup:`-12` when the receiver is enabled and halves each
 time the number of samples since then doubles, from 2\ :sup:`13` samples on,
-down to 2\ :sup:`-17` from 2\ :sup:`17` samples on. The estimate is then close
-to a running mean of everything received, so it takes little of the centre
-carriers' own content. Note that at a frequency offset of exactly zero the
-centre carrier falls on 0 Hz of the ADC, and the mean of its scattered pilot
-(a third of a carrier's amplitude) is removed with the offset.
+down to 2\ :sup:`-(17 - DC_TRIM)`. The count restarts when the receiver is
+enabled again or reset, and the estimate holds on samples the blanker zeroes
+(it still counts them). With ``DC_TRIM`` at 0 the last gain
+2\ :sup:`-17` applies from 2\ :sup:`17` samples on, and the estimate is then
+close to a running mean of everything received, so it takes little of the
+centre carriers' own content. A larger ``DC_TRIM`` stops the gears earlier and
+follows a drifting offset faster (values above 5 act as 5, which keeps the loop
+at 2\ :sup:`-12`). Note that at a frequency offset of exactly zero the centre
+carrier falls on 0 Hz of the ADC, and the mean of its scattered pilot (a third
+of a carrier's amplitude) is removed with the offset.
 
 With ``IQ_ENABLE`` at zero IF the front corrects a gain mismatch of up to
 +-1 dB and a phase error of up to +-5 degrees between the I and Q arms of
@@ -778,12 +893,10 @@ within a cell in rising bit index e. Without hierarchy every bit goes to the HP
 port and the LP port is idle. With hierarchy (``ALPHA`` not 0) bits 0 and 1 of
 every cell go to HP and the rest to LP, so HP carries D beats and LP D or 2D.
 Only symbols whose tag says they are to be delivered appear, and each appears
-whole on every enabled port or not at all. The deinterleaver also reads the
-sequencer's delivery verdict of the symbol (see "Acquisition timeline") with
-its first and again with its last cell. A symbol refused at either point is left
-out like one whose tag says no delivery: it counts in no statistic, raises no
-interrupt and sets no drop flag, so it shows only as a gap in the counts. A drop
-flag that a withdrawn symbol had taken over passes on to the next delivered
+whole on every enabled port or not at all. A symbol refused by its delivery
+verdict (see "Delivery") is left out like one whose tag says no delivery. It
+counts in no statistic and raises no interrupt. When it is refused only at its
+last cell, a drop flag it had taken over passes on to the next delivered
 symbol.
 
 The deinterleaver admits a symbol to its two-symbol output buffer only when a

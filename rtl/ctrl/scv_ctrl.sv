@@ -248,7 +248,6 @@ module scv_ctrl
   logic [VERDICT_W-1:0] window_bad_index;
 
   assign deliver_clear = search_go || retry_go || !enable;
-  assign loops_settled = 1'b1;
 
   scv_ctrl_deliver u_deliver (
       .clk         (clk),
@@ -290,6 +289,7 @@ module scv_ctrl
       .clk             (clk),
       .rst_n           (rst_n),
       .mode            (mode_q),
+      .guard           (guard_q),
       .afc_kp          (cfg.afc_kp),
       .afc_ki          (cfg.afc_ki),
       .tim_kp          (cfg.tim_kp),
@@ -311,6 +311,10 @@ module scv_ctrl
       .handover_tuner  (handover_tuner_q),
       .handover_full   (handover_full_q),
       .handover_int    (shift_int_q),
+      .searching       (state_q == SEQ_SEARCH),
+      .retry           (attempt_q),
+      .result          (postsync_result),
+      .settled         (loops_settled),
       .nco_freq        (nco_freq),
       .derot_freq      (derot_freq),
       .afc_word        (afc_word),
