@@ -164,12 +164,15 @@ changes and the symbol period.
      - 8.7
    * - first soft bits delivered
      - 9
-     - 10.7
+     - 12.7 (the third pilot-store symbol)
 
 The window framed while the integer search runs holds the step of the integer
 offset in the NCO, so the pilot store starts with the window after it, one
 period later than the schedule. Chest releases a symbol three symbols after it
-entered the store, so the first soft bits leave about four periods after the
+entered the store, so a symbol reaches the deinterleaver about four periods
+after its window starts. The first symbol of the fill has no valid phase slope
+(its predecessor holds the step), so the loops report settled with the third
+one at the earliest, and the first soft bits leave about six periods after the
 first pilot-store window starts.
 
 The rate preload is taken from the first valid phase slope of the fill. When
@@ -202,7 +205,8 @@ confirms a peak whose position repeats one symbol period later within guard/4 +
 locked. ``ACQ[15:8]`` reads the failed attempts before the last lock, from 0
 (locked on the first attempt) to 3 (three or more). A search timeout, an
 integer search without result, a fill timeout and bad symbols before lock
-count as failed attempts.
+count as failed attempts, except the timeout of the first search after a loss
+of lock, which mostly watches the gap.
 
 An integer offset is taken only when its correlation peak reaches three times
 the mean over all shifts of the search window. An offset just outside the

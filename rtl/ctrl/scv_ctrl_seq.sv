@@ -111,6 +111,7 @@ module scv_ctrl_seq
   logic               presync_skip_q;
   logic               locked_q;
   logic               lost_before_q;
+  logic               loss_search_q;
 
   logic               handover_due_q;
   logic               handover_wait_q;
@@ -202,6 +203,7 @@ module scv_ctrl_seq
       presync_skip_q   <= 1'b0;
       locked_q         <= 1'b0;
       lost_before_q    <= 1'b0;
+      loss_search_q    <= 1'b0;
       relocks          <= '0;
       handover_due_q   <= 1'b0;
       handover_wait_q  <= 1'b0;
@@ -333,9 +335,14 @@ module scv_ctrl_seq
             coarse_frac <= presync_result.frac_freq;
             presync_skip_q <= 1'b1;
           end else if (timeout) begin
-            state   <= SEQ_AGC;
-            timer_q <= '0;
-            attempt <= (attempt == 2'd3) ? attempt : attempt + 1'b1;
+            // The first search after a loss mostly watches the gap, so its
+            // timeout is not a failed attempt
+            state         <= SEQ_AGC;
+            timer_q       <= '0;
+            loss_search_q <= 1'b0;
+            if (!loss_search_q) begin
+              attempt <= (attempt == 2'd3) ? attempt : attempt + 1'b1;
+            end
           end
         end
 
@@ -477,6 +484,7 @@ module scv_ctrl_seq
         if (locked_q) begin
           locked_q      <= 1'b0;
           lost_before_q <= 1'b1;
+          loss_search_q <= 1'b1;
         end
         if (resync_change || starving || sample_gap || locked_q) begin
           attempt <= '0;
@@ -496,6 +504,7 @@ module scv_ctrl_seq
         hold_out_q       <= 1'b0;
         locked_q         <= 1'b0;
         lost_before_q    <= 1'b0;
+        loss_search_q    <= 1'b0;
         attempt          <= '0;
         handover_due_q   <= 1'b0;
         handover_wait_q  <= 1'b0;
