@@ -8,10 +8,12 @@ PYTHON     ?= python3
 VERILATOR  ?= verilator
 SIM_SEED   ?= 1
 
-# Random initial state, assertions on, no native tuning
+# Random initial state, assertions on, no native tuning. A bench that leaves
+# an input of the design unconnected must not build, because the input would
+# float silently.
 VFLAGS_COMMON = --binary --timing --assert -j 2 \
                 --x-assign unique --x-initial unique \
-                -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+                -Wall -Wno-fatal -Werror-PINMISSING -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
                 -Wno-PINCONNECTEMPTY -Wno-GENUNNAMED \
                 -CFLAGS -O1 --top-module $(TB_TOP) $(SIM_DEFINES)
 
