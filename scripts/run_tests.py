@@ -52,7 +52,7 @@ def read_seconds(path):
 
 def write_seconds(path, results, jobs):
     with open(path, 'w') as handle:
-        handle.write(f'# wall seconds per test in a {jobs}-job run, to start the longest tests first\n')
+        handle.write(f'# wall seconds per test from a {jobs}-job run, to start the longest tests first\n')
         for name, _, seconds in sorted(results, key=lambda result: -result[2]):
             handle.write(f'{name:28s} {seconds:7.1f}\n')
 
