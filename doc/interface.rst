@@ -278,6 +278,13 @@ leaves while ``STATUS.LOCKED`` is 0, and that a symbol whose window, or the
 window of one of the three symbols on either side of it, holds no signal is
 never delivered.
 
+Every acquisition starts the rules afresh, including the one after a mode
+change, a resync or a loss. The first symbol of the fill that follows the
+integer search has no valid phase slope, so the first two symbols of that fill
+are refused and the first delivered symbol of the new mode is at the earliest
+the third one that reaches the equalizer. Later ones may be refused while the
+loops have not reported settled. Every delivered symbol is whole.
+
 Sequencer bound
 ~~~~~~~~~~~~~~~
 
