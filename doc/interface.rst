@@ -450,7 +450,7 @@ search after a loss of lock keep the rate that was reached before.
      - nominal, +150 ppm and -150 ppm in turn, one per search
 
 The loops report settled to the sequencer once two results in a row have a
-valid slope and a mean CPE below 2048 in magnitude, while the timing is
+valid slope and a mean CPE below 1024 in magnitude, while the timing is
 settled. The timing counts as settled from the first result whose slope is
 below 2048 in magnitude or whose slope was taken as the rate preload, because
 the preload removes the measured rate error in one step. Settled then holds

@@ -101,7 +101,7 @@ module scv_ctrl_loops
   // WIDEN_LIMIT (0.1 rad) puts the tracking loop back into its widest gear.
   localparam int WIDEN_LIMIT = 1024;
   localparam int HOLD_LIMIT = 4096;
-  localparam int SETTLE_CPE = 2048;
+  localparam int SETTLE_CPE = 1024;
   localparam int SETTLE_SLOPE = 2048;
   localparam int unsigned SETTLE_RESULTS = 2;
 
