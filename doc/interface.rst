@@ -429,11 +429,15 @@ after the integer search preloads the resampler rate, and the timing loop then
 follows the slope with ``TIM_KP`` widened by two shifts and ``TIM_KI`` widened
 by four until lock, and with the configured gains from then on.
 
-A search that follows a failed attempt (the same condition that widens the
-integer search) starts from a stepped resampler rate, because at 8K a clock offset near
+With the mode and guard known (``BLIND`` = 0), a search that follows a failed
+attempt (the same condition that widens the integer search) starts from a
+stepped resampler rate, because at 8K a clock offset near
 200 ppm slips the guard copy by about 1.6 samples per symbol, which leaves too
 little of the guard correlation for presync. The first attempt and every
-search after a loss of lock keep the rate that was reached before.
+search after a loss of lock keep the rate that was reached before, and so does
+every blind search, because a blind receiver that has lost its signal must
+find a returning one at the learned rate within the relock bound. Blind 8K
+acquisition therefore covers about +-100 ppm only.
 
 .. list-table::
    :header-rows: 1

@@ -310,7 +310,7 @@ module scv_ctrl
       .handover_tuner  (handover_tuner_q),
       .handover_full   (handover_full_q),
       .handover_int    (shift_int_q),
-      .searching       (state_q == SEQ_SEARCH),
+      .searching       (state_q == SEQ_SEARCH && !cfg.blind),
       .retry           (attempt_q),
       .result          (postsync_result),
       .settled         (loops_settled),

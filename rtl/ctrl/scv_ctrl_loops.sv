@@ -41,7 +41,7 @@ module scv_ctrl_loops
     input logic                        handover_full,
     input logic signed [INT_OFS_W-1:0] handover_int,
 
-    // Search attempts, for the rate preload of a retry
+    // Searches of a known mode and their attempt count, for the retry rates
     input logic       searching,
     input logic [1:0] retry,
 
