@@ -95,12 +95,12 @@ CASES = {
                                "fec_hold_to": adc_sample("2k", "g32", 20), "cycles_8k_pct": 85},
                           min_symbols=4),
 
-    # use case 4 corner case: the FEC side holds from the last 2K symbols until two 8K
+    # use case 4 corner case: the FEC side holds from the last 2K symbols until four 8K
     # symbols have left the equalizer, so the first 8K symbols meet a buffer full of 2K ones
     "overflow_mode_2k_8k": case([segment("2k", "g32", QAM16, 18),
                                  segment("8k", "g32", QAM16, 14)],
                                 run={"commit": 1, "hp_stall_pct": 30,
-                                     "hold_from": adc_sample("2k", "g32", 15), "hold_new_symbols": 2},
+                                     "hold_from": adc_sample("2k", "g32", 15), "hold_new_symbols": 4},
                                 min_symbols=6),
 
     # TPS reception goes on while the FEC side holds and whole symbols are dropped

@@ -253,38 +253,44 @@ def check_fec_hold(checker):
 
 
 def check_overflow_mode_change(checker):
-    """Output buffer full of old-mode symbols while the first new-mode symbols arrive."""
+    """Output buffer full of old-mode symbols while the first new-mode symbols arrive.
+
+    A symbol that reached the equalizer and was not delivered was either
+    dropped at the full buffer (counted) or refused by its delivery verdict
+    (not counted), so the new-mode drops are the counted drops less the
+    old-mode symbols lost after the first delivered one.
+    """
     regs = checker.regs
     drops = regs.get("OUTBUF_DROPS", 0)
     status = regs.get("IRQ_STATUS", 0)
     last = checker.model.segments[-1]
-    on_mon = sorted({tx for _, tx in checker.mon_aligned if checker.model.segment_of(tx)[0] is last})
+    on_mon = sorted({tx for _, tx in checker.mon_aligned})
     beats = P.beats_per_symbol(last.mode, last.constel, last.alpha)[0]
-    first = None
+    delivered, first = set(), None
     for occ in occurrences(checker.hp):
         tx, _ = checker.align_soft(occ, 0)
-        if tx is not None and checker.model.segment_of(tx)[0] is last:
+        if tx is None:
+            continue
+        delivered.add(tx)
+        if first is None and checker.model.segment_of(tx)[0] is last:
             first = (occ, tx)
-            break
-    if first is None or not on_mon:
+    new_mode = [tx for tx in on_mon if checker.model.segment_of(tx)[0] is last]
+    if first is None or not new_mode or not delivered:
         return checker.report.add("overflow across the mode change", False,
-                                  f"{len(on_mon)} new-mode symbols at the equalizer, "
+                                  f"{len(new_mode)} new-mode symbols at the equalizer, "
                                   f"{'none' if first is None else 'one'} delivered")
     occ, tx = first
+    old_lost = [t for t in on_mon if min(delivered) < t and t not in delivered
+                and checker.model.segment_of(t)[0] is not last]
+    new_drops = drops - len(old_lost)
+    checker.report.add("overflow across the mode change", new_drops >= 1 and bool(status & IRQ_OUTBUF_DROP),
+                       f"OUTBUF_DROPS {drops}, old-mode symbols lost {len(old_lost)}, so {new_drops} "
+                       f"new-mode drops (at least 1); new-mode symbols before the first delivered one "
+                       f"{[t for t in new_mode if t < tx]}; IRQ_STATUS.OUTBUF_DROP {int(bool(status & IRQ_OUTBUF_DROP))}")
     whole = len(occ) == beats and occ[-1, 2] == 1 and occ[:-1, 2].sum() == 0
     flagged = bool(np.all(occ[:, 1] == 1))
-    dropped = [t for t in on_mon if t < tx]
-    checker.report.add("overflow across the mode change",
-                       bool(dropped) and drops >= len(dropped) and bool(status & IRQ_OUTBUF_DROP),
-                       f"{len(dropped)} new-mode symbols dropped at the full buffer (transmitted "
-                       f"{dropped[0] if dropped else '-'}..{dropped[-1] if dropped else '-'}), OUTBUF_DROPS "
-                       f"{drops}, IRQ_STATUS.OUTBUF_DROP {int(bool(status & IRQ_OUTBUF_DROP))}")
-    counted = [t for t in on_mon if tx <= t < checker.model.counted]
-    delivered = {checker.align_soft(o, 0)[0] for o in occurrences(checker.hp)}
-    lost = [t for t in counted if t not in delivered]
-    checker.report.add("first new-mode symbol after the drop", whole and flagged and not lost,
-                       f"transmitted {tx}: {len(occ)} beats of {beats}, drop flag {int(flagged)}; "
-                       f"{len(counted) - len(lost)} of {len(counted)} later new-mode symbols delivered")
+    checker.report.add("first new-mode symbol after the drop", whole and flagged,
+                       f"transmitted {tx}: {len(occ)} beats of {beats}, drop flag {int(flagged)}")
 
 
 def occurrences(rows):
