@@ -446,6 +446,8 @@ class Checker:
 
     def check_tps(self, pairs):
         offsets = self.epoch_offsets(pairs)
+        if not offsets:
+            return self.report.add("TPS bits", False, f"no aligned symbol to place the {len(self.tps)} TPS counts")
         valid = self.tps
         checked = wrong = 0
         previous_count, previous_tx = None, -1
