@@ -235,21 +235,25 @@ def check_fec_hold(checker):
                        f"{flagged} HP symbols with the drop flag")
     if len(checker.model.segments) == 1:
         return
+    # The first new-mode symbols may be refused by their delivery verdicts, so the
+    # row judges the first one delivered: it must be whole.
     last = checker.model.segments[-1]
     on_mon = sorted(tx for _, tx in checker.mon_aligned if checker.model.segment_of(tx)[0] is last)
     beats = P.beats_per_symbol(last.mode, last.constel, last.alpha)[0]
-    lookup = count_to_tx(checker)
-    delivered = []
-    for start in np.nonzero(np.r_[True, checker.hp[1:, 0] != checker.hp[:-1, 0]])[0] if len(checker.hp) else []:
-        count = checker.hp[start, 0]
-        length = int(np.sum(checker.hp[:, 0] == count))
-        tx = lookup(count)
-        if tx is not None and checker.model.segment_of(tx)[0] is last and length == beats:
-            delivered.append(tx)
-    ok = bool(on_mon) and bool(delivered) and min(delivered) == on_mon[0]
-    checker.report.add("first symbol of the new mode", ok,
-                       f"first new-mode symbol at the equalizer {on_mon[0] if on_mon else '-'}, "
-                       f"first delivered whole {min(delivered) if delivered else '-'}")
+    first = None
+    for occ in occurrences(checker.hp):
+        tx, _ = checker.align_soft(occ, 0)
+        if tx is not None and checker.model.segment_of(tx)[0] is last:
+            first = (occ, tx)
+            break
+    if first is None:
+        return checker.report.add("first symbol of the new mode", False,
+                                  f"{len(on_mon)} new-mode symbols at the equalizer, none delivered")
+    occ, tx = first
+    whole = len(occ) == beats and occ[-1, 2] == 1 and occ[:-1, 2].sum() == 0
+    checker.report.add("first symbol of the new mode", whole,
+                       f"first delivered new-mode symbol {tx}: {len(occ)} beats of {beats}; "
+                       f"not delivered before it {[t for t in on_mon if t < tx]}")
 
 
 def check_overflow_mode_change(checker):
