@@ -365,8 +365,9 @@ commit always takes effect within 4096 cycles plus one symbol period.
 
 A committed change of ``blind``, ``mode``, ``guard``, ``input_zif``,
 ``afc_tuner``, ``iq_enable``, ``notch_enable`` or ``blank_enable`` makes an
-enabled receiver re-synchronize from search. Symbols already admitted to the
-output buffer leave whole. Other fields take effect with the next framed
+enabled receiver re-synchronize from search. Symbols that have not left the
+channel estimator when the re-synchronization starts are discarded, and symbols
+already admitted to the output buffer leave whole. Other fields take effect with the next framed
 symbol and no symbol is lost.
 
 A commit written in the same cycle as a boundary strobe applies at the
