@@ -1,13 +1,11 @@
 // TPS raw-bit decision and FIFO
 //
 // We sum the differential products of the TPS cells of a symbol and push one
-// raw bit per symbol, with the low bits of its symbol count, into a small FIFO
-// that firmware pops through TPS_FIFO. A bit is pushed only when the symbol
-// that postsync finished last, and so used as the reference, is the one with
-// the count just below. The first bit after postsync restarted its reference
-// chain (a new acquisition) is marked, because the relation between count and
-// transmitted symbol changes there. When the FIFO is full the newest bit is dropped and a
-// one-cycle overflow pulse is raised.
+// raw bit per symbol, with the low bits of its count, into a small FIFO that
+// firmware pops through TPS_FIFO. A bit is pushed only when postsync's last
+// finished symbol, its reference, has the count just below, and the first bit
+// of each acquisition is marked. When the FIFO is full the newest bit is
+// dropped and a one-cycle overflow pulse is raised.
 module scv_ctrl_tps
   import scv_pkg::*;
 #(
