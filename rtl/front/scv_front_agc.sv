@@ -54,7 +54,7 @@ module scv_front_agc
   always_ff @(posedge clk) begin
     if (in_valid) begin
       power_1 <= cfg.input_zif ? square_sum : (SQUARE_W + 1)'(in_square_re >> (2 * ADC_SHIFT));
-      clip_1 <= in_clip;
+      clip_1  <= in_clip;
     end
   end
 

@@ -121,7 +121,7 @@ module scv_front_branch
 
   // DC gear: 0 below 2^13 samples, one more per doubling, DC_GEARS from 2^17 on,
   // and never past the last gear that dc_trim leaves
-  assign dc_gear_last = (cfg.dc_trim > 3'(DC_GEARS)) ? '0 : 3'(DC_GEARS) - cfg.dc_trim;
+  assign dc_gear_last  = (cfg.dc_trim > 3'(DC_GEARS)) ? '0 : 3'(DC_GEARS) - cfg.dc_trim;
 
   always_comb begin
     dc_gear_count = 3'(DC_GEARS);
