@@ -25,22 +25,29 @@ Where the covering test does not exist yet, the row says so.
      - channel filter delivers a 2x stream and the Farrow interpolates that,
        with the band edge at 0.21 fs and under 0.1 dB ripple
      - ``unit-resamp`` (band-edge gain swept over the fractional delay) and
-       ``top-mobile_8k_g4`` (use case 1 at 12 ppm, which fails on window
-       placement, see the README)
+       ``top-mobile_8k_g4`` (use case 1 at 12 ppm, which fails, see the
+       README)
    * - R2
      - 8K window moved by 2 samples: CPE formed from raw pilots comes out about
        pi wrong and six symbols are equalized from inverted pilots
      - serious
      - the pilot pass applies the drain's timing ramp first and stores pilots
        in that frame
-     - ``unit-postsync`` (pilot pass with the ramp). The top-level test with forced window moves is not written yet
+     - ``unit-postsync`` (pilot pass with the ramp) and the top-level tests in
+       which the window moves by whole-distance steps after acquisition
+       (``top-awgn_2k_g4_16qam``, ``top-reconfig_2k_8k``, both pass)
    * - R3
      - first path 300 samples off: the ramp hides each committed move from the
        CIR, so the same move is requested every symbol and the window walks
      - serious
      - chest outputs an absolute target corrected by the compensated offset,
        ctrl counts committed moves not yet measured
-     - ``unit-chest`` (window target, then a 100-sample window move with unchanged figures). Ctrl still waits four chest results after each step instead of counting the moves no CIR has measured yet, and the top-level test starting 300 samples off is not written yet
+     - ``unit-chest`` (window target, then a 100-sample window move with
+       unchanged figures, and ``tb_ctrl_window``: a window 300 samples off at
+       guard 1/32 reaches the target in six steps without overshoot, because
+       ctrl steps to chest's absolute target) and
+       ``top-sync_8k_pre300_m200ppm`` (8K at -200 ppm starting 300 samples off
+       the first path, passes)
    * - R4
      - an echo fades, the narrow set is chosen, the CIR from
        frequency-interpolated estimates no longer sees the echo and the set
@@ -59,18 +66,15 @@ Where the covering test does not exist yet, the row says so.
      - ``unit-chest`` (echo and pre-echo cases, and ``tb_ch_cir`` with the
        plateau edge five periods after the window, paths a whole grid period
        less one bin apart read at their own delays). ``top-mobile_8k_g4``
-       from cold acquisition reads the paths at their own delays and reports
-       the right target, but fails because the window starts on the later path
-       and the 16-sample steps do not reach the first path before the test
-       ends
+       from cold acquisition keeps every delivered window inside the span free
+       of intersymbol interference, and fails on its cells (see the README)
    * - R6
      - 8K guard 1/4 at +117 ppm: the differential continual-pilot products turn
        a full circle across the band and the integer-offset peak cancels
      - serious
      - products summed in sub-bands of at most 1024 carriers, magnitudes added
      - ``unit-postsync`` (8K, +64 carriers with a 200 ppm slip) and
-       ``top-sync_8k_g4_117ppm``, which finds the offset but delivers its first
-       symbols before the rate loop settles (fails, see the README)
+       ``top-sync_8k_g4_117ppm`` (passes)
    * - R7
      - ADC reset alone with the FIFO reader at 8 and the writer at 10: several
        Gray bits change at once and the reader pops stale words
@@ -86,9 +90,8 @@ Where the covering test does not exist yet, the row says so.
      - ctrl alone writes mode and guard into the framer and tag, tables follow
        the tag, write protection covers every region in flight or selectable
      - ``unit-regs`` (protection rules), ``unit-ctrl`` (loss and relock in 8K
-       blind) and ``top-bad_loss_2k_8k`` (loss and relock in time, but noise
-       windows leave as valid symbols, so it fails). Table writes during a mode
-       switch are not tested at the top level
+       blind) and ``top-bad_loss_2k_8k`` (loss and relock in time, passes). Table
+       writes during a mode switch are not tested at the top level
    * - R9
      - AFC mode committed while locked: front and r2c would switch in the
        middle of a window and the symbol would be delivered as valid
@@ -102,15 +105,17 @@ Where the covering test does not exist yet, the row says so.
      - 2K decided first, integer offset, pilot phase and rate from the same two
        symbols, one-sided interpolation at start-up, deint reads a symbol as
        soon as it is written
-     - ``unit-ctrl`` (acquisition against stub units) and the measured column of the acquisition timeline in doc/interface.rst (``top-awgn_2k_g4_qpsk``, 11.6 symbol periods with known mode and guard). ``top-sync_blind_2k`` runs the 16 use case 2 trials and fails (1 of 16 pass, see the README)
+     - ``unit-ctrl`` (acquisition against stub units) and the measured column of the acquisition timeline in doc/interface.rst (12.7 symbol periods with known mode and guard, since delivery waits for
+       the loops to settle). ``top-sync_blind_2k`` runs the 16 use case 2
+       trials and fails (see the README)
    * - R11
      - low IF: the real ADC folds the +30 dB adjacent channel into the wanted
        band
      - serious for the test
      - the tuner IF filter rejects adjacent channels at low IF, and the
        testbench tuner model carries it
-     - ``top-bad_adjacent_lowif_2k`` (passes) and ``top-bad_adjacent_zif_2k``
-       (fails on BER, see the README)
+     - ``top-bad_adjacent_lowif_2k`` and ``top-bad_adjacent_zif_2k`` (both
+       pass)
    * - R12
      - a 20-sample impulse in a 64-sample 2K guard: blanked samples add noise
        to 20 of the 64 peak terms through their lagged partners
@@ -134,8 +139,9 @@ Where the covering test does not exist yet, the row says so.
      - entries carry the symbol count, overflow drops the newest bit with a
        sticky flag and an interrupt
      - ``unit-ctrl`` (TPS FIFO overflow) and ``top-monitor_2k_g32`` (FIFO left
-       unread for 20 symbols: oldest 16 kept, sticky flag, interrupt). A symbol
-       dropped during TPS reception is not tested yet
+       unread for 20 symbols: oldest 16 kept, sticky flag, interrupt) and
+       ``top-tps_drop_2k`` (symbols dropped at the output buffer keep their TPS
+       bits). A framer overrun during TPS reception is not tested
    * - S1
      - 8K guard 1/4: the first path fades and a path 1,500 samples later takes
        over; the ramp removes the window moves, so the grid keeps a 1,500-sample
@@ -144,8 +150,8 @@ Where the covering test does not exist yet, the row says so.
      - rotate the grid by the measured centre delay before frequency
        interpolation and back afterwards
      - ``unit-chest`` (window moved by 100 samples after acquisition) and
-       ``top-path_move_8k_g4`` (fails on its first delivered symbol, see the
-       README)
+       ``top-path_move_8k_g4`` (fails on the first symbol of its fill, see
+       the README)
    * - S2
      - searching for 2K while the channel carries 8K: no window is framed, so
        no boundary strobe comes and a commit of 8K or blind never applies
@@ -166,8 +172,8 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - ``TUNER_SETTLE``: symbols are discarded until it expires, then the
        offset is measured again and the pilot store restarts
-     - ``unit-ctrl`` (tuner settling) and ``top-sync_afc_tuner_2k`` (fails: the
-       window that meets the step is delivered, see the README)
+     - ``unit-ctrl`` (tuner settling) and ``top-sync_afc_tuner_2k`` (fails: after the
+       handover no symbol is delivered while the loops settle, see the README)
    * - S5
      - 8K guard 1/4 with a -10 dB pre-echo 200 samples early: the pre-echo wraps
        to +2,530 in the CIR interval and the window stays late (-23 dB ISI)
@@ -175,8 +181,7 @@ Where the covering test does not exist yet, the row says so.
      - start the N/3 interval ahead of the plateau edge by the span beyond the
        guard and treat earlier delays as negative
      - ``unit-chest`` (-10 dB path 120 samples early moves the window target
-       early) and ``top-preecho_8k_g4`` (fails, the window starts past the
-       pre-echo's guard)
+       early) and ``top-preecho_8k_g4`` (passes)
    * - L1
      - a symbol framed before an ADC-domain gap reaches chest after the flush,
        is stored as the first symbol of a new fill and leaves interpolated
