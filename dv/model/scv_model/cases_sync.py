@@ -61,9 +61,11 @@ SYNC_CASES = {
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": 129.3, "sco_ppm": 20.0}, min_symbols=1),
         {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "int_offset": 129, "attempts": 1, "locked": 1}),
 
-    # 8K timing range: tracking at the resampler limit, and review R6
+    # 8K timing range: tracking at the resampler limit, and review R6. The
+    # +150 ppm preload of the first retry delivers from about 20 periods, so
+    # the run leaves room for 20 more symbols.
     "sync_8k_200ppm": timed(
-        case([segment("8k", "g32", QAM16, 34)], {"freq_offset": 3.3, "sco_ppm": 200.0}, min_symbols=20),
+        case([segment("8k", "g32", QAM16, 40)], {"freq_offset": 3.3, "sco_ppm": 200.0}, min_symbols=20),
         {"rows": SOFT_ROWS, "no_slip": 1, "locked": 1}),
 
     # review R3 at -200 ppm: a -10 dB path 300 samples ahead of the main one,
