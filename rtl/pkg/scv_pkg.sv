@@ -57,6 +57,13 @@ package scv_pkg;
   localparam int unsigned METRIC_W = 24;
   localparam int unsigned SPREAD_W = 12;
 
+  // Impulse refill and notch report
+  localparam int unsigned REFILL_MAX = 32;
+  localparam int unsigned BLANK_FRAC_W = 6;
+  localparam int unsigned BLANK_POS_W = MAX_FFT_LOG2 + BLANK_FRAC_W;
+  localparam int unsigned NUM_NOTCHES = 3;
+  localparam int unsigned NOTCH_RADIUS_W = 16;
+
   // Tables and APB
   localparam int unsigned APB_ADDR_W = 18;
   localparam int unsigned APB_DATA_W = 32;
@@ -323,7 +330,8 @@ package scv_pkg;
     logic [RSI_W-1:0] start;  // index of the first useful sample after the peak guard
     logic signed [PHASE_W-1:0] frac_freq;  // carrier spacings, full scale +-0.5
     logic [METRIC_W-1:0] metric;
-    logic [RSI_W-1:0] plateau_edge;
+    logic [RSI_W-1:0] plateau_edge;  // leading edge of the guard-correlation plateau
+    logic [RSI_W-1:0] plateau_end;   // trailing edge
   } scv_presync_result_t;
 
   typedef struct packed {
@@ -380,6 +388,33 @@ package scv_pkg;
     logic [31:0]          error;
     logic [15:0]          mer_db;
   } scv_mer_result_t;
+
+  // Blanked ADC-rate instant of a framed window, framer to refill. Every
+  // window sends its list closed by a record with last set, and a window
+  // without blanked instants sends that record alone with instant clear.
+  typedef struct packed {
+    logic [SYM_CNT_W-1:0]      count;
+    logic                      instant;
+    logic [BRANCH_W-1:0]       branch;
+    logic [BLANK_POS_W-1:0]    position;  // from the window start, in 1/64 resampled samples
+    logic signed [PHASE_W-1:0] phase;     // total mixing phase at the instant, low IF only
+    logic [NUM_BRANCHES-1:0]   overflow;  // on the last record: branches past REFILL_MAX
+    logic                      last;
+  } scv_blank_rec_t;
+
+  // Locked notch of one branch, r2c to chest
+  typedef struct packed {
+    logic                       locked;
+    logic signed [NCO_W-1:0]    freq;    // at the resampled rate, 2^NCO_W is one sample rate
+    logic [NOTCH_RADIUS_W-1:0]  radius;  // pole radius, unsigned fraction
+  } scv_notch_rep_t;
+
+  // Additive bias of the carrier on the ADC's 0 Hz at zero IF, eq to chest
+  typedef struct packed {
+    logic                             valid;
+    logic [CARRIER_W-1:0]             carrier;
+    scv_cell_val_t [NUM_BRANCHES-1:0] bias;
+  } scv_dc_bias_t;
 
   // Sequencer status and events towards scv_regs
   typedef enum logic [3:0] {
