@@ -9,7 +9,7 @@ SHIPPED_F := rtl/scv_demod.f
 SMALL_F   := rtl/scv_demod_small.f
 UNITS     := front r2c resamp presync fft postsync chest eq demap deint ctrl regs
 
-.PHONY: all lint lint-verilator lint-slang test test-units test-top test-model elab formal mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang test test-units test-top test-model elab coverage formal mutants synth pnr clean
 
 all: lint test elab
 
@@ -35,6 +35,10 @@ test:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# Line and branch coverage of the RTL per unit over every test of dv/tests.txt
+coverage:
+	$(PYTHON) scripts/coverage.py
 
 formal:
 	$(MAKE) -C formal formal

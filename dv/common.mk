@@ -3,7 +3,10 @@ ROOT       ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SIM_DEFINES ?=
 # SIM_DEFINES=+define+SCV_ASAP7 simulates the macro mapping of the RAM
 # wrappers, in a build folder of its own
-BUILD_ROOT ?= $(ROOT)/build$(if $(SIM_DEFINES),/macro)
+# COVERAGE=1 builds with line and user coverage in a folder of its own, and
+# every run writes its counts to a file of its own under build/cov/data
+COVERAGE   ?=
+BUILD_ROOT ?= $(ROOT)/build$(if $(SIM_DEFINES),/macro)$(if $(COVERAGE),/cov)
 PYTHON     ?= python3
 VERILATOR  ?= verilator
 SIM_SEED   ?= 1
@@ -18,6 +21,11 @@ VFLAGS_COMMON = --binary --timing --assert -j 2 \
                 -CFLAGS -O1 --top-module $(TB_TOP) $(SIM_DEFINES)
 
 SIM_ARGS_COMMON = +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
+
+ifneq ($(COVERAGE),)
+VFLAGS_COMMON   += --coverage-line --coverage-user
+SIM_ARGS_COMMON += +verilator+coverage+file+$$(mktemp -u -p $(ROOT)/build/cov/data run_XXXXXXXX.dat)
+endif
 
 PKG_FILES  = $(ROOT)/rtl/pkg/scv_pkg.sv
 WRAP_FILES = $(wildcard $(ROOT)/rtl/wrap/*.sv)

@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL per unit, from Verilator's coverage counts."""
+import argparse
+import collections
+import glob
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), '..'))
+COV_DIR = os.path.join(ROOT, 'build', 'cov')
+DATA_DIR = os.path.join(COV_DIR, 'data')
+BAR = 90.0
+
+# Simulation models of the macros stand in for hard IP and are not design
+SIM_ONLY = re.compile(r'rtl/wrap/scv_(fakeram|regfile)_model\.sv$')
+
+
+def read_points(paths):
+    """Sum the counts of each source point over every run and instance."""
+    points = collections.defaultdict(int)
+    for path in paths:
+        with open(path, encoding='utf-8', errors='replace') as handle:
+            for text in handle:
+                if not text.startswith('C '):
+                    continue
+                quoted, count = text[2:].rsplit(' ', 1)
+                keys = dict(field.split('\x02', 1) for field in quoted.strip("'").split('\x01')
+                            if '\x02' in field)
+                if keys.get('t') not in ('line', 'branch'):
+                    continue
+                key = (os.path.relpath(os.path.join(ROOT, keys['f']), ROOT), int(keys['l']),
+                       keys.get('n', ''), keys['t'], keys.get('o', ''))
+                points[key] += int(count)
+    return points
+
+
+def check_regions(path, cache={}):
+    """Line numbers of assertion sections, which are checks, not design."""
+    if path not in cache:
+        lines = set()
+        inside = False
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, 1):
+                if text.startswith('`ifndef SYNTHESIS'):
+                    inside = True
+                if inside:
+                    lines.add(number)
+                if inside and text.startswith('`endif'):
+                    inside = False
+        cache[path] = lines
+    return cache[path]
+
+
+def report(points, out_path):
+    units = collections.defaultdict(lambda: {'line': [0, 0], 'branch': [0, 0]})
+    missed = []
+    for (path, line, column, kind, label), count in sorted(points.items()):
+        if not path.startswith('rtl/') or SIM_ONLY.search(path):
+            continue
+        if not os.path.exists(os.path.join(ROOT, path)) or line in check_regions(path):
+            continue
+        unit = path.split('/')[1]
+        units[unit][kind][1] += 1
+        if count:
+            units[unit][kind][0] += 1
+        else:
+            missed.append(f'{path}:{line}:{column} {kind} {label}')
+
+    if not units:
+        sys.exit('coverage: no RTL coverage points were read')
+    failed = False
+    print('%-10s %18s %18s' % ('unit', 'lines', 'branches'))
+    for unit in sorted(units):
+        cells = []
+        for kind in ('line', 'branch'):
+            hit, total = units[unit][kind]
+            percent = 100.0 * hit / total if total else 100.0
+            failed |= percent < BAR
+            cells.append('%5d/%-5d %5.1f%%' % (hit, total, percent))
+        print('%-10s %18s %18s' % (unit, *cells))
+    with open(out_path, 'w') as handle:
+        handle.write('\n'.join(missed) + '\n')
+    print(f'{len(missed)} uncovered points listed in {os.path.relpath(out_path, ROOT)}')
+    print(f'bar {BAR:.0f} % of lines and branches per unit: {"missed" if failed else "met"}')
+    return failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('--report-only', action='store_true',
+                        help='read the counts of an earlier run instead of running the tests')
+    parser.add_argument('-j', '--jobs', type=int, default=len(os.sched_getaffinity(0)))
+    args = parser.parse_args()
+
+    status = 0
+    if not args.report_only:
+        for path in glob.glob(os.path.join(DATA_DIR, '*.dat')):
+            os.remove(path)
+        os.makedirs(DATA_DIR, exist_ok=True)
+        env = dict(os.environ, COVERAGE='1')
+        status = subprocess.call([sys.executable, os.path.join(ROOT, 'scripts', 'run_tests.py'),
+                                  '--list', 'dv/tests.txt', '--known', 'README.rst',
+                                  '-j', str(args.jobs)], cwd=ROOT, env=env)
+    paths = sorted(glob.glob(os.path.join(DATA_DIR, '*.dat')))
+    if not paths:
+        sys.exit('coverage: no coverage data was written')
+    failed = report(read_points(paths), os.path.join(COV_DIR, 'uncovered.txt'))
+    if status:
+        print('coverage: the test run under coverage reported failures')
+    return 1 if failed or status else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
