@@ -9,7 +9,7 @@ SHIPPED_F := rtl/scv_demod.f
 SMALL_F   := rtl/scv_demod_small.f
 UNITS     := front r2c resamp presync fft postsync chest eq demap deint ctrl regs
 
-.PHONY: all lint lint-verilator lint-slang test test-units test-top test-model elab coverage formal mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang test test-units test-top test-model elab coverage formal mutants synth pnr gl clean
 
 all: lint test elab
 
@@ -55,6 +55,10 @@ synth-%:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+# Gate-level checks of the synthesized scv_regs, scv_ctrl and scv_deint
+gl:
+	$(MAKE) -C syn gl
 
 clean:
 	rm -rf $(BUILD)

@@ -1,6 +1,7 @@
 # Synthesis of the whole block and layout unit by unit through the OpenROAD flow
 FLOW_HOME ?= /opt/orfs/flow
 WORK_HOME ?= $(abspath ../build/syn)
+PROJECT   := $(abspath ..)
 
 # Units in order of size. The reduced build moves the FFT, chest and deint
 # memories from macros into flops, so every unit is laid out at full size and
@@ -13,7 +14,8 @@ ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
        DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK_HOME)
 CHECK = run RUN_SCRIPT=$(CURDIR)/layout_check.tcl RUN_LOG_NAME_STEM=layout_check
 
-.PHONY: synth pnr $(addprefix pnr-,$(FULL_UNITS)) $(addprefix pnr-small-,$(SMALL_UNITS))
+.PHONY: synth pnr gl $(addprefix pnr-,$(FULL_UNITS)) $(addprefix pnr-small-,$(SMALL_UNITS)) \
+        $(addprefix gl-,$(GL_UNITS))
 
 SHELL       := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -48,6 +50,30 @@ pnr: $(addprefix pnr-,$(FULL_UNITS))
 $(addprefix pnr-,$(FULL_UNITS)): pnr-%:
 	$(ORFS) DESIGN_NAME=$* finish
 	$(ORFS) DESIGN_NAME=$* $(CHECK)
+
+# Gate level: the unit testbench on the flat netlist that layout starts from,
+# in Verilator, then the reset check from unknown flops in Icarus. The
+# testbenches leave out their white-box probes under SCV_GATE_LEVEL.
+GL_UNITS ?= regs ctrl deint
+GL_TARGET_regs  = test
+GL_TARGET_ctrl  = test
+GL_TARGET_deint = test_unit
+GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+           $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GL_SRCS  = $(PROJECT)/rtl/pkg/scv_pkg.sv $(PROJECT)/rtl/regs/scv_regs_pkg.sv \
+           $(wildcard $(PROJECT)/rtl/wrap/*.sv) $(GL_CELLS) $(PROJECT)/dv/gl/scv_gl_macros.v \
+           $(PROJECT)/dv/unit/common/scv_tb_harness.sv
+
+gl: $(addprefix gl-,$(GL_UNITS))
+
+$(addprefix gl-,$(GL_UNITS)): gl-%:
+	$(ORFS) DESIGN_NAME=scv_$* synth
+	$(MAKE) -C $(PROJECT)/dv/unit/$* $(GL_TARGET_$*) BUILD_ROOT=$(PROJECT)/build/gl \
+	  SIM_DEFINES="+define+SCV_GATE_LEVEL -Wno-PINNOTFOUND" \
+	  SRCS="$(GL_SRCS) $(WORK_HOME)/results/asap7/scv_$*/base/1_2_yosys.v \
+	        $(PROJECT)/dv/unit/$*/tb_$*.sv"
+	python3 $(PROJECT)/scripts/gl_reset_check.py --top scv_$* --out $(PROJECT)/build/gl/$*/reset \
+	  --netlist $(WORK_HOME)/results/asap7/scv_$*/base/1_2_yosys.v
 
 $(addprefix pnr-small-,$(SMALL_UNITS)): pnr-small-%:
 	$(ORFS) DESIGN_NAME=$* SCV_SIZE=small finish

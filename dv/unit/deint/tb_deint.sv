@@ -355,6 +355,7 @@ module tb_deint;
   scv_mode_e commit_mode;
   int now;
 
+`ifndef SCV_GATE_LEVEL
   initial begin
     now = 0;
     read_cycles_max = '{0, 0};
@@ -370,6 +371,9 @@ module tb_deint;
       end
     end
   end
+`else
+  initial read_cycles_max = '{0, 0};
+`endif
 
   initial begin
     deint_env env;
@@ -444,8 +448,12 @@ module tb_deint;
     $fclose(fd);
     $display("tb_deint: %0d output-buffer drops, %0d count errors, %0d delivered, %0d table reads",
              env.outbuf_drops, env.count_errors, env.delivered, env.table_reads);
+`ifndef SCV_GATE_LEVEL
     $display("tb_deint: longest read %0d cycles for 2K, %0d cycles for 8K", read_cycles_max[0],
              read_cycles_max[1]);
+`else
+    $display("tb_deint: read times are probed inside the RTL and not measured on a netlist");
+`endif
     $finish;
   end
 

@@ -549,6 +549,7 @@ package tb_regs_pkg;
       expect_read(18'h05C, 5, "GAPS");
       // Counters saturate; the count is preset through the hook because 2^32
       // events would take too long
+`ifndef SCV_GATE_LEVEL
       vif.preset_stat = 1'b1;
       @(negedge vif.clk);
       vif.preset_stat = 1'b0;
@@ -556,6 +557,9 @@ package tb_regs_pkg;
       ev.overrun = 1;
       pulse_events(ev, 2'b00, 0, 3);
       expect_read(18'h048, 32'hFFFF_FFFF, "OVERRUNS saturates");
+`else
+      $display("regs: counter saturation not checked, the preset hook needs the RTL");
+`endif
       // Any write clears, without pslverr, whatever the data or strobes
       expect_write(18'h048, 32'h1234_5678, 0, "OVERRUNS clear");
       expect_write(18'h05C, 32'h0, 0, "GAPS clear", 4'b0000);
@@ -950,6 +954,7 @@ module tb_regs;
   );
 
   // Preset of the overrun counter near saturation
+`ifndef SCV_GATE_LEVEL
   always @(posedge clk) begin
     if (vif.preset_stat) begin
       force dut.u_stats.stat_q[3] = 32'hFFFF_FFFD;
@@ -957,6 +962,7 @@ module tb_regs;
       release dut.u_stats.stat_q[3];
     end
   end
+`endif
 
   regs_test test;
 
