@@ -14,7 +14,7 @@ ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
        DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK_HOME)
 CHECK = run RUN_SCRIPT=$(CURDIR)/layout_check.tcl RUN_LOG_NAME_STEM=layout_check
 
-.PHONY: synth pnr gl $(addprefix pnr-,$(FULL_UNITS)) $(addprefix pnr-small-,$(SMALL_UNITS)) \
+.PHONY: synth pnr pnr-table gl $(addprefix pnr-,$(FULL_UNITS)) $(addprefix pnr-small-,$(SMALL_UNITS)) \
         $(addprefix gl-,$(GL_UNITS))
 
 SHELL       := /bin/bash
@@ -44,8 +44,12 @@ synth-%:
 	else echo "$*: setup slack $$slack ps, timing met before placement"; fi; \
 	exit $$status
 
-# Every unit through the full flow and its checks
+# Every unit through the full flow and its checks, then the table of all
 pnr: $(addprefix pnr-,$(FULL_UNITS))
+	python3 pnr_table.py $(WORK_HOME) $(FULL_UNITS)
+
+pnr-table:
+	python3 pnr_table.py $(WORK_HOME) $(FULL_UNITS)
 
 $(addprefix pnr-,$(FULL_UNITS)): pnr-%:
 	$(ORFS) DESIGN_NAME=$* finish
