@@ -237,6 +237,7 @@ module scv_front
       for (int b = 0; b < NUM_BRANCHES; b++) begin
         out_sample[b].value <= branch_value[b];
         out_sample[b].blank <= branch_blank[b];
+        out_sample[b].phase <= '0;
       end
     end
   end

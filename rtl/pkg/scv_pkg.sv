@@ -63,6 +63,7 @@ package scv_pkg;
   localparam int unsigned BLANK_POS_W = MAX_FFT_LOG2 + BLANK_FRAC_W;
   localparam int unsigned NUM_NOTCHES = 3;
   localparam int unsigned NOTCH_RADIUS_W = 16;
+  localparam int unsigned BLANK_SLOTS = 4;
 
   // Tables and APB
   localparam int unsigned APB_ADDR_W = 18;
@@ -126,6 +127,9 @@ package scv_pkg;
     logic                 blank_enable;
     logic [3:0]           blank_factor;
     logic                 notch_enable;
+    logic [3:0]           notch_lock_shift;
+    logic [3:0]           notch_release_shift;
+    logic [11:0]          level_target;
     logic [7:0]           agc_target;
     logic [3:0]           agc_shift;
     logic [2:0]           dc_trim;
@@ -185,9 +189,11 @@ package scv_pkg;
     logic signed [SAMPLE_W-1:0] im;
   } scv_cplx_t;
 
+  // ADC-rate sample; phase is the r2c mixing phase of the instant, 2^PHASE_W a turn
   typedef struct packed {
-    scv_cplx_t value;
-    logic      blank;
+    scv_cplx_t                 value;
+    logic                      blank;
+    logic signed [PHASE_W-1:0] phase;
   } scv_sample_t;
 
   typedef struct packed {
@@ -200,10 +206,26 @@ package scv_pkg;
     logic [NUM_BRANCHES-1:0]          clip;
   } scv_afifo_word_t;
 
+  // Blanked ADC-rate instants that fall to one resampled sample. Slot s is the
+  // input 2x sample s places after the Farrow base tap, and phase holds its total
+  // mixing phase (r2c NCO plus derotator). frac is the Farrow fraction of the
+  // sample rounded up to 1/32 of an input sample (0 to 32).
+  typedef struct packed {
+    logic [BLANK_SLOTS-1:0]                     hit;
+    logic [BLANK_FRAC_W-1:0]                    frac;
+    logic signed [BLANK_SLOTS-1:0][PHASE_W-1:0] phase;
+  } scv_blank_slots_t;
+
+  typedef struct packed {
+    scv_cplx_t        value;
+    logic             blank;     // either tap next to the interpolation instant blanked
+    scv_blank_slots_t instants;
+  } scv_rbranch_t;
+
   // Resampled stream, both branches at one sample index
   typedef struct packed {
-    logic [RSI_W-1:0]               index;
-    scv_sample_t [NUM_BRANCHES-1:0] branch;
+    logic [RSI_W-1:0]                index;
+    scv_rbranch_t [NUM_BRANCHES-1:0] branch;
   } scv_rsample_t;
 
   // FFT words and buffer reads

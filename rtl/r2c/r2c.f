@@ -4,4 +4,5 @@ rtl/r2c/scv_r2c_mixer.sv
 rtl/r2c/scv_r2c_fir.sv
 rtl/r2c/scv_r2c_notch.sv
 rtl/r2c/scv_r2c_level.sv
+rtl/r2c/scv_r2c_blank.sv
 rtl/r2c/scv_r2c.sv

@@ -1,25 +1,23 @@
 // Slow level normalization after the channel filter and notches.
 //
-// The output is y = g x, and g follows g += g (TARGET - (|y.re| + |y.im|)) 2^-24.
-// This first-order loop has a time constant of about 2^24 / TARGET samples (0.28 ms
-// at the 2x rate), so it follows fading but leaves the gain steady across a symbol
-// to within a fraction of a percent. TARGET = 3268 puts the RMS of each component
-// near 2^11, the level that the postsync rescale of the FFT output assumes, and
-// leaves 24 dB of headroom to full scale.
+// The output is y = g x, and g follows g += g (target - (|y.re| + |y.im|)) 2^-24.
+// This first-order loop has a time constant of about 2^24 / target samples (0.28 ms
+// at the 2x rate for the reset value), so it follows fading but leaves the gain
+// steady across a symbol to within a fraction of a percent. The reset target of
+// 3268 puts the RMS of each component near 2^11, the level that the postsync
+// rescale of the FFT output assumes, and leaves 24 dB of headroom to full scale.
 module scv_r2c_level
   import scv_pkg::*;
-#(
-    parameter int unsigned TARGET = 3268
-) (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  logic      enable,
-    input  logic      in_valid,
-    input  scv_cplx_t in_value,
-    input  logic      in_blank,
-    output logic      out_valid,
-    output scv_cplx_t out_value,
-    output logic      out_blank
+(
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             enable,
+    input  logic      [11:0] target,
+    input  logic             in_valid,
+    input  scv_cplx_t        in_value,
+    input  logic             in_blank,
+    output logic             out_valid,
+    output scv_cplx_t        out_value
 );
 
   localparam int unsigned GAIN_BITS = 18;
@@ -128,7 +126,7 @@ module scv_r2c_level
       y_mag <= MAG_W'(magnitude(y.re)) + MAG_W'(magnitude(y.im));
     end
     if (tick[T_ERR]) begin
-      error <= ERR_W'(TARGET) - ERR_W'(y_mag);
+      error <= ERR_W'(target) - ERR_W'(y_mag);
     end
   end
 
@@ -173,7 +171,6 @@ module scv_r2c_level
     if (tick[T_SAT_IM]) begin
       out_value.re <= y.re;
       out_value.im <= saturate(rounded);
-      out_blank    <= x_blank;
     end
   end
 

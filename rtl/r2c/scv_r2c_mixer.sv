@@ -10,17 +10,18 @@ module scv_r2c_mixer
   import scv_pkg::*;
   import scv_sine_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    enable,
-    input  logic                    input_zif,
-    input  logic signed [NCO_W-1:0] nco_freq,
-    input  logic                    in_valid,
-    input  scv_cplx_t               in_value,
-    input  logic                    in_blank,
-    output logic                    out_valid,
-    output scv_cplx_t               out_value,
-    output logic                    out_blank
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      enable,
+    input  logic                      input_zif,
+    input  logic signed [  NCO_W-1:0] nco_freq,
+    input  logic                      in_valid,
+    input  scv_cplx_t                 in_value,
+    input  logic                      in_blank,
+    output logic                      out_valid,
+    output scv_cplx_t                 out_value,
+    output logic                      out_blank,
+    output logic signed [PHASE_W-1:0] out_phase
 );
 
   localparam int unsigned PHASE_IDX_W = SINE_ADDR_W + 2;
@@ -34,6 +35,7 @@ module scv_r2c_mixer
   logic      [      NCO_W-1:0] phase;
   logic      [      NCO_W-1:0] phase_step;
   logic      [PHASE_IDX_W-1:0] sample_phase;
+  logic      [    PHASE_W-1:0] sample_turn;
   scv_cplx_t                   sample_value;
   logic                        sample_blank;
 
@@ -57,6 +59,7 @@ module scv_r2c_mixer
   always_ff @(posedge clk) begin
     if (in_valid) begin
       sample_phase <= phase[NCO_W-1-:PHASE_IDX_W];
+      sample_turn  <= phase[NCO_W-1-:PHASE_W];
       sample_value <= in_value;
       sample_blank <= in_blank;
     end
@@ -193,6 +196,7 @@ module scv_r2c_mixer
       out_value.re <= SAMPLE_W'(scaled_re);
       out_value.im <= SAMPLE_W'(scaled_im);
       out_blank    <= sample_blank;
+      out_phase    <= sample_turn;
     end
   end
 

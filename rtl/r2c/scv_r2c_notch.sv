@@ -1,10 +1,11 @@
 // Three cascaded adaptive complex notches for narrowband co-channel carriers, on one datapath.
 //
 // Notch k computes e[n] = x[n] - a (x[n-1] - rho e[n-1]) with a = exp(j theta), and theta
-// steps along the sign of Im(conj(e) x). A notch locks when it removes 1/16 of its input
-// level, and only a locked notch passes e on. Every input sample starts the same schedule:
-// the three errors in the first three cycles, then on two shared multipliers the
-// gradients, the fine angle corrections and the products a u that the next sample needs.
+// steps along the sign of Im(conj(e) x). A notch locks when it removes a share of its
+// input level set by register (1/16 after reset), and only a locked notch passes e on.
+// Every input sample starts the same schedule: the three errors in the first three
+// cycles, then on two shared multipliers the gradients, the fine angle corrections and
+// the products a u that the next sample needs.
 module scv_r2c_notch
   import scv_pkg::*;
   import scv_sine_pkg::SINE_ADDR_W;
@@ -17,16 +18,19 @@ module scv_r2c_notch
     parameter  int unsigned LEVEL_SHIFT  = 8,
     localparam int unsigned NOTCHES      = 3
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    enable,
-    input  logic                    in_valid,
-    input  scv_cplx_t               in_value,
-    input  logic                    in_blank,
-    output logic                    out_valid,
-    output scv_cplx_t               out_value,
-    output logic                    out_blank,
-    output logic      [NOTCHES-1:0] locked
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               enable,
+    input  logic                               in_valid,
+    input  scv_cplx_t                          in_value,
+    input  logic                               in_blank,
+    output logic                               out_valid,
+    output scv_cplx_t                          out_value,
+    output logic                               out_blank,
+    input  logic      [        3:0]            lock_shift,
+    input  logic      [        3:0]            release_shift,
+    output logic      [NOTCHES-1:0]            locked,
+    output logic      [NOTCHES-1:0][NCO_W-1:0] angle
 );
 
   localparam int unsigned FRAC = 2;
@@ -390,9 +394,9 @@ module scv_r2c_notch
   assign level_in_next = level_in_sel + LEVEL_W'(mag_in) - (level_in_sel >> LEVEL_SHIFT);
   assign level_out_next = level_out_sel + LEVEL_W'(mag_out) - (level_out_sel >> LEVEL_SHIFT);
 
-  // Lock when the notch removes 1/16 of its input level, release below 1/32
-  assign lock_high = (LEVEL_W + 2)'(level_out_held) + (LEVEL_W + 2)'(level_out_held >> 4);
-  assign lock_low = (LEVEL_W + 2)'(level_out_held) + (LEVEL_W + 2)'(level_out_held >> 5);
+  // Lock when the notch removes 2^-lock_shift of its input level, release below 2^-release_shift
+  assign lock_high = (LEVEL_W + 2)'(level_out_held) + (LEVEL_W + 2)'(level_out_held >> lock_shift);
+  assign lock_low = (LEVEL_W + 2)'(level_out_held) + (LEVEL_W + 2)'(level_out_held >> release_shift);
   assign locked_next = compare_settled && (compare_locked ? ((LEVEL_W + 2)'(level_in_held) > lock_low)
                                                           : ((LEVEL_W + 2)'(level_in_held) > lock_high));
 
@@ -456,6 +460,10 @@ module scv_r2c_notch
         end
       end
     end
+  end
+
+  for (genvar k = 0; k < NOTCHES; k++) begin : g_angle
+    assign angle[k] = theta[k];
   end
 
   // Output of the last notch

@@ -4,7 +4,9 @@
 // nominally 2.0) and starts a Farrow job in every branch when an output is due. Each
 // output is derotated by a phase that advances by derot_freq per output and carries the
 // resampled-sample index (RSI). Dropping enable restarts the NCO, the derotator and the
-// RSI, but the last loaded rate word stays until a reset.
+// RSI, but the last loaded rate word stays until a reset. Every input sample is
+// reported with exactly one output, the one whose interpolation instant t_n
+// satisfies t_n <= k < t_n + rate, so blanked instants are neither lost nor doubled.
 module scv_resamp
   import scv_pkg::*;
   import scv_sine_pkg::SINE_ADDR_W;
@@ -53,6 +55,8 @@ module scv_resamp
   logic [RATE_W-1:0] position;
   logic              job_start;
   logic [  MU_W-1:0] job_mu;
+  logic [       1:0] next_whole;
+  logic              next_on_input;
 
   assign shift    = in_valid[0] && enable;
   assign due      = shift && (remaining == 2'd1);
@@ -79,9 +83,22 @@ module scv_resamp
     end
   end
 
+  assign next_whole    = position[RATE_W-1-:2];
+  assign next_on_input = (position[MU_W-1:0] == '0);
+
+  // Input slots of this output: slot 0 only when t_n falls on an input, the
+  // last one only when t_n+1 does not
+  logic [ BLANK_SLOTS-1:0] job_slots;
+  logic [BLANK_FRAC_W-1:0] job_frac;
+
   always_ff @(posedge clk) begin
     if (due) begin
-      job_mu <= mu;
+      job_mu       <= mu;
+      job_slots[0] <= (mu == '0);
+      for (int s = 1; s < BLANK_SLOTS; s++) begin
+        job_slots[s] <= (2'(s) < next_whole) || ((2'(s) == next_whole) && !next_on_input);
+      end
+      job_frac <= BLANK_FRAC_W'(mu[MU_W-1-:BLANK_FRAC_W-1]) + BLANK_FRAC_W'(mu[MU_W-BLANK_FRAC_W:0] != '0);
     end
   end
 
@@ -142,25 +159,31 @@ module scv_resamp
   end
 
   // Farrow and derotator per branch
-  logic      [NUM_BRANCHES-1:0] branch_valid;
-  scv_cplx_t [NUM_BRANCHES-1:0] branch_value;
-  logic      [NUM_BRANCHES-1:0] branch_blank;
+  logic             [NUM_BRANCHES-1:0] branch_valid;
+  scv_cplx_t        [NUM_BRANCHES-1:0] branch_value;
+  logic             [NUM_BRANCHES-1:0] branch_blank;
+  scv_blank_slots_t [NUM_BRANCHES-1:0] branch_instants;
 
   for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_branch
     scv_resamp_branch u_branch (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .enable   (enable),
-        .shift    (shift),
-        .in_value (in_sample[b].value),
-        .in_blank (in_sample[b].blank),
-        .job_start(job_start),
-        .job_m    (job_m),
-        .rot_cos  (rot_cos),
-        .rot_sin  (rot_sin),
-        .out_valid(branch_valid[b]),
-        .out_value(branch_value[b]),
-        .out_blank(branch_blank[b])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .enable      (enable),
+        .shift       (shift),
+        .in_value    (in_sample[b].value),
+        .in_blank    (in_sample[b].blank),
+        .in_phase    (in_sample[b].phase),
+        .job_start   (job_start),
+        .job_m       (job_m),
+        .job_slots   (job_slots),
+        .job_frac    (job_frac),
+        .job_turn    (rot_phase[NCO_W-1-:PHASE_W]),
+        .rot_cos     (rot_cos),
+        .rot_sin     (rot_sin),
+        .out_valid   (branch_valid[b]),
+        .out_value   (branch_value[b]),
+        .out_blank   (branch_blank[b]),
+        .out_instants(branch_instants[b])
     );
   end
 
@@ -183,8 +206,9 @@ module scv_resamp
     out_sample       = '0;
     out_sample.index = index;
     for (int b = 0; b < NUM_BRANCHES; b++) begin
-      out_sample.branch[b].value = branch_value[b];
-      out_sample.branch[b].blank = branch_blank[b];
+      out_sample.branch[b].value    = branch_value[b];
+      out_sample.branch[b].blank    = branch_blank[b];
+      out_sample.branch[b].instants = branch_instants[b];
     end
   end
 

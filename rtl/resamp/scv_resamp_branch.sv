@@ -4,24 +4,31 @@
 // coefficient pairs so each step is one pre-add and one multiply. Horner's rule in
 // m = mu - 1/2 then gives the sample at n + mu, which is rotated by the phase the
 // shared control supplies. The stages overlap, so a new job may start every 16 cycles.
+// Blanked taps of the slots that the control assigns to a job leave with its output,
+// each with its mixing phase plus the derotator phase of the job.
 module scv_resamp_branch
   import scv_pkg::*;
   import scv_resamp_tables_pkg::*;
   import scv_sine_pkg::SINE_W;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     enable,
-    input  logic                     shift,
-    input  scv_cplx_t                in_value,
-    input  logic                     in_blank,
-    input  logic                     job_start,
-    input  logic signed [      15:0] job_m,
-    input  logic signed [SINE_W-1:0] rot_cos,
-    input  logic signed [SINE_W-1:0] rot_sin,
-    output logic                     out_valid,
-    output scv_cplx_t                out_value,
-    output logic                     out_blank
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                enable,
+    input  logic                                shift,
+    input  scv_cplx_t                           in_value,
+    input  logic                                in_blank,
+    input  logic signed      [     PHASE_W-1:0] in_phase,
+    input  logic                                job_start,
+    input  logic signed      [            15:0] job_m,
+    input  logic             [ BLANK_SLOTS-1:0] job_slots,
+    input  logic             [BLANK_FRAC_W-1:0] job_frac,
+    input  logic             [     PHASE_W-1:0] job_turn,
+    input  logic signed      [      SINE_W-1:0] rot_cos,
+    input  logic signed      [      SINE_W-1:0] rot_sin,
+    output logic                                out_valid,
+    output scv_cplx_t                           out_value,
+    output logic                                out_blank,
+    output scv_blank_slots_t                    out_instants
 );
 
   localparam int unsigned PAIRS = FARROW_TAPS / 2;
@@ -52,20 +59,27 @@ module scv_resamp_branch
   localparam int unsigned TICKS = 24;
 
   // Tap line, index 5 newest
-  logic signed [   SAMPLE_W-1:0] tap_re    [FARROW_TAPS];
-  logic signed [   SAMPLE_W-1:0] tap_im    [FARROW_TAPS];
+  logic signed [   SAMPLE_W-1:0] tap_re    [    FARROW_TAPS];
+  logic signed [   SAMPLE_W-1:0] tap_im    [    FARROW_TAPS];
   logic        [FARROW_TAPS-1:2] tap_blank;
+  logic        [    PHASE_W-1:0] tap_phase [2:FARROW_TAPS-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_re    <= '{default: '0};
       tap_im    <= '{default: '0};
       tap_blank <= '0;
+      tap_phase <= '{default: '0};
     end else if (!enable) begin
       tap_re    <= '{default: '0};
       tap_im    <= '{default: '0};
       tap_blank <= '0;
+      tap_phase <= '{default: '0};
     end else if (shift) begin
+      for (int t = 2; t < FARROW_TAPS - 1; t++) begin
+        tap_phase[t] <= tap_phase[t+1];
+      end
+      tap_phase[FARROW_TAPS-1] <= in_phase;
       for (int t = 0; t < FARROW_TAPS - 1; t++) begin
         tap_re[t] <= tap_re[t+1];
         tap_im[t] <= tap_im[t+1];
@@ -111,23 +125,31 @@ module scv_resamp_branch
   end
 
   // Job parameters move along with the stages
-  logic signed [      15:0] m_v;
-  logic signed [      15:0] m_h;
-  logic                     blank_v;
-  logic                     blank_h;
-  logic signed [SINE_W-1:0] cos_h;
-  logic signed [SINE_W-1:0] sin_h;
+  logic signed      [      15:0] m_v;
+  logic signed      [      15:0] m_h;
+  logic                          blank_v;
+  logic                          blank_h;
+  scv_blank_slots_t              instants_v;
+  scv_blank_slots_t              instants_h;
+  logic signed      [SINE_W-1:0] cos_h;
+  logic signed      [SINE_W-1:0] sin_h;
 
   always_ff @(posedge clk) begin
     if (job_start) begin
-      m_v     <= job_m;
-      blank_v <= tap_blank[2] || tap_blank[3];
+      m_v             <= job_m;
+      blank_v         <= tap_blank[2] || tap_blank[3];
+      instants_v.frac <= job_frac;
+      for (int s = 0; s < BLANK_SLOTS; s++) begin
+        instants_v.hit[s]   <= tap_blank[2+s] && job_slots[s];
+        instants_v.phase[s] <= tap_phase[2+s] + job_turn;
+      end
     end
     if (tick[T_H0]) begin
-      m_h     <= m_v;
-      blank_h <= blank_v;
-      cos_h   <= rot_cos;
-      sin_h   <= rot_sin;
+      m_h        <= m_v;
+      blank_h    <= blank_v;
+      instants_h <= instants_v;
+      cos_h      <= rot_cos;
+      sin_h      <= rot_sin;
     end
   end
 
@@ -341,6 +363,7 @@ module scv_resamp_branch
       out_value.re <= saturate_rot(ROT_W'(rot_acc_re >>> (SINE_W - 1)));
       out_value.im <= saturate_rot(ROT_W'(rot_acc_im >>> (SINE_W - 1)));
       out_blank    <= blank_h;
+      out_instants <= instants_h;
     end
   end
 

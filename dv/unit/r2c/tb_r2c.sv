@@ -14,28 +14,33 @@ module tb_r2c;
       .cycle(cycle)
   );
 
-  scv_cfg_t                cfg;
-  logic                    enable;
-  logic signed [NCO_W-1:0] nco_freq;
-  logic                    in_valid;
-  scv_sample_t             in_sample;
-  logic                    out_valid;
-  scv_sample_t             out_sample;
-  logic        [      2:0] notch_locked;
+  scv_cfg_t                         cfg;
+  logic                             enable;
+  logic signed    [      NCO_W-1:0] nco_freq;
+  logic                             in_valid;
+  scv_sample_t                      in_sample;
+  logic                             out_valid;
+  scv_sample_t                      out_sample;
+  scv_notch_rep_t [NUM_NOTCHES-1:0] notch_rep;
+  logic           [NUM_NOTCHES-1:0] notch_locked;
+
+  for (genvar k = 0; k < NUM_NOTCHES; k++) begin : g_locked
+    assign notch_locked[k] = notch_rep[k].locked;
+  end
 
   scv_r2c #(
       .sample_t(scv_sample_t)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .enable      (enable),
-      .nco_freq    (nco_freq),
-      .in_valid    (in_valid),
-      .in_sample   (in_sample),
-      .out_valid   (out_valid),
-      .out_sample  (out_sample),
-      .notch_locked(notch_locked)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .enable    (enable),
+      .nco_freq  (nco_freq),
+      .in_valid  (in_valid),
+      .in_sample (in_sample),
+      .out_valid (out_valid),
+      .out_sample(out_sample),
+      .notch_rep (notch_rep)
   );
 
   // Stimulus lines: "S gap re im blank", "E cycles" (enable low) or "X cycles" (reset)
@@ -132,12 +137,17 @@ module tb_r2c;
         if (out_valid) begin
           $fwrite(handle, "O %0d %0d %0d\n", out_sample.value.re, out_sample.value.im,
                   out_sample.blank);
+          $fwrite(handle, "B %0d %0d 0\n", out_sample.blank, $unsigned(out_sample.phase));
           outputs++;
         end
       end
     endtask
 
     function void close(logic [2:0] locked);
+      for (int k = 0; k < NUM_NOTCHES; k++) begin
+        $fwrite(handle, "R %0d %0d %0d\n", notch_rep[k].locked, $signed(notch_rep[k].freq),
+                notch_rep[k].radius);
+      end
       $fwrite(handle, "L %0d\n", locked);
       $fclose(handle);
     endfunction
@@ -150,6 +160,8 @@ module tb_r2c;
   int     zif;
   int     notch;
   int     nco;
+  int     level_target;
+  int     lock_shift;
 
   initial begin
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "tb_r2c: +stim missing");
@@ -157,17 +169,22 @@ module tb_r2c;
     if (!$value$plusargs("zif=%d", zif)) zif = 1;
     if (!$value$plusargs("notch=%d", notch)) notch = 0;
     if (!$value$plusargs("nco=%d", nco)) nco = 0;
+    if (!$value$plusargs("level_target=%d", level_target)) level_target = 3268;
+    if (!$value$plusargs("lock_shift=%d", lock_shift)) lock_shift = 4;
 
-    cfg              = '0;
-    cfg.input_zif    = zif[0];
-    cfg.notch_enable = notch[0];
-    nco_freq         = NCO_W'(nco);
-    enable           = 1'b0;
-    in_valid         = 1'b0;
-    in_sample        = '0;
+    cfg                     = '0;
+    cfg.input_zif           = zif[0];
+    cfg.notch_enable        = notch[0];
+    cfg.level_target        = 12'(level_target);
+    cfg.notch_lock_shift    = 4'(lock_shift);
+    cfg.notch_release_shift = 4'(lock_shift + 1);
+    nco_freq                = NCO_W'(nco);
+    enable                  = 1'b0;
+    in_valid                = 1'b0;
+    in_sample               = '0;
 
-    stim             = new(stim_path);
-    log              = new(log_path);
+    stim                    = new(stim_path);
+    log                     = new(log_path);
 
     // The harness releases reset after its first cycles
     @(posedge rst_n);

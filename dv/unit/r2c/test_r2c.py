@@ -15,6 +15,11 @@ TABLES = os.path.join(ROOT, "rtl", "r2c", "scv_r2c_tables_pkg.sv")
 FS = model.FS_MHZ
 NCO_LSB_MHZ = FS / (1 << model.NCO_W)
 LEVEL_TARGET = 3268
+# Output m is centred on ADC sample m - BLANK_DELAY: half of the 87-tap halfband
+# and of the 137-tap channel filter, less one because the halfband keeps odd samples
+BLANK_DELAY = (87 - 1) // 2 + (137 - 1) // 2 - 1
+PHASE_W = 16
+RESAMPLED_MHZ = FS / 2
 
 
 def spacing(count, rng):
@@ -42,14 +47,17 @@ def band_noise(count, sigma, rng, edge_mhz=3.7):
 
 
 class Run:
+    last = None
+
     def __init__(self, args, name):
+        Run.last = self
         self.binary = args.binary
         self.sim_args = args.sim_args.split()
         self.build = os.path.join(args.build, name)
         os.makedirs(self.build, exist_ok=True)
         self.name = name
 
-    def simulate(self, re, im, blank, gaps, zif=1, notch=0, nco=0, breaks=()):
+    def simulate(self, re, im, blank, gaps, zif=1, notch=0, nco=0, breaks=(), plusargs=()):
         """breaks: (sample index, "E" or "X", cycles) to drop enable or reset before that sample."""
         stim = os.path.join(self.build, "stim.txt")
         log = os.path.join(self.build, "log.txt")
@@ -63,14 +71,15 @@ class Run:
         cycles = int(np.sum(gaps)) + 5000 + sum(b[2] for b in breaks)
         cmd = [self.binary, *self.sim_args, f"+stim={stim}",
                f"+log={log}", f"+zif={zif}", f"+notch={notch}", f"+nco={nco}",
-               f"+watchdog={cycles}"]
+               f"+watchdog={cycles}", *plusargs]
         result = subprocess.run(cmd, capture_output=True, text=True)
         sys.stdout.write(result.stdout[-2000:])
         if result.returncode != 0 or "Assertion failed" in result.stdout + result.stderr \
                 or "%Error" in result.stdout + result.stderr:
             sys.stdout.write(result.stderr[-2000:])
             raise AssertionError(f"{self.name}: simulation failed")
-        streams = {"C": [], "N": [], "O": [], "T": []}
+        streams = {"C": [], "N": [], "O": [], "T": [], "B": []}
+        self.reports = []
         locked = None
         self.segments = []
         self.lock_changes = []
@@ -81,6 +90,8 @@ class Run:
                     locked = int(fields[1])
                 elif fields[0] == "K":
                     self.lock_changes.append((len(streams["C"]), int(fields[1])))
+                elif fields[0] == "R":
+                    self.reports.append([int(v) for v in fields[1:]])
                 elif fields[0] == "M":
                     self.segments.append({key: len(value) for key, value in streams.items()})
                 else:
@@ -88,7 +99,7 @@ class Run:
         out = {}
         for key, value in streams.items():
             data = np.array(value, dtype=np.int64).reshape(-1, 3)
-            if key != "T":
+            if key not in ("T", "B"):
                 data[:, :2] = ((data[:, :2] + (1 << 15)) & 0xFFFF) - (1 << 15)
             out[key] = data
         return out, locked
@@ -168,9 +179,41 @@ def test_impulse(args):
     blank[551] = 1
     out, _ = Run(args, "impulse").simulate(re, im, blank, spacing(count, rng), notch=1)
     ok = compare_exact(out, model.read_tables(TABLES), re, im, 1, 0, blank)
-    same = np.array_equal(out["O"][:, 2], out["C"][:len(out["O"]), 2])
-    ok &= check(same and len(out["O"]) == len(out["C"]), "blank flags reach the output through notches and level")
+    ok &= check(len(out["O"]) == len(out["C"]), "every filter output leaves through notches and level")
+    ok &= check_output_flags(out, blank, 1, 0)
     return ok
+
+
+def check_output_flags(out, blank, zif, nco):
+    """Output m carries the flag and the NCO phase of ADC sample m - BLANK_DELAY."""
+    count = len(out["B"])
+    source = np.arange(count) - BLANK_DELAY
+    inside = source >= 0
+    expected_blank = np.zeros(count, dtype=int)
+    expected_blank[inside] = np.asarray(blank)[source[inside]]
+    expected_phase = np.zeros(count, dtype=np.int64)
+    phases = model.nco_phases(int(source.max()) + 1, zif, nco) >> (model.NCO_W - PHASE_W)
+    expected_phase[inside] = phases[source[inside]]
+    flag_errors = int(np.sum(out["B"][:, 0] != expected_blank))
+    ok = check(flag_errors == 0 and expected_blank.sum() > 0,
+               f"output flags are the ADC flags {BLANK_DELAY} samples earlier, {flag_errors} mismatches"
+               f" over {int(expected_blank.sum())} blanked")
+    phase_errors = int(np.sum(out["B"][inside, 1] != expected_phase[inside]))
+    ok &= check(phase_errors == 0, f"output phases are the NCO phases of those samples, {phase_errors} mismatches")
+    return ok
+
+
+def test_blank_lowif(args):
+    rng = np.random.default_rng(21)
+    count = 3000
+    n = np.arange(count)
+    nco = int(round(-0.37 / NCO_LSB_MHZ))
+    re = np.round(3000 * np.cos(2 * np.pi * (FS / 4 + 0.6) / FS * n)).astype(int)
+    im = np.zeros(count, dtype=int)
+    blank = (rng.random(count) < 0.03).astype(int)
+    blank[1000:1040] = 1
+    out, _ = Run(args, "blank_lowif").simulate(re, im, blank, spacing(count, rng), zif=0, nco=nco)
+    return check_output_flags(out, blank, 0, nco)
 
 
 def test_tone(args):
@@ -261,6 +304,25 @@ def test_notch(args):
     residual = notch_residual(out, wanted, start, count)
     total = 10 * np.log10(before / np.mean(np.abs(residual) ** 2))
     ok &= check(total >= 30, f"all CW power left after the notch, jitter included, {total:.1f} dB below the CW >= 30 dB")
+    ok &= check_report(Run.last, [cw_freq])
+    return ok
+
+
+def check_report(run, freqs_mhz):
+    """Locked notches report the CW frequency at the resampled rate and the pole radius."""
+    ok = check(len(run.reports) == 3, f"{len(run.reports)} notch reports, expected 3")
+    for k, (locked, freq, radius) in enumerate(run.reports):
+        freq = (freq + 2 ** (model.NCO_W - 1)) % 2 ** model.NCO_W - 2 ** (model.NCO_W - 1)
+        if k < len(freqs_mhz):
+            expected = freqs_mhz[k] / RESAMPLED_MHZ * 2 ** model.NCO_W
+            error_hz = (freq - expected) / 2 ** model.NCO_W * RESAMPLED_MHZ * 1e6
+            ok &= check(locked == 1 and abs(error_hz) < 1000,
+                        f"notch {k} reports {freq / 2 ** model.NCO_W * RESAMPLED_MHZ:.5f} MHz for a CW at"
+                        f" {freqs_mhz[k]} MHz, error {error_hz:.1f} Hz < 1 kHz")
+            pole = 1.0 - 2.0 ** -8
+            ok &= check(radius == round(pole * 2 ** 16), f"notch {k} radius {radius} == {round(pole * 2 ** 16)}")
+        else:
+            ok &= check(locked == 0, f"notch {k} reports unlocked")
     return ok
 
 
@@ -351,6 +413,7 @@ def test_two_notches(args):
         after = cw_power(out["N"][start:count], freq, start)
         suppression = 10 * np.log10(before / max(after, 1e-9))
         ok &= check(suppression >= 30, f"CW at {freq:+.1f} MHz suppressed by {suppression:.1f} dB >= 30 dB")
+    ok &= check_report(Run.last, [freq for freq, _ in cw])
     return ok
 
 
@@ -404,9 +467,43 @@ def test_adjacent(args):
     return ok
 
 
+def test_lock_threshold(args):
+    """CFG_R2C lock share of 1/2: the weak CW of weak_cw removes far less, so nothing locks."""
+    rng = np.random.default_rng(19)
+    count = 40000
+    sigma = 1000.0
+    n = np.arange(count)
+    data = band_noise(count, sigma, rng) + np.sqrt(0.25 * 2) * sigma * np.exp(2j * np.pi * -0.9 / FS * n)
+    re = np.round(data.real).astype(int)
+    im = np.round(data.imag).astype(int)
+    run = Run(args, "lock_threshold")
+    _, locked = run.simulate(re, im, np.zeros(count, dtype=int), spacing(count, rng), notch=1,
+                             plusargs=["+lock_shift=1"])
+    ok = check(locked == 0 and not run.lock_changes,
+               f"lock share 1/2, notch_locked = {locked:03b} with {len(run.lock_changes)} changes, expected none")
+    return ok
+
+
+def test_level_target(args):
+    """CFG_R2C level target of 1500 instead of the reset value."""
+    rng = np.random.default_rng(22)
+    count = 60000
+    data = band_noise(count, 300.0, rng)
+    re = np.round(data.real).astype(int)
+    im = np.round(data.imag).astype(int)
+    out, _ = Run(args, "level_target").simulate(re, im, np.zeros(count, dtype=int), spacing(count, rng),
+                                                plusargs=["+level_target=1500"])
+    tail = out["O"][-10000:, :2]
+    level = np.mean(np.abs(tail[:, 0]) + np.abs(tail[:, 1]))
+    return check(abs(level / 1500 - 1) < 0.05, f"output level {level:.0f}, target 1500 within 5 %")
+
+
 TESTS = {
     "coeffs": test_coeffs,
     "impulse": test_impulse,
+    "blank_lowif": test_blank_lowif,
+    "lock_threshold": test_lock_threshold,
+    "level_target": test_level_target,
     "tone": test_tone,
     "stopband": test_stopband,
     "notch": test_notch,

@@ -14,30 +14,30 @@ module tb_chain;
       .cycle(cycle)
   );
 
-  scv_cfg_t                             cfg;
-  logic                                 enable;
-  logic                                 front_valid;
-  scv_sample_t  [NUM_BRANCHES-1:0]      front_sample;
-  logic         [NUM_BRANCHES-1:0]      r2c_valid;
-  scv_sample_t  [NUM_BRANCHES-1:0]      r2c_sample;
-  logic         [NUM_BRANCHES-1:0][2:0] notch_locked;
-  logic                                 out_valid;
-  scv_rsample_t                         out_sample;
+  scv_cfg_t                                           cfg;
+  logic                                               enable;
+  logic                                               front_valid;
+  scv_sample_t    [NUM_BRANCHES-1:0]                  front_sample;
+  logic           [NUM_BRANCHES-1:0]                  r2c_valid;
+  scv_sample_t    [NUM_BRANCHES-1:0]                  r2c_sample;
+  scv_notch_rep_t [NUM_BRANCHES-1:0][NUM_NOTCHES-1:0] notch_rep;
+  logic                                               out_valid;
+  scv_rsample_t                                       out_sample;
 
   for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_r2c
     scv_r2c #(
         .sample_t(scv_sample_t)
     ) u_r2c (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .cfg         (cfg),
-        .enable      (enable),
-        .nco_freq    ('0),
-        .in_valid    (front_valid),
-        .in_sample   (front_sample[b]),
-        .out_valid   (r2c_valid[b]),
-        .out_sample  (r2c_sample[b]),
-        .notch_locked(notch_locked[b])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .cfg       (cfg),
+        .enable    (enable),
+        .nco_freq  ('0),
+        .in_valid  (front_valid),
+        .in_sample (front_sample[b]),
+        .out_valid (r2c_valid[b]),
+        .out_sample(r2c_sample[b]),
+        .notch_rep (notch_rep[b])
     );
   end
 
@@ -104,8 +104,8 @@ module tb_chain;
     endfunction
 
     task run();
-      scv_sample_t branch0;
-      scv_sample_t branch1;
+      scv_rbranch_t branch0;
+      scv_rbranch_t branch1;
       forever begin
         @(posedge clk);
         if (out_valid) begin
@@ -131,14 +131,17 @@ module tb_chain;
     if (!$value$plusargs("log=%s", log_path)) $fatal(1, "tb_chain: +log missing");
     if (!$value$plusargs("zif=%d", zif)) zif = 1;
 
-    cfg           = '0;
-    cfg.input_zif = zif[0];
-    enable        = 1'b0;
-    front_valid   = 1'b0;
-    front_sample  = '0;
+    cfg                     = '0;
+    cfg.input_zif           = zif[0];
+    cfg.level_target        = 12'd3268;
+    cfg.notch_lock_shift    = 4'd4;
+    cfg.notch_release_shift = 4'd5;
+    enable                  = 1'b0;
+    front_valid             = 1'b0;
+    front_sample            = '0;
 
-    stim          = new(stim_path);
-    log           = new(log_path);
+    stim                    = new(stim_path);
+    log                     = new(log_path);
 
     // The harness releases reset after its first cycles
     @(posedge rst_n);

@@ -59,7 +59,7 @@ module tb_resamp;
       int    cycles;
       string kind;
       int    gap;
-      int    value[6];
+      int    value[8];
       longint word;
       while ($fscanf(
           handle, "%s", kind
@@ -67,20 +67,23 @@ module tb_resamp;
         if (kind == "S") begin
           void'($fscanf(
               handle,
-              "%d %d %d %d %d %d %d\n",
+              "%d %d %d %d %d %d %d %d %d\n",
               gap,
               value[0],
               value[1],
               value[2],
               value[3],
               value[4],
-              value[5]
+              value[5],
+              value[6],
+              value[7]
           ));
           repeat (gap - 1) @(posedge clk);
           for (int b = 0; b < NUM_BRANCHES; b++) begin
             in_sample[b].value.re <= SAMPLE_W'(value[2*b]);
             in_sample[b].value.im <= SAMPLE_W'(value[2*b+1]);
             in_sample[b].blank    <= value[4+b][0];
+            in_sample[b].phase    <= PHASE_W'(value[6+b]);
           end
           in_valid <= '1;
           @(posedge clk);
@@ -126,21 +129,28 @@ module tb_resamp;
     endfunction
 
     task run();
-      scv_sample_t branch0;
-      scv_sample_t branch1;
-      int          marker = 0;
+      scv_rbranch_t branch0;
+      scv_rbranch_t branch1;
+      int           marker = 0;
       forever begin
         @(posedge clk);
         if (stim.marker != marker) begin
           marker = stim.marker;
-          $fwrite(handle, "-1 %0d 0 0 0 0 0 0\n", marker);
+          $fwrite(handle, "-1 %0d 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0\n", marker);
         end
         if (out_valid) begin
           branch0 = out_sample.branch[0];
           branch1 = out_sample.branch[1];
-          $fwrite(handle, "%0d %0d %0d %0d %0d %0d %0d %0d\n", $time / 2, out_sample.index,
+          $fwrite(handle, "%0d %0d %0d %0d %0d %0d %0d %0d", $time / 2, out_sample.index,
                   $signed(branch0.value.re), $signed(branch0.value.im), $signed(branch1.value.re),
                   $signed(branch1.value.im), branch0.blank, branch1.blank);
+          $fwrite(handle, " %0d %0d %0d %0d", branch0.instants.hit, branch1.instants.hit,
+                  branch0.instants.frac, branch1.instants.frac);
+          for (int s = 0; s < BLANK_SLOTS; s++) begin
+            $fwrite(handle, " %0d %0d", $unsigned(branch0.instants.phase[s]),
+                    $unsigned(branch1.instants.phase[s]));
+          end
+          $fwrite(handle, "\n");
           outputs++;
         end
       end

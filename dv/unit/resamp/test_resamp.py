@@ -110,11 +110,13 @@ class Run:
         os.makedirs(self.build, exist_ok=True)
         self.name = name
 
-    def simulate(self, events, x0, x1, gaps, blank=None, derot=0):
+    def simulate(self, events, x0, x1, gaps, blank=None, derot=0, phase=None):
         stim = os.path.join(self.build, "stim.txt")
         log = os.path.join(self.build, "log.txt")
         if blank is None:
             blank = np.zeros((len(x0), 2), dtype=int)
+        if phase is None:
+            phase = np.zeros((len(x0), 2), dtype=int)
         n = 0
         with open(stim, "w") as handle:
             handle.write(f"D {derot}\n")
@@ -126,7 +128,7 @@ class Run:
                     handle.write(f"{kind} {value}\n")
                     continue
                 handle.write(f"S {gaps[n]} {int(x0[n].real)} {int(x0[n].imag)} {int(x1[n].real)} "
-                             f"{int(x1[n].imag)} {blank[n][0]} {blank[n][1]}\n")
+                             f"{int(x1[n].imag)} {blank[n][0]} {blank[n][1]} {phase[n][0]} {phase[n][1]}\n")
                 n += 1
         cycles = int(np.sum(gaps)) + 10000 + sum(v for k, v in events if k in ("E", "X"))
         cmd = [self.binary, *self.sim_args, f"+stim={stim}",
@@ -147,6 +149,9 @@ class Run:
             "y0": values[:, 0] + 1j * values[:, 1],
             "y1": values[:, 2] + 1j * values[:, 3],
             "blank": data[:, 6:8],
+            "hit": data[:, 8:10],
+            "frac": data[:, 10:12],
+            "phase": data[:, 12:20].reshape(-1, 4, 2),
         }
 
 
@@ -316,6 +321,81 @@ def test_blank(args):
     return ok
 
 
+def expected_instants(schedule, blank, phase, derot):
+    """Instants that belong to each output, from the output times of the timing NCO.
+
+    Output n interpolates at t_n = n_in - 3 + mu in input samples, and input k is
+    reported with the output for which t_n <= k < t_n+1, in slot k - floor(t_n).
+    The slot's phase is the input's phase plus the derotator phase of output n.
+    """
+    count = len(schedule) - 1
+    hit = np.zeros((count, 2), dtype=int)
+    slot_phase = np.zeros((count, 4, 2), dtype=np.int64)
+    frac = np.zeros(count, dtype=int)
+    for n in range(count):
+        n_in, mu = schedule[n]
+        base = n_in - 3
+        start = base * RATE_ONE + mu
+        stop = (schedule[n + 1][0] - 3) * RATE_ONE + schedule[n + 1][1]
+        frac[n] = -((-mu * 32) // RATE_ONE)
+        turn = ((n * derot) % (1 << NCO_W)) >> (NCO_W - 16)
+        for slot in range(4):
+            k = base + slot
+            if k < 0 or not (start <= k * RATE_ONE < stop):
+                continue
+            for b in range(2):
+                if blank[k][b]:
+                    hit[n, b] |= 1 << slot
+                slot_phase[n, slot, b] = (phase[k][b] + turn) % (1 << 16)
+    return hit, frac, slot_phase
+
+
+def test_instants(args):
+    """Blanked inputs at +-200 ppm and with the derotator running: slots, fraction and phases."""
+    rng = np.random.default_rng(27)
+    ppm = int(RATE_NOMINAL * 200e-6)
+    segments = [RATE_NOMINAL, RATE_NOMINAL + ppm, RATE_NOMINAL - ppm]
+    lengths = [2000, 12000, 12000]
+    events = []
+    for rate, length in zip(segments, lengths):
+        events.append(("R", rate))
+        events += [("S", None)] * length
+    count = sum(lengths)
+    x = quantize(band_limited(rng, count)(np.arange(count)))
+    blank = (rng.random((count, 2)) < 0.05).astype(int)
+    blank[5000:5040, :] = 1
+    phase = rng.integers(0, 1 << 16, size=(count, 2))
+    derot = -123457
+    gaps = spacing(count, rng)
+    schedule = nco_schedule(events)
+    inputs = np.array([n for n, _ in schedule])
+    for n in inputs[1:][np.diff(inputs) == 1]:
+        gaps[n - 10:n + 10] = 16
+    out = Run(args, "instants").simulate(events, x, x, gaps, blank=blank, derot=derot, phase=phase)
+    ok = common_checks(out, schedule)
+    hit, frac, slot_phase = expected_instants(schedule, blank, phase, derot)
+    count_out = min(len(hit), len(out["hit"]))
+    sizes = np.diff(inputs)
+    ok &= check(np.any(sizes == 3) and np.any(sizes == 1), "the rate steps give outputs of one and of three inputs")
+    mismatches = int(np.sum(out["hit"][:count_out] != hit[:count_out]))
+    ok &= check(mismatches == 0 and hit.sum() > 0,
+                f"blanked slots against the output times, {mismatches} mismatches over {count_out} outputs")
+    frac_errors = int(np.sum(out["frac"][:count_out, 0] != frac[:count_out])) + \
+        int(np.sum(out["frac"][:count_out, 1] != frac[:count_out]))
+    ok &= check(frac_errors == 0, f"Farrow fraction rounded up to 1/32, {frac_errors} mismatches")
+    phase_errors = 0
+    for b in range(2):
+        for slot in range(4):
+            used = (hit[:count_out, b] >> slot) & 1 == 1
+            phase_errors += int(np.sum(out["phase"][:count_out, slot, b][used] != slot_phase[:count_out, slot, b][used]))
+    ok &= check(phase_errors == 0, f"phases of the blanked slots, {phase_errors} mismatches")
+    reported = sum(bin(int(v)).count("1") for v in hit[:count_out].ravel())
+    stop = (inputs[count_out] - 3) * RATE_ONE + schedule[count_out][1]
+    inside = int(blank[:-(-stop // RATE_ONE)].sum())
+    ok &= check(reported == inside, f"every blanked input reported once, {reported} of {inside}")
+    return ok
+
+
 def test_restart(args):
     rng = np.random.default_rng(26)
     rates = [RATE_NOMINAL + int(RATE_NOMINAL * 100e-6), RATE_NOMINAL - int(RATE_NOMINAL * 180e-6)]
@@ -403,6 +483,7 @@ TESTS = {
     "blank": test_blank,
     "restart": test_restart,
     "chain": test_chain,
+    "instants": test_instants,
 }
 
 
