@@ -129,12 +129,16 @@ module scv_regs_cfg_fv
       assert (cfg.blank_enable == cfg_q.blank_enable);
       assert (cfg.blank_factor == cfg_q.blank_factor);
       assert (cfg.notch_enable == cfg_q.notch_enable);
+      assert (cfg.notch_lock_shift == cfg_q.notch_lock_shift);
+      assert (cfg.notch_release_shift == cfg_q.notch_release_shift);
+      assert (cfg.level_target == cfg_q.level_target);
       assert (cfg.agc_target == cfg_q.agc_target);
       assert (cfg.agc_shift == cfg_q.agc_shift);
       assert (cfg.data_cells_2k == cfg_q.data_cells_2k);
       assert (cfg.data_cells_8k == cfg_q.data_cells_8k);
       assert (cfg.fi_auto == cfg_q.fi_auto);
       assert (cfg.fi_set == cfg_q.fi_set);
+      assert (cfg.noise_shift == cfg_q.noise_shift);
       assert (cfg.spread_thr0 == cfg_q.spread_thr0);
       assert (cfg.spread_thr1 == cfg_q.spread_thr1);
       assert (cfg.spread_thr2 == cfg_q.spread_thr2);
@@ -154,6 +158,7 @@ module scv_regs_cfg_fv
     if (live_q && rst_n) begin
       cover (boundary_q && cfg.mode != cfg_q.mode);
       cover (boundary_q && cfg.loss_symbols != cfg_q.loss_symbols);
+      cover (boundary_q && cfg.level_target != cfg_q.level_target);
     end
   end
 

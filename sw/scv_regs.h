@@ -91,6 +91,7 @@
 #define SCV_CFG_LOOPS_OFFSET     0x11Cu
 #define SCV_CFG_TIMING_OFFSET    0x120u
 #define SCV_CFG_LOCK_OFFSET      0x124u
+#define SCV_CFG_R2C_OFFSET       0x128u
 
 /* Reset values of the configuration words */
 #define SCV_CFG_MODE_RESET     0x0000001Cu
@@ -103,6 +104,7 @@
 #define SCV_CFG_LOOPS_RESET    0x00008484u
 #define SCV_CFG_TIMING_RESET   0x04000000u
 #define SCV_CFG_LOCK_RESET     0x00000042u
+#define SCV_CFG_R2C_RESET      0x00540CC4u
 
 #define SCV_CFG_MODE_BLIND        (1u << 0)
 #define SCV_CFG_MODE_MODE_SHIFT   1
@@ -174,6 +176,12 @@
 #define SCV_CFG_LOCK_LOCK_SHIFT 0
 #define SCV_CFG_LOCK_LOSS_SHIFT 4
 #define SCV_CFG_LOCK_MASK       0xFu
+
+#define SCV_CFG_R2C_LEVEL_TARGET_SHIFT 0
+#define SCV_CFG_R2C_LEVEL_TARGET_MASK  0xFFFu
+#define SCV_CFG_R2C_NOTCH_LOCK_SHIFT   16
+#define SCV_CFG_R2C_NOTCH_RELEASE_SHIFT 20
+#define SCV_CFG_R2C_NOTCH_MASK         0xFu
 
 /* Table regions, one 32-bit word per entry */
 #define SCV_TBL_CMAP_2K_BASE    0x10000u

@@ -51,10 +51,12 @@ package scv_regs_pkg;
   localparam int unsigned CFG_LOOPS = 7;
   localparam int unsigned CFG_TIMING = 8;
   localparam int unsigned CFG_LOCK = 9;
-  localparam int unsigned NUM_CFG_WORDS = 10;
+  localparam int unsigned CFG_R2C = 10;
+  localparam int unsigned NUM_CFG_WORDS = 11;
   localparam int unsigned CFG_IDX_W = $clog2(NUM_CFG_WORDS);
 
   localparam logic [NUM_CFG_WORDS-1:0][DATA_W-1:0] CFG_RESET_WORDS = {
+    32'h0054_0CC4,
     32'h0000_0042,
     32'h0400_0000,
     32'h0000_8484,
@@ -164,6 +166,11 @@ package scv_regs_pkg;
         w[3:0] = c.lock_symbols;
         w[7:4] = c.loss_symbols;
       end
+      CFG_R2C: begin
+        w[11:0]  = c.level_target;
+        w[19:16] = c.notch_lock_shift;
+        w[23:20] = c.notch_release_shift;
+      end
       default: w = '0;
     endcase
     return w;
@@ -224,7 +231,12 @@ package scv_regs_pkg;
         n.lock_symbols = w[3:0];
         n.loss_symbols = w[7:4];
       end
-      default: n = c;
+      CFG_R2C: begin
+        n.level_target        = w[11:0];
+        n.notch_lock_shift    = w[19:16];
+        n.notch_release_shift = w[23:20];
+      end
+      default:     n = c;
     endcase
     return n;
   endfunction

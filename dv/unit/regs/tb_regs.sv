@@ -289,7 +289,7 @@ package tb_regs_pkg;
     endtask
 
     task automatic test_reset_values();
-      logic [31:0] shadow_reset[10];
+      logic [31:0] shadow_reset[11];
       shadow_reset = '{
           32'h1C,
           32'h12,
@@ -300,7 +300,8 @@ package tb_regs_pkg;
           32'h0,
           32'h8484,
           32'h0400_0000,
-          32'h42
+          32'h42,
+          32'h0054_0CC4
       };
       expect_read(18'h000, 32'h5C0F_0100, "ID");
       expect_read(18'h004, 32'h0, "CTRL");
@@ -310,7 +311,7 @@ package tb_regs_pkg;
       for (int a = 'h020; a <= 'h060; a += 4) begin
         expect_read(18'(a), 32'h0, "status or statistic");
       end
-      for (int i = 0; i < 10; i++) begin
+      for (int i = 0; i < 11; i++) begin
         logic [31:0] expected;
         expected = shadow_reset[i];
         if (i == 3)
@@ -329,6 +330,10 @@ package tb_regs_pkg;
           "cfg port chest and timing reset value");
       check(vif.cfg.lock_symbols == 4'd2 && vif.cfg.loss_symbols == 4'd4,
             "cfg port lock reset value");
+      check(
+          vif.cfg.level_target == 12'd3268 && vif.cfg.notch_lock_shift == 4'd4
+            && vif.cfg.notch_release_shift == 4'd5,
+          "cfg port level and notch reset value");
     endtask
 
     task automatic test_access_types();
@@ -351,9 +356,9 @@ package tb_regs_pkg;
           18'h01C,
           18'h064,
           18'h0FC,
-          18'h128,
+          18'h12C,
           18'h17C,
-          18'h1A8,
+          18'h1AC,
           18'h200,
           18'h07FFC,
           18'h0A000,
@@ -480,6 +485,18 @@ package tb_regs_pkg;
       expect_write(18'h118, 32'h0, 0, "CFG_SPREAD2 restore");
       expect_write(18'h004, 32'h2, 0, "commit restore");
       pulse_boundary();
+
+      // Level and notch fields, unused bits read as zero
+      expect_write(18'h128, 32'hFF33_F5A0, 0, "CFG_R2C shadow");
+      expect_read(18'h128, 32'h0033_05A0, "CFG_R2C shadow, unused bits clear");
+      expect_read(18'h1A8, 32'h0054_0CC4, "active CFG_R2C before the strobe");
+      expect_write(18'h004, 32'h2, 0, "commit CFG_R2C");
+      pulse_boundary();
+      check(
+          vif.cfg.level_target == 12'h5A0 && vif.cfg.notch_lock_shift == 4'd3
+            && vif.cfg.notch_release_shift == 4'd3,
+          "CFG_R2C applied after the strobe");
+      expect_write(18'h128, 32'h0054_0CC4, 0, "CFG_R2C restore");
 
       // Restore demap and lock words
       expect_write(18'h104, 32'h12, 0, "CFG_DEMAP restore");
