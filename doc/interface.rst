@@ -482,8 +482,8 @@ Configuration
 -------------
 
 The configuration exists twice. Firmware writes the shadow copy at
-``0x100`` to ``0x124``. Setting ``CTRL.COMMIT`` requests the update. The active
-copy (read back at ``0x180`` to ``0x1A4``) takes the shadow values on the next
+``0x100`` to ``0x128``. Setting ``CTRL.COMMIT`` requests the update. The active
+copy (read back at ``0x180`` to ``0x1A8``) takes the shadow values on the next
 symbol-boundary strobe of the framer, and ``CTRL.COMMIT`` reads 1 until then.
 The framer snapshots the per-symbol fields (constellation, alpha, soft-bit
 width, data-cell count of the symbol's mode, parity and the frequency
@@ -725,10 +725,16 @@ Shadow configuration, with the active copy at offset + 0x80 (read-only):
      - ``CFG_LOCK``
      - 0x00000042
      - [3:0] ``LOCK`` symbols, [7:4] ``LOSS`` symbols
+   * - 0x128
+     - ``CFG_R2C``
+     - 0x00540CC4
+     - [11:0] ``LEVEL_TARGET``, [19:16] ``NOTCH_LOCK``, [23:20]
+       ``NOTCH_RELEASE``
 
 Reset values give 2K, guard 1/4, zero IF, 64-QAM non-hierarchical with 4-bit
-soft bits, AGC target 0x40 and shift 6, 1512 and 6048 data cells, and the
-widest frequency interpolator.
+soft bits, AGC target 0x40 and shift 6, 1512 and 6048 data cells, the widest
+frequency interpolator, a level target of 3268 and notch shares of 1/16 and
+1/32.
 
 With ``FI_AUTO`` set, each symbol uses the frequency interpolator set chosen
 by the last measured delay spread: set 0 below threshold 0, set 1 below
@@ -760,7 +766,24 @@ after DC removal) is above the blanker threshold is set to zero and flagged
 when ``BLANK_ENABLE`` is set. A sample exactly at the threshold is kept. The
 flag travels with the sample, the guard correlator ignores flagged samples, and
 the number of samples of an FFT window in which either branch was blanked
-enters the symbol's tag, saturating at 1023.
+enters the symbol's tag, saturating at 1023. The framer also lists each blanked
+ADC sample with its exact position for the impulse refill (see blanked
+instants below).
+
+The level normalization at the end of r2c scales each branch so that the mean
+of abs(re) + abs(im) of its output settles at ``LEVEL_TARGET`` (3268 puts the
+RMS of each component near 2\ :sup:`11`, the level the FFT rescale assumes).
+The gain moves by 2\ :sup:`-24` of the error per sample, so it follows fading
+but stays steady across a symbol, and it holds on blanked samples.
+
+Each of the three notches of a branch compares the mean L1 magnitude of its
+input with that of its output, both averaged over about 256 samples. A notch
+locks when the input level exceeds the output level by more than
+2\ :sup:`-NOTCH_LOCK` of the output level, and releases when the excess falls
+to 2\ :sup:`-NOTCH_RELEASE` or below. With the reset values a notch locks when
+it removes about 1/16 of its input level and releases below 1/32. A larger
+shift makes locking easier. ``NOTCH_RELEASE`` should be larger than
+``NOTCH_LOCK``, or a notch can lock and release again at once.
 
 The front removes a DC offset from each ADC component with a first-order loop
 whose gain starts at 2\ :sup:`-12` when the receiver is enabled and halves each
@@ -784,6 +807,126 @@ signal lies at least 40 dB below it. The correction is off at low IF.
 With ``PARITY`` = 0 a symbol whose count is even uses the symbol permutation in
 the even-symbol direction. Firmware sets ``PARITY`` once it has found the frame
 alignment from the TPS bits.
+
+Blanked instants
+----------------
+
+The impulse refill rebuilds the samples that the blanker zeroed, so it needs
+to know where on the resampled grid each zeroed ADC sample lies and, at low
+IF, how it was mixed. The framer in ``scv_fft`` sends this as a list per FFT
+window on a valid/ready stream of ``scv_blank_rec_t`` (ports ``blank_valid``,
+``blank_ready`` and ``blank_rec`` of ``scv_fft``). The stream is internal to
+``scv_demod``, but its contents are fixed here because the refill and its
+tests are written against them.
+
+Each blanked ADC sample is one instant, per branch. We follow it through the
+chain as follows.
+
+* Output m of r2c (the 2x stream, one sample per ADC sample) is centred on ADC
+  sample m - 110. The delay is half of the 87-tap halfband plus half of the
+  137-tap channel filter, less one because the halfband keeps the odd samples.
+  Samples are counted from 0 when the receiver is enabled.
+* The r2c mixing phase of ADC sample k is the top 16 bits of
+  k (S + ``nco_freq``) modulo 2\ :sup:`24`, where S is 2\ :sup:`22` at low IF
+  and 0 at zero IF. It restarts from 0 with the enable.
+* Resampled output n interpolates the 2x stream at t\ :sub:`n` = j - 3 +
+  mu\ :sub:`n`, in 2x samples, where j is the input that completes the
+  output's taps and mu\ :sub:`n` its fraction. The resampler starts with
+  j = 0 and mu = 0, and t\ :sub:`n+1` = t\ :sub:`n` + R, with R the rate word
+  divided by 2\ :sup:`30`. The derotator phase of output n is the top 16 bits
+  of n ``derot_freq`` modulo 2\ :sup:`24` while ``derot_freq`` is constant.
+* The instant of 2x sample m belongs to the output n with
+  t\ :sub:`n` <= m < t\ :sub:`n+1`.
+
+In a window whose first sample has the resampled-sample index W and whose
+length is N, the instant's position is
+
+  P = floor(64 (n - W) + 32 (m - t\ :sub:`n`))
+
+in 1/64 of a resampled sample, and the instant belongs to the window when
+0 <= P < 64 N. A 2x sample is half a resampled sample, so its 32 units plus
+the Farrow fraction give the 6 fractional bits. For example, with R = 2 exactly
+and mu = 0 throughout, the two ADC samples of output W + 5 sit at P = 320 and
+P = 352. The phase of the instant is the mixing phase of its ADC sample plus
+the derotator phase of output n, modulo 2\ :sup:`16`, so 2\ :sup:`16` is a
+full turn and the signed field covers +-pi. At low IF, zeroing a real sample
+removes x + x* exp(-j 2 phi) from the resampled stream, where x is the wanted
+component at the instant and phi this phase. At zero IF the phase is carried
+but has no mirror term to describe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - field
+     - width
+     - meaning
+   * - ``count``
+     - 16
+     - symbol count of the window, as in its tag
+   * - ``instant``
+     - 1
+     - the record carries an instant (clear only on the lone closing record
+       of a window without instants)
+   * - ``branch``
+     - 1
+     - branch of the instant
+   * - ``position``
+     - 19
+     - P as defined above
+   * - ``phase``
+     - 16
+     - total mixing phase, signed, 2\ :sup:`16` a turn
+   * - ``overflow``
+     - 2
+     - on the last record, one bit per branch that had more than
+       ``REFILL_MAX`` instants in the window
+   * - ``last``
+     - 1
+     - last record of the window's list
+
+Every window that the framer completes sends exactly one list, after its last
+sample is written. The list holds the instants of branch 0 in increasing
+position, then those of branch 1, and the last record has ``last`` set. Each
+branch lists at most ``REFILL_MAX`` (32) instants, the earliest ones, and sets
+its ``overflow`` bit when more fell in the window. A window without instants
+sends one record with ``instant`` clear and ``last`` set. A window dropped as
+an overrun or aborted by a gap or a restart sends nothing, so the refill must
+match lists to symbols by ``count``.
+
+With ``blank_ready`` high the list leaves within 80 cycles of the window end,
+long before the window's first transform is done, so the list is always
+complete before the symbol's first cell leaves postsync. The list of a window
+is recorded while the window is collected. If the previous list is still
+being sent when a window starts, because ``blank_ready`` was held low, that
+window cannot be recorded and its list is a single record with ``instant``
+clear and both ``overflow`` bits set, sent after the previous list. The refill
+must not hold ``blank_ready`` low across two window starts (an assertion in
+``scv_fft_blank`` checks it).
+
+Notch report
+------------
+
+r2c reports every notch of every branch as ``scv_notch_rep_t`` on
+``notch_rep[branch][notch]``, so chest can rebuild the response that the
+notches leave on the channel. ``locked`` is the lock state that ``STATUS``
+shows, and a notch that is not locked passes its input unchanged. ``freq`` is
+the notch frequency at the resampled rate (2\ :sup:`24` is one resampled
+sample rate, signed), and ``radius`` is the pole radius r as an unsigned
+fraction of 2\ :sup:`16`. It is 65280 (r = 1 - 2\ :sup:`-8`) for every notch.
+
+A locked notch works at the 2x rate. For a component at frequency f, in the
+same units as ``freq``, it has the response
+
+  H(f) = (1 - exp(j d)) / (1 - r exp(j d)), with d = pi (``freq`` - f) / 2\ :sup:`24`
+
+and the three notches of a branch multiply. ``freq`` is taken before the
+resampler's derotator, so the resampled stream sees the notch at ``freq`` -
+``derot_freq``. The sampling-rate offset moves it by at most 200 ppm of its
+value, which can be neglected. For example, in 8K carrier k sits at
+f = 2048 k, and a notch on carrier 1000 (``freq`` = 2,048,000) lowers
+carrier 1001 by 20 dB and carrier 1010 by 3 dB. In 2K the same notch spans a
+quarter as many carriers.
 
 Tables
 ------

@@ -4,4 +4,5 @@ rtl/fft/scv_fft_twiddle.sv
 rtl/fft/scv_fft_bfly.sv
 rtl/fft/scv_fft_engine.sv
 rtl/fft/scv_fft_framer.sv
+rtl/fft/scv_fft_blank.sv
 rtl/fft/scv_fft.sv

@@ -37,6 +37,11 @@ module scv_fft
     output logic                            gap_drop,
     output logic            [         31:0] sym_cycles,
 
+    // Blanked instants of each window towards the refill
+    output logic           blank_valid,
+    input  logic           blank_ready,
+    output scv_blank_rec_t blank_rec,
+
     // Transformed symbols towards postsync
     output logic           sym_valid,
     input  logic           sym_ready,
@@ -88,16 +93,17 @@ module scv_fft
   } sched_state_e;
 
   // Framer
-  logic                                        slot_free;
-  logic                                        win_claim;
-  logic                                        win_done;
-  logic                                        win_abort;
-  scv_mode_e                                   win_mode;
-  scv_tag_t                                    win_tag;
-  logic          [NUM_BRANCHES-1:0][MAG_W-1:0] win_magnitude;
-  logic                                        fr_wr_valid;
-  fft_addr_t                                   fr_wr_addr;
-  scv_fft_word_t [NUM_BRANCHES-1:0]            fr_wr_data;
+  logic                                           slot_free;
+  logic                                           win_claim;
+  logic                                           win_done;
+  logic                                           win_abort;
+  scv_mode_e                                      win_mode;
+  scv_tag_t                                       win_tag;
+  logic             [NUM_BRANCHES-1:0][MAG_W-1:0] win_magnitude;
+  logic                                           fr_wr_valid;
+  fft_addr_t                                      fr_wr_addr;
+  scv_fft_word_t    [NUM_BRANCHES-1:0]            fr_wr_data;
+  scv_blank_slots_t [NUM_BRANCHES-1:0]            fr_wr_instants;
 
   scv_fft_framer #(
       .rsample_t(rsample_t)
@@ -124,7 +130,24 @@ module scv_fft
       .win_magnitude(win_magnitude),
       .wr_valid     (fr_wr_valid),
       .wr_addr      (fr_wr_addr),
-      .wr_data      (fr_wr_data)
+      .wr_data      (fr_wr_data),
+      .wr_instants  (fr_wr_instants)
+  );
+
+  scv_fft_blank u_blank (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .win_claim  (win_claim),
+      .win_mode   (win_mode),
+      .win_abort  (win_abort),
+      .win_done   (win_done),
+      .win_count  (win_tag.count),
+      .wr_valid   (fr_wr_valid),
+      .wr_addr    (fr_wr_addr),
+      .wr_instants(fr_wr_instants),
+      .blank_valid(blank_valid),
+      .blank_ready(blank_ready),
+      .blank_rec  (blank_rec)
   );
 
   // Slot ownership

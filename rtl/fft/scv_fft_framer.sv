@@ -38,16 +38,17 @@ module scv_fft_framer
     output logic     gap_drop,
 
     // Collect slot
-    input  logic                                        slot_free,
-    output logic                                        win_claim,
-    output logic                                        win_done,
-    output logic                                        win_abort,
-    output scv_mode_e                                   win_mode,
-    output scv_tag_t                                    win_tag,
-    output logic          [NUM_BRANCHES-1:0][MAG_W-1:0] win_magnitude,
-    output logic                                        wr_valid,
-    output fft_addr_t                                   wr_addr,
-    output scv_fft_word_t [NUM_BRANCHES-1:0]            wr_data
+    input  logic                                           slot_free,
+    output logic                                           win_claim,
+    output logic                                           win_done,
+    output logic                                           win_abort,
+    output scv_mode_e                                      win_mode,
+    output scv_tag_t                                       win_tag,
+    output logic             [NUM_BRANCHES-1:0][MAG_W-1:0] win_magnitude,
+    output logic                                           wr_valid,
+    output fft_addr_t                                      wr_addr,
+    output scv_fft_word_t    [NUM_BRANCHES-1:0]            wr_data,
+    output scv_blank_slots_t [NUM_BRANCHES-1:0]            wr_instants
 );
 
   localparam int unsigned IDLE_PERIOD_LOG2 = 12;
@@ -273,6 +274,9 @@ module scv_fft_framer
     if (write_now) begin
       wr_addr <= collecting_q ? position_q : '0;
       wr_data <= write_word;
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        wr_instants[b] <= sample_q.branch[b].instants;
+      end
     end
   end
 

@@ -208,22 +208,29 @@ module scv_demod
       .agc_saturated(agc_saturated)
   );
 
+  // Notch report of every branch
+  scv_notch_rep_t [NUM_BRANCHES-1:0][NUM_NOTCHES-1:0] notch_rep;
+
   // Mixing and channel filtering per branch
   for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_r2c
     scv_r2c #(
         .sample_t(scv_sample_t)
     ) u_r2c (
-        .clk         (clk),
-        .rst_n       (rst_core_n),
-        .cfg         (cfg),
-        .enable      (rx_enable),
-        .nco_freq    (nco_freq),
-        .in_valid    (front_valid),
-        .in_sample   (front_sample[b]),
-        .out_valid   (r2c_valid[b]),
-        .out_sample  (r2c_sample[b]),
-        .notch_locked(notch_locked[b])
+        .clk       (clk),
+        .rst_n     (rst_core_n),
+        .cfg       (cfg),
+        .enable    (rx_enable),
+        .nco_freq  (nco_freq),
+        .in_valid  (front_valid),
+        .in_sample (front_sample[b]),
+        .out_valid (r2c_valid[b]),
+        .out_sample(r2c_sample[b]),
+        .notch_rep (notch_rep[b])
     );
+
+    for (genvar k = 0; k < NUM_NOTCHES; k++) begin : g_locked
+      assign notch_locked[b][k] = notch_rep[b][k].locked;
+    end
   end
 
   // Timing correction
@@ -258,6 +265,16 @@ module scv_demod
       .result      (presync_result)
   );
 
+  // Blank records of each window, unused until the refill unit takes them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           blank_valid;
+  scv_blank_rec_t blank_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           blank_ready;
+
+  // No refill unit in this build takes the records yet
+  assign blank_ready = 1'b1;
+
   // Framer, buffers and transform engine
   scv_fft #(
       .rsample_t(scv_rsample_t),
@@ -280,6 +297,9 @@ module scv_demod
       .overrun        (overrun),
       .gap_drop       (gap_drop),
       .sym_cycles     (sym_cycles),
+      .blank_valid    (blank_valid),
+      .blank_ready    (blank_ready),
+      .blank_rec      (blank_rec),
       .sym_valid      (sym_valid),
       .sym_ready      (sym_ready),
       .sym_info       (sym_info),

@@ -14,10 +14,12 @@ VECTOR_SEED ?= 1
 ENGINE_SIM := $(BUILD)/obj_engine/Vtb_fft_engine
 SMALL_SIM  := $(BUILD)/obj_small/Vtb_fft_engine
 UNIT_SIM   := $(BUILD)/obj_unit/Vtb_fft
+BLANK_SIM  := $(BUILD)/obj_blank/Vtb_blank
+CHAIN_FILES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/r2c/r2c.f $(ROOT)/rtl/resamp/resamp.f))
 
-.PHONY: test engine engine_small $(SCENARIOS) lint clean
+.PHONY: test engine engine_small $(SCENARIOS) blank lint clean
 
-test: engine engine_small $(SCENARIOS)
+test: engine engine_small $(SCENARIOS) blank
 
 $(BUILD):
 	mkdir -p $@
@@ -51,6 +53,12 @@ $(UNIT_SIM): $(RTL_FILES) $(HARNESS) $(TB_DIR)/tb_fft_engine.sv $(TB_DIR)/tb_fft
 	  $(TB_DIR)/tb_fft_engine.sv $(TB_DIR)/tb_fft.sv > $(BUILD)/unit_build.log 2>&1 \
 	  || (cat $(BUILD)/unit_build.log; exit 1)
 
+$(BLANK_SIM): TB_TOP = tb_blank
+$(BLANK_SIM): $(RTL_FILES) $(CHAIN_FILES) $(HARNESS) $(TB_DIR)/tb_blank.sv | $(BUILD)
+	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj_blank $(ROOT)/rtl/lint/waivers.vlt $(RTL_FILES) \
+	  $(sort $(CHAIN_FILES)) $(HARNESS) $(TB_DIR)/tb_blank.sv > $(BUILD)/blank_build.log 2>&1 \
+	  || (cat $(BUILD)/blank_build.log; exit 1)
+
 # Runs
 engine: $(ENGINE_SIM) $(BUILD)/engine_cases.txt
 	cd $(BUILD) && $(ENGINE_SIM) +cases=engine_cases.txt $(SIM_ARGS_COMMON) 2>&1 | tee engine.log; \
@@ -63,6 +71,10 @@ engine_small: $(SMALL_SIM) $(BUILD)/small_cases.txt
 $(SCENARIOS): %: $(UNIT_SIM) $(BUILD)/%_stim.txt
 	cd $(BUILD) && $(UNIT_SIM) +scenario=$* $(SIM_ARGS_COMMON) 2>&1 | tee $*.log; \
 	  test $${PIPESTATUS[0]} -eq 0 && grep -q "tb_fft $*: PASS" $*.log
+
+# Blank records against the ADC flags, through r2c and the resampler
+blank: $(BLANK_SIM)
+	$(PYTHON) $(TB_DIR)/test_blank.py --binary $(BLANK_SIM) --build $(BUILD) --sim-args "$(SIM_ARGS_COMMON)"
 
 # Lint of the unit in the shipped and the small build
 lint:

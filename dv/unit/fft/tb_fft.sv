@@ -17,6 +17,9 @@ interface fft_if (
   logic                            overrun;
   logic                            gap_drop;
   logic            [         31:0] sym_cycles;
+  logic                            blank_valid;
+  logic                            blank_ready;
+  scv_blank_rec_t                  blank_rec;
   logic                            sym_valid;
   logic                            sym_ready;
   scv_sym_ready_t                  sym_info;
@@ -167,6 +170,8 @@ package tb_fft_pkg;
     longint      window_end_cycle[int];
     longint      measured              [$];
     int          last_released;
+    int          blank_lists           [$];
+    int          blank_records;
 
     function void fail(string message);
       errors++;
@@ -526,6 +531,12 @@ package tb_fft_pkg;
       tag = info.tag;
       if (int'(tag.count) != item.count)
         state.fail($sformatf("symbol count %0d, expected %0d", tag.count, item.count));
+      // Its blank list has left by now; lists of windows lost to a reset are skipped
+      while (state.blank_lists.size() != 0 && state.blank_lists[0] != int'(tag.count))
+        void'(state.blank_lists.pop_front());
+      if (state.blank_lists.size() == 0)
+        state.fail($sformatf("no blank list for symbol %0d", tag.count));
+      else void'(state.blank_lists.pop_front());
       if (int'(tag.win_offset) != item.win_offset) begin
         state.fail(
             $sformatf(
@@ -814,6 +825,9 @@ module tb_fft;
       .overrun        (vif.overrun),
       .gap_drop       (vif.gap_drop),
       .sym_cycles     (vif.sym_cycles),
+      .blank_valid    (vif.blank_valid),
+      .blank_ready    (vif.blank_ready),
+      .blank_rec      (vif.blank_rec),
       .sym_valid      (vif.sym_valid),
       .sym_ready      (vif.sym_ready),
       .sym_info       (vif.sym_info),
@@ -857,6 +871,18 @@ module tb_fft;
   // Cycle use per symbol as reported on sym_cycles
   int unsigned last_cycles;
   tb_state     state;
+
+  // Blank lists: no instants in this stimulus, so every list is a lone closing record
+  always @(posedge clk) begin
+    vif.blank_ready <= ($urandom_range(3) != 0);
+    if (state != null && vif.rst_n && vif.blank_valid && vif.blank_ready) begin
+      state.blank_records++;
+      if (vif.blank_rec.instant || !vif.blank_rec.last || vif.blank_rec.overflow != '0)
+        state.fail($sformatf(
+                   "blank record of symbol %0d is not a lone closing record", vif.blank_rec.count));
+      state.blank_lists.push_back(int'(vif.blank_rec.count));
+    end
+  end
 
   always @(posedge clk) begin
     if (state != null && vif.sym_cycles != last_cycles) begin
@@ -965,6 +991,7 @@ module tb_fft;
     end
     $display("%s: %0d symbols, %0d CIR transforms checked, %0d overruns, %0d gap drops", name,
              state.symbols_checked, state.cir_checked, state.overruns, state.gap_drops);
+    $display("%s: %0d blank records", name, state.blank_records);
     if (state.errors != 0) $fatal(1, "tb_fft %s: %0d failures", name, state.errors);
     $display("tb_fft %s: PASS", name);
     $finish;
