@@ -1,13 +1,11 @@
 // Blanked instants of each framed window, listed for the impulse refill.
 //
-// While the framer collects a window we walk the four instant slots of every
-// written sample, one slot per cycle, and keep per branch the first REFILL_MAX
-// blanked instants inside the window with their position and mixing phase. When
-// the window completes, its list leaves as a valid/ready stream, branch 0 first,
-// each branch in time order, closed by a record with last set. An aborted
-// window sends nothing. A window claimed while the previous list is still being
-// sent cannot be recorded, so it goes out later as a lone closing record with
-// every overflow bit set.
+// While a window is collected we walk the four instant slots of each written
+// sample, one per cycle, and keep per branch the first REFILL_MAX instants inside
+// the window with their position and phase. When the window completes, its list
+// leaves on the valid/ready stream, branch 0 first and closed by a record with
+// last. A window claimed while the previous list is still out cannot be recorded,
+// so it is sent later as a lone closing record with every overflow bit set.
 module scv_fft_blank
   import scv_pkg::*;
   import scv_fft_pkg::*;
