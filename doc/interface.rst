@@ -771,8 +771,9 @@ ADC sample with its exact position for the impulse refill (see blanked
 instants below).
 
 The level normalization at the end of r2c scales each branch so that the mean
-of abs(re) + abs(im) of its output settles at ``LEVEL_TARGET`` (3268 puts the
-RMS of each component near 2\ :sup:`11`, the level the FFT rescale assumes).
+of abs(re) + abs(im) of its output settles within a few percent of
+``LEVEL_TARGET`` (3268 puts the RMS of each component near 2\ :sup:`11`, the
+level the FFT rescale assumes).
 The gain moves by 2\ :sup:`-24` of the error per sample, so it follows fading
 but stays steady across a symbol, and it holds on blanked samples.
 
