@@ -1,0 +1,224 @@
+// Refill unit bench: records and cells from files, output and rebuilt samples to files
+module tb_refill;
+  import scv_pkg::*;
+  import scv_refill_pkg::*;
+
+  logic                   clk;
+  logic                   rst_n;
+  longint unsigned        cycle;
+
+  scv_tb_harness #(
+      .WATCHDOG_DEFAULT(8_000_000)
+  ) u_harness (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
+
+  scv_cfg_t       cfg;
+  logic           blank_valid;
+  logic           blank_ready;
+  scv_blank_rec_t blank_rec;
+  logic           in_valid;
+  logic           in_ready;
+  scv_chcell_t    in_cell;
+  logic           out_valid;
+  logic           out_ready;
+  scv_chcell_t    out_cell;
+  logic           busy;
+
+  scv_refill dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .blank_valid(blank_valid),
+      .blank_ready(blank_ready),
+      .blank_rec  (blank_rec),
+      .in_valid   (in_valid),
+      .in_ready   (in_ready),
+      .in_cell    (in_cell),
+      .out_valid  (out_valid),
+      .out_ready  (out_ready),
+      .out_cell   (out_cell),
+      .busy       (busy)
+  );
+
+  string stim;
+  string out_name;
+  string sample_name;
+  int    out_file;
+  int    sample_file;
+  int    ready_pct;
+  int    gap_pct;
+  int    expected_cells;
+  int    seen_cells;
+  logic  records_done;
+  logic  cells_done;
+
+  initial begin
+    if (!$value$plusargs("stim=%s", stim)) $fatal(1, "no +stim");
+    if (!$value$plusargs("out=%s", out_name)) $fatal(1, "no +out");
+    if (!$value$plusargs("samples=%s", sample_name)) $fatal(1, "no +samples");
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 60;
+    out_file = $fopen(out_name, "w");
+    sample_file = $fopen(sample_name, "w");
+    if (out_file == 0 || sample_file == 0) $fatal(1, "cannot write the output files");
+  end
+
+  // Records, all of them ahead of the cells
+  initial begin
+    int f;
+    int count, instant, branch, position, phase, overflow, last;
+    string word;
+    blank_valid  = 1'b0;
+    blank_rec    = '0;
+    records_done = 1'b0;
+    cfg          = '0;
+    cfg.input_zif = 1'b1;
+    @(posedge rst_n);
+    f = $fopen({stim, ".rec"}, "r");
+    if (f == 0) $fatal(1, "cannot read %s.rec", stim);
+    while ($fscanf(f, "%s %d %d %d %d %d %d %d", word, count, instant, branch, position, phase, overflow,
+                   last) == 8) begin
+      @(posedge clk);
+      while ($urandom_range(99) < 30) @(posedge clk);
+      blank_valid       <= 1'b1;
+      blank_rec.count   <= SYM_CNT_W'(count);
+      blank_rec.instant <= 1'(instant);
+      blank_rec.branch  <= BRANCH_W'(branch);
+      blank_rec.position <= BLANK_POS_W'(position);
+      blank_rec.phase   <= PHASE_W'(phase);
+      blank_rec.overflow <= NUM_BRANCHES'((overflow != 0) ? 2'b11 : 2'b00);
+      blank_rec.last    <= 1'(last);
+      do @(posedge clk); while (!blank_ready);
+      blank_valid <= 1'b0;
+    end
+    $fclose(f);
+    records_done = 1'b1;
+  end
+
+  // Cells
+  initial begin
+    int f;
+    int count, mode, constel, alpha, offset, zif, cells;
+    int carrier, kind, ref_bit, grid, first, last, last_data;
+    int y0r, y0i, y1r, y1i, h0r, h0i, h1r, h1i;
+    string word;
+    in_valid = 1'b0;
+    in_cell  = '0;
+    cells_done = 1'b0;
+    expected_cells = 0;
+    wait (records_done);
+    f = $fopen({stim, ".cells"}, "r");
+    if (f == 0) $fatal(1, "cannot read %s.cells", stim);
+    while ($fscanf(f, "%s %d %d %d %d %d %d %d", word, count, mode, constel, alpha, offset, zif, cells) == 8) begin
+      scv_tag_t tag;
+      tag = '0;
+      tag.count = SYM_CNT_W'(count);
+      tag.win_offset = WIN_OFS_W'(offset);
+      tag.blank_count = BLANK_CNT_W'(count);
+      tag.cfg.mode = scv_mode_e'(mode);
+      tag.cfg.constel = scv_const_e'(constel);
+      tag.cfg.alpha = scv_alpha_e'(alpha);
+      tag.flags.deliver = 1'b1;
+      for (int c = 0; c < cells; c++) begin
+        if ($fscanf(f, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", carrier, kind, ref_bit, grid, first,
+                    last, last_data, y0r, y0i, y1r, y1i, h0r, h0i, h1r, h1i) != 15) begin
+          $fatal(1, "short cell line in symbol %0d", count);
+        end
+        @(posedge clk);
+        while ($urandom_range(99) < gap_pct) @(posedge clk);
+        if (c == 0) cfg.input_zif <= 1'(zif);
+        in_valid <= 1'b1;
+        in_cell.hdr.tag <= tag;
+        in_cell.hdr.carrier <= CARRIER_W'(carrier);
+        in_cell.hdr.kind <= scv_cell_type_e'(kind);
+        in_cell.hdr.ref_bit <= 1'(ref_bit);
+        in_cell.hdr.grid <= 1'(grid);
+        in_cell.hdr.first <= 1'(first);
+        in_cell.hdr.last <= 1'(last);
+        in_cell.hdr.last_data <= 1'(last_data);
+        in_cell.y[0] <= '{re: CELL_W'(y0r), im: CELL_W'(y0i)};
+        in_cell.y[1] <= '{re: CELL_W'(y1r), im: CELL_W'(y1i)};
+        in_cell.h[0] <= '{re: CHAN_W'(h0r), im: CHAN_W'(h0i)};
+        in_cell.h[1] <= '{re: CHAN_W'(h1r), im: CHAN_W'(h1i)};
+        do @(posedge clk); while (!in_ready);
+        in_valid <= 1'b0;
+        expected_cells++;
+      end
+    end
+    $fclose(f);
+    cells_done = 1'b1;
+  end
+
+  // Output with random backpressure
+  always @(posedge clk) begin
+    out_ready <= ($urandom_range(99) < ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) begin
+      int v[8];
+      v[0] = int'(out_cell.y[0].re);
+      v[1] = int'(out_cell.y[0].im);
+      v[2] = int'(out_cell.y[1].re);
+      v[3] = int'(out_cell.y[1].im);
+      v[4] = int'(out_cell.h[0].re);
+      v[5] = int'(out_cell.h[0].im);
+      v[6] = int'(out_cell.h[1].re);
+      v[7] = int'(out_cell.h[1].im);
+      $fwrite(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d", out_cell.hdr.tag.count, out_cell.hdr.carrier,
+              out_cell.hdr.kind, out_cell.hdr.ref_bit, out_cell.hdr.grid, out_cell.hdr.first,
+              out_cell.hdr.last, out_cell.hdr.last_data);
+      for (int i = 0; i < 8; i++) $fwrite(out_file, " %0d", v[i]);
+      $fwrite(out_file, " %0d %0d\n", out_cell.hdr.tag.blank_count, int'(out_cell.hdr.tag.win_offset));
+      seen_cells <= seen_cells + 1;
+    end
+  end
+
+  initial seen_cells = 0;
+
+  // Rebuilt samples as they leave the mirror trip
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_snoop
+    logic took;
+    int   slot_index;
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        took <= 1'b0;
+        slot_index <= 0;
+      end else begin
+        took <= dut.g_lane[l].u_lane.shift && !dut.g_lane[l].u_lane.load
+            && (dut.g_lane[l].u_lane.stage_mark[3].trip == TRIP_MIRROR);
+        if (dut.g_lane[l].u_lane.shift && !dut.g_lane[l].u_lane.load
+            && (dut.g_lane[l].u_lane.stage_mark[3].trip == TRIP_MIRROR)) begin
+          slot_index <= dut.g_lane[l].u_lane.stage_mark[3].first ? 1 : slot_index + 1;
+        end
+        if (took && dut.g_lane[l].u_lane.stage_item[4].valid) begin
+          int sample_re, sample_im;
+          sample_re = int'(dut.g_lane[l].u_lane.stage_item[4].acc_re);
+          sample_im = int'(dut.g_lane[l].u_lane.stage_item[4].acc_im);
+          $fwrite(sample_file, "%0d %0d %0d %0d %0d %0d\n", dut.tag_q.count, l, slot_index - 1,
+                  dut.g_lane[l].u_lane.stage_item[4].branch, sample_re, sample_im);
+        end
+      end
+    end
+  end
+
+  // End of test
+  initial begin
+    wait (cells_done);
+    forever begin
+      @(posedge clk);
+      if (seen_cells == expected_cells && !in_valid && !busy && !out_valid) begin
+        repeat (20) @(posedge clk);
+        if (seen_cells == expected_cells && !out_valid) break;
+      end
+    end
+    $fclose(out_file);
+    $fclose(sample_file);
+    $display("tb_refill: %0d cells out after %0d cycles", seen_cells, cycle);
+    $finish;
+  end
+
+endmodule
