@@ -12,6 +12,7 @@ rtl/wrap/scv_fifo.sv
 -f rtl/fft/fft.f
 -f rtl/postsync/postsync.f
 -f rtl/chest/chest.f
+-f rtl/refill/refill.f
 -f rtl/eq/eq.f
 -f rtl/demap/demap.f
 -f rtl/deint/deint.f

@@ -15,7 +15,10 @@ module scv_refill
 ) (
     input  logic       clk,
     input  logic       rst_n,
+    // Only the input format is read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  scv_cfg_t   cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       blank_valid,
     output logic       blank_ready,
     input  blank_rec_t blank_rec,
@@ -25,7 +28,7 @@ module scv_refill
     output logic       out_valid,
     input  logic       out_ready,
     output chcell_t    out_cell,
-    output logic       busy
+    output logic [1:0] busy_modes
 );
 
   localparam int unsigned V_DEPTH = 16;
@@ -34,6 +37,7 @@ module scv_refill
   localparam int unsigned CREDIT_W = 5;
   localparam int unsigned COUNT_W = CARRIER_W + 1;
   localparam int unsigned TAU_W = WIN_OFS_W + 10;
+  localparam int unsigned BUF_AW = $clog2(CARRIERS_8K);
 
   typedef struct packed {
     scv_cell_val_t [NUM_BRANCHES-1:0] y;
@@ -142,7 +146,7 @@ module scv_refill
   // Buffer, written at the input's pace and read by both passes
   logic                   ram_en;
   logic                   ram_we;
-  logic [CARRIER_W-1:0]   ram_addr;
+  logic [BUF_AW-1:0]      ram_addr;
   entry_t                 ram_wdata;
   entry_t                 ram_rdata;
   logic [1:0]             read_pipe;
@@ -186,7 +190,7 @@ module scv_refill
     end else begin
       ram_en      <= (accept && (state == ST_RUN)) || want_read;
       ram_we      <= accept && (state == ST_RUN);
-      ram_addr    <= (accept && (state == ST_RUN)) ? CARRIER_W'(written) : CARRIER_W'(fetched);
+      ram_addr    <= (accept && (state == ST_RUN)) ? BUF_AW'(written) : BUF_AW'(fetched);
       read_pipe   <= {read_pipe[0], ram_en && !ram_we};
       ram_second  <= second_fetch;
       read_second <= {read_second[0], ram_second};
@@ -214,7 +218,9 @@ module scv_refill
   v_pair_t v_new;
   v_pair_t v_head;
   logic    v_empty;
+  logic    v_full;
   logic    v_pop;
+  logic [$clog2(V_DEPTH+1)-1:0] v_count;
 
   scv_refill_decide #(
       .V_W(V_W)
@@ -245,13 +251,14 @@ module scv_refill
       .pop      (v_pop),
       .head     (v_head),
       .empty    (v_empty),
-      .full     (),
-      .count    ()
+      .full     (v_full),
+      .count    (v_count)
   );
 
   // Cells waiting for their correction
   entry_t                       e_head;
   logic                         e_empty;
+  logic                         e_full;
   logic                         e_pop;
   logic [$clog2(E_DEPTH+1)-1:0] e_count;
 
@@ -267,7 +274,7 @@ module scv_refill
       .pop      (e_pop),
       .head     (e_head),
       .empty    (e_empty),
-      .full     (),
+      .full     (e_full),
       .count    (e_count)
   );
 
@@ -626,7 +633,17 @@ module scv_refill
     end
   end
 
-  assign busy = (state != ST_IDLE);
+  // Modes of the symbols held here, for the table write protection
+  always_comb begin
+    busy_modes = '0;
+    if (state != ST_IDLE) begin
+      busy_modes[tag_q.cfg.mode] = 1'b1;
+    end
+    if (out_valid) begin
+      busy_modes[tag_q.cfg.mode] = 1'b1;
+      busy_modes[out_cell.hdr.tag.cfg.mode] = 1'b1;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Assertions
@@ -643,7 +660,16 @@ module scv_refill
   a_e_ready :
   assert property (@(posedge clk) disable iff (!rst_n) final_valid |-> !e_empty);
   a_v_room :
-  assert property (@(posedge clk) disable iff (!rst_n) v_valid |-> 32'(v_credit) <= V_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) v_valid |-> !v_full && 32'(v_count) < 32'(v_credit));
+  a_e_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_pipe[1] && read_second[1] |-> !e_full);
+  a_lanes_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      term_valid == {NUM_LANES{term_valid[0]}} && term_first == {NUM_LANES{term_first[0]}}
+      && term_last == {NUM_LANES{term_last[0]}});
+  a_whole_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && state == ST_RUN && written != '0 |-> !in_cell.hdr.first);
   a_write_bound :
   assert property (@(posedge clk) disable iff (!rst_n) accept && state == ST_RUN |-> 32'(written) < CARRIERS_8K);
   a_trip_whole :

@@ -33,7 +33,6 @@ module scv_refill_lane
   localparam int unsigned STAGES = 5;
   localparam int unsigned STORE = SLOTS - STAGES;
   localparam int unsigned PROD_W = R_W + TW_W;
-  localparam int unsigned TURN_FRAC = TURN_W - SINE_ADDR_W - 2;
 
   typedef struct packed {
     trip_e trip;

@@ -140,6 +140,15 @@ module scv_demod
   logic                                         ch_cell_valid;
   logic                                         ch_cell_ready;
   scv_chcell_t                                  ch_cell;
+  logic                                         rf_cell_valid;
+  logic                                         rf_cell_ready;
+  scv_chcell_t                                  rf_cell;
+  logic                                         blank_valid;
+  // Read by the framer once it sends blank records
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                         blank_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  scv_blank_rec_t                               blank_rec;
   scv_chest_result_t                            chest_result;
   logic                                         chest_flush;
 
@@ -178,12 +187,13 @@ module scv_demod
   logic                 [             1:0]      fft_busy_modes;
   logic                 [             1:0]      ps_busy_modes;
   logic                 [             1:0]      ch_busy_modes;
+  logic                 [             1:0]      rf_busy_modes;
   logic                 [             1:0]      eq_busy_modes;
   logic                 [             1:0]      dm_busy_modes;
   logic                 [             1:0]      di_busy_modes;
   logic                 [             1:0]      busy_modes;
 
-  assign busy_modes = fft_busy_modes | ps_busy_modes | ch_busy_modes
+  assign busy_modes = fft_busy_modes | ps_busy_modes | ch_busy_modes | rf_busy_modes
                     | eq_busy_modes | dm_busy_modes | di_busy_modes;
 
   // Capture, AGC, blanker
@@ -369,6 +379,30 @@ module scv_demod
       .busy_modes     (ch_busy_modes)
   );
 
+  // The framer does not send blank records yet, so every symbol passes the refill unchanged
+  assign blank_valid = 1'b0;
+  assign blank_rec   = '0;
+
+  // Impulse refill
+  scv_refill #(
+      .chcell_t   (scv_chcell_t),
+      .blank_rec_t(scv_blank_rec_t)
+  ) u_refill (
+      .clk        (clk),
+      .rst_n      (rst_core_n),
+      .cfg        (cfg),
+      .blank_valid(blank_valid),
+      .blank_ready(blank_ready),
+      .blank_rec  (blank_rec),
+      .in_valid   (ch_cell_valid),
+      .in_ready   (ch_cell_ready),
+      .in_cell    (ch_cell),
+      .out_valid  (rf_cell_valid),
+      .out_ready  (rf_cell_ready),
+      .out_cell   (rf_cell),
+      .busy_modes (rf_busy_modes)
+  );
+
   // Combining and CSI
   scv_eq #(
       .chcell_t(scv_chcell_t),
@@ -376,9 +410,9 @@ module scv_demod
   ) u_eq (
       .clk              (clk),
       .rst_n            (rst_core_n),
-      .in_valid         (ch_cell_valid),
-      .in_ready         (ch_cell_ready),
-      .in_cell          (ch_cell),
+      .in_valid         (rf_cell_valid),
+      .in_ready         (rf_cell_ready),
+      .in_cell          (rf_cell),
       .out_valid        (eq_cell_valid),
       .out_ready        (eq_cell_ready),
       .out_cell         (eq_cell),

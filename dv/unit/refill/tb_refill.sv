@@ -25,7 +25,7 @@ module tb_refill;
   logic           out_valid;
   logic           out_ready;
   scv_chcell_t    out_cell;
-  logic           busy;
+  logic [1:0]     busy_modes;
 
   scv_refill dut (
       .clk        (clk),
@@ -40,7 +40,7 @@ module tb_refill;
       .out_valid  (out_valid),
       .out_ready  (out_ready),
       .out_cell   (out_cell),
-      .busy       (busy)
+      .busy_modes (busy_modes)
   );
 
   string stim;
@@ -210,7 +210,7 @@ module tb_refill;
     wait (cells_done);
     forever begin
       @(posedge clk);
-      if (seen_cells == expected_cells && !in_valid && !busy && !out_valid) begin
+      if (seen_cells == expected_cells && !in_valid && busy_modes == '0 && !out_valid) begin
         repeat (20) @(posedge clk);
         if (seen_cells == expected_cells && !out_valid) break;
       end
