@@ -373,6 +373,199 @@ result comes shortly after the last cell of the first fill symbol has left
 chest (about 0.1 ms in 8K), so that symbol is delivered on its postsync
 judgement alone.
 
+Impulse refill
+~~~~~~~~~~~~~~
+
+The blanker zeroes the ADC samples of an impulse, and the lost part of the
+signal spreads over every carrier of the symbol. ``scv_refill`` sits between
+chest and eq and puts it back. For a symbol with blanked instants it holds the
+symbol's cells and channel estimates in a one-symbol buffer, decides every cell
+once from both branches, rebuilds what each branch received at each blanked
+instant from those decisions and the channel estimates, and adds that back to
+every cell. The channel estimates pass unchanged, and eq sees the same cell
+stream as without the unit.
+
+The framer sends one list of blank records per window, closed by a record with
+``last`` set. A window without blanked instants sends the closing record alone
+with ``instant`` clear. Each record with ``instant`` set is one ADC-rate sample
+of one branch. Its ``position`` counts 1/64 of a resampled sample from the
+window start, and ``phase`` is the total mixing phase at that sample (2\
+:sup:`16` is one turn, the mixer multiplies by exp(-j phase)). The list of a
+symbol must reach the unit before the symbol's first cell, which the chest
+delay of three symbols leaves ample time for. The unit queues up to 512
+records and holds ``blank_ready`` low while the queue is full.
+
+When a symbol's first cell arrives, the unit compares the symbol count of the
+oldest queued record with the cell's:
+
+.. list-table::
+   :header-rows: 1
+
+   * - oldest record
+     - outcome
+   * - older symbol
+     - record discarded (its symbol never reached the unit)
+   * - same symbol, no instant
+     - symbol passes through
+   * - same symbol, 1 to ``REFILL_MAX`` (32) instants on each branch
+     - symbol corrected
+   * - same symbol, more than 32 instants on a branch, or ``overflow`` set
+     - symbol passes through uncorrected, and eq's CSI reduction from the
+       blank count is all it gets
+   * - newer symbol, or queue empty
+     - symbol passes through
+
+A symbol that passes through leaves two cycles after it enters, but only once
+the unit has let the previous symbol go, so cells never overtake each other.
+Every cell leaves exactly once, in order, with its header and tag unchanged.
+
+Arithmetic
+^^^^^^^^^^
+
+The correction follows the integer steps below, and the unit test checks them
+bit for bit against the model in ``dv/unit/refill/refill_model.py``. N = 2\
+:sup:`L` is the FFT size, K the number of active carriers and k = 0 to K - 1
+the carrier index of the cell. Products are floored by arithmetic shifts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - step
+     - rule
+   * - decision
+     - z = sum over branches of conj(H) Y and P = sum of abs(H)\ :sup:`2`.
+       On each axis the level is alpha + 2r with r counted as in eq's
+       decision (abs(z) K\ :sub:`g` >= 256 (alpha + 1 + 2j) P, K\ :sub:`g` =
+       round(256 k)), with the sign of z. X = level x round(1024 / k).
+       Scattered and continual pilots take X = +-1365 (4/3) by the reference
+       bit, TPS cells +-1024 by the sign of Re z, and null cells 0
+   * - rebuilt cell
+     - V = floor(H X / 256) per branch, in 1/4 of a cell LSB
+   * - step per carrier
+     - s = ((16 position + 1024 win_offset) x 2\ :sup:`14 - L`) mod 2\
+       :sup:`24`, turns in 2\ :sup:`-24`, per instant
+   * - twiddle
+     - w(p) = cos + j sin from the shared quarter-wave sine table, read with
+       the top 12 bits of the 24-bit phase p (2 quadrant bits, 10 index bits),
+       Q1.15
+   * - first pass
+     - a = sum over k of floor(V w(k s) / 2\ :sup:`15`), per branch and
+       instant
+   * - sample
+     - r = round(a / 2\ :sup:`L - 4`), saturated to 18 bits, in 1/128 of a
+       cell LSB. This is half the branch's sample at the instant, turned by
+       the centre carrier's phase
+   * - mirror (low IF)
+     - r = r + floor(conj(r) w(m) / 2\ :sup:`15`), saturated, with m = (K s
+       - s - 2\ :sup:`9` phase) mod 2\ :sup:`24`, or with 2s in place of s
+       for an even K
+   * - second pass
+     - Y = Y + round(sum over instants of floor(r conj(w(k s)) / 2\
+       :sup:`15`) / 128), saturated to 12 bits
+   * - window frame
+     - the whole-sample part of postsync's ramp (``win_offset`` of the tag)
+       moves every instant, so positions are compared with the cells in
+       the frame set at acquisition
+
+Each ADC-rate instant weighs half a resampled sample, because two ADC
+samples make one resampled sample, which is where the factor in the sample
+row comes from. Note that the unit does not know the fractional drift of the
+ramp or postsync's accumulated CPE, so a drift of a fraction of a sample and,
+at low IF, the CPE turn the rebuilt samples slightly. Both would have to
+travel with the tag.
+
+Cycle budget and latency
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The unit has three complex multiplier lanes. Each lane keeps a ring of 22
+instants (3 x 22 covers 2 x ``REFILL_MAX``), and every instant passes its
+lane's multiplier once per carrier, so one carrier of a pass takes 22 cycles
+whatever the number of instants. A corrected symbol takes K trips of the ring
+for the first pass, two trips for the sample and mirror steps and K trips for
+the second pass, that is 44 (K + 1) cycles. The first pass reads the buffer
+behind the writes, so it runs while chest delivers the symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - refill cycles per corrected symbol
+     - symbol period, guard 1/32
+     - share
+     - symbol period, guard 1/4
+     - share
+   * - 2K
+     - 75,064
+     - 97,152
+     - 77.3 %
+     - 117,760
+     - 63.7 %
+   * - 8K
+     - 299,992
+     - 388,608
+     - 77.2 %
+     - 471,040
+     - 63.7 %
+
+The unit works after chest, in parallel with the transforms and the drain of
+later symbols, so it adds nothing to the cycle use that ``CYCLES`` reports.
+It keeps pace as long as one corrected symbol takes less than a symbol period,
+which holds with a margin in every mode and guard. A symbol that arrives
+while the unit still works on the previous one waits at chest's output, and
+that backpressure reaches the drain, never the time domain.
+
+A corrected symbol's first cell leaves about 22 (K + 2) cycles after its first
+cell entered, and its last cell about 44 (K + 1) cycles after, so the unit
+adds up to 0.8 of a symbol period at guard 1/32 while impulses arrive and two
+cycles otherwise.
+
+One pass or two
+^^^^^^^^^^^^^^^
+
+The architecture allows a second decision pass when one pass leaves more than
+1.5 times the clean bit error rate on the use case 3 impulse case. The study
+``dv/unit/refill/study_passes.py`` runs the floating-point model of that case
+(2K, guard 1/4, 16-QAM, 20 dB, 20-sample bursts 20 dB above the signal once per
+symbol period on both branches), blanks as the model does (24 ADC samples a
+burst), takes the model's own channel estimates, applies the refill at the
+unit's widths and position resolution, and counts bit errors from the soft
+values as the checker does. Over 40 seeds (3.87 million bits):
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - BER
+     - against clean
+   * - clean
+     - 7.4e-6 (28.5 errors)
+     - 1
+   * - blanked, no refill
+     - 1.09e-3
+     - 149
+   * - one pass, ``REFILL_MAX`` 32
+     - 6.09e-4
+     - 83
+   * - two passes, ``REFILL_MAX`` 32
+     - 6.08e-4
+     - 83
+   * - one pass, limit 64
+     - 8.89e-5
+     - 12.1
+   * - two passes, limit 64
+     - 8.37e-5
+     - 11.4
+
+With the channel estimates of the same case without impulses, limit 64 and 20
+seeds, one pass gives 2.0 and two passes 1.9 times the clean figure. Neither
+count of passes meets the bound, and the second pass gains about 6 %. What
+remains comes from two places. One window in seven holds two bursts (48
+instants), which is past ``REFILL_MAX``. The rest comes mostly from the channel
+estimates, because the blanked pilots reach the temporal and frequency
+interpolation of the hit symbol and its neighbours, and no refill after chest
+can repair that. The unit therefore has one pass.
+
 Frequency and timing loops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
