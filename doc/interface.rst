@@ -415,9 +415,13 @@ oldest queued record with the cell's:
    * - newer symbol, or queue empty
      - symbol passes through
 
-A symbol that passes through leaves two cycles after it enters, but only once
-the unit has let the previous symbol go, so cells never overtake each other.
-Every cell leaves exactly once, in order, with its header and tag unchanged.
+A symbol that passes through is taken a few cycles after its first cell is
+presented (the lookup), and each of its cells leaves in the cycle after it is
+taken. It is taken only once the unit has let the previous symbol go, so cells
+never overtake each other. Every cell leaves exactly once, in order, with its
+header and tag unchanged. A reset empties the record queue and drops the
+symbol in the unit, and the unit takes records and cells again from the second
+cycle after the reset ends.
 
 Arithmetic
 ^^^^^^^^^^
@@ -516,9 +520,10 @@ while the unit still works on the previous one waits at chest's output, and
 that backpressure reaches the drain, never the time domain.
 
 A corrected symbol's first cell leaves about 22 (K + 2) cycles after its first
-cell entered, and its last cell about 44 (K + 1) cycles after, so the unit
-adds up to 0.8 of a symbol period at guard 1/32 while impulses arrive and two
-cycles otherwise.
+cell entered, and its last cell about 44 (K + 1) cycles after. The unit test
+measures 37,597 and 75,085 cycles in 2K and 150,061 and 300,013 cycles in 8K.
+The unit therefore adds up to 0.8 of a symbol period at guard 1/32 while
+impulses arrive, and a cycle otherwise.
 
 One pass or two
 ^^^^^^^^^^^^^^^

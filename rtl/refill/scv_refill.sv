@@ -13,22 +13,22 @@ module scv_refill
     parameter type blank_rec_t = scv_blank_rec_t,
     parameter int unsigned LIST_DEPTH = 512
 ) (
-    input  logic       clk,
-    input  logic       rst_n,
+    input  logic             clk,
+    input  logic             rst_n,
     // Only the input format is read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  scv_cfg_t   cfg,
+    input  scv_cfg_t         cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       blank_valid,
-    output logic       blank_ready,
-    input  blank_rec_t blank_rec,
-    input  logic       in_valid,
-    output logic       in_ready,
-    input  chcell_t    in_cell,
-    output logic       out_valid,
-    input  logic       out_ready,
-    output chcell_t    out_cell,
-    output logic [1:0] busy_modes
+    input  logic             blank_valid,
+    output logic             blank_ready,
+    input  blank_rec_t       blank_rec,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  chcell_t          in_cell,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output chcell_t          out_cell,
+    output logic       [1:0] busy_modes
 );
 
   localparam int unsigned V_DEPTH = 16;
@@ -73,17 +73,17 @@ module scv_refill
     PH_END    = 3'd4
   } phase_e;
 
-  state_e                           state;
-  phase_e                           phase;
-  scv_tag_t                         tag_q;
-  logic                             low_if;
-  logic                             mode_8k;
+  state_e     state;
+  phase_e     phase;
+  scv_tag_t   tag_q;
+  logic       low_if;
+  logic       mode_8k;
 
   // Record queue
-  blank_rec_t                       head;
-  logic                             head_valid;
-  logic                             list_empty;
-  logic                             list_pop;
+  blank_rec_t head;
+  logic       head_valid;
+  logic       list_empty;
+  logic       list_pop;
 
   scv_refill_list #(
       .rec_t(blank_rec_t),
@@ -105,7 +105,7 @@ module scv_refill
   logic                        head_ours;
   logic                        head_stale;
   logic                        take_instant;
-  logic [BRANCH_W-1:0]         head_branch;
+  logic        [ BRANCH_W-1:0] head_branch;
 
   assign age = SYM_CNT_W'(head.count - tag_q.count);
   assign head_ours = head_valid && (age == '0);
@@ -114,21 +114,21 @@ module scv_refill
   assign head_branch = head.branch;
   assign take_instant = (state == ST_LOOKUP) && head_ours && head.instant;
 
-  logic [NUM_BRANCHES-1:0][JOB_W-1:0] instants;
-  logic                               overflow;
-  logic [JOB_W-1:0]                   jobs;
-  logic [1:0]                         lane_next;
-  logic [NUM_LANES-1:0][SLOT_W:0]     loaded;
-  logic [NUM_LANES-1:0]               lane_load;
-  item_t                              load_item;
-  logic                               room;
+  logic  [NUM_BRANCHES-1:0][JOB_W-1:0] instants;
+  logic                                overflow;
+  logic  [       JOB_W-1:0]            jobs;
+  logic  [             1:0]            lane_next;
+  logic  [   NUM_LANES-1:0][ SLOT_W:0] loaded;
+  logic  [   NUM_LANES-1:0]            lane_load;
+  item_t                               load_item;
+  logic                                room;
 
   assign room = 32'(instants[head_branch]) < REFILL_MAX;
 
   // Phase step per carrier: (position + ramp offset) / N in turns
   always_comb begin
     logic [TURN_W-1:0] offset;
-    offset = TURN_W'({head.position, 4'b0}) + TURN_W'(TAU_W'(tag_q.win_offset) <<< 10);
+    offset           = TURN_W'({head.position, 4'b0}) + TURN_W'(TAU_W'(tag_q.win_offset) <<< 10);
     load_item        = '0;
     load_item.valid  = (state == ST_LOOKUP);
     load_item.branch = head.branch;
@@ -144,23 +144,23 @@ module scv_refill
   end
 
   // Buffer, written at the input's pace and read by both passes
-  logic                   ram_en;
-  logic                   ram_we;
-  logic [BUF_AW-1:0]      ram_addr;
-  entry_t                 ram_wdata;
-  entry_t                 ram_rdata;
-  logic [1:0]             read_pipe;
-  logic [1:0]             read_second;
-  logic                   accept;
-  logic                   ram_second;
-  logic                   total_known;
-  logic [COUNT_W-1:0]     written;
-  logic [COUNT_W-1:0]     total;
-  logic [COUNT_W-1:0]     fetched;
-  logic                   second_fetch;
-  logic                   want_read;
-  logic [CREDIT_W-1:0]    v_credit;
-  logic [CREDIT_W-1:0]    e_credit;
+  logic                  ram_en;
+  logic                  ram_we;
+  logic   [  BUF_AW-1:0] ram_addr;
+  entry_t                ram_wdata;
+  entry_t                ram_rdata;
+  logic   [         1:0] read_pipe;
+  logic   [         1:0] read_second;
+  logic                  accept;
+  logic                  ram_second;
+  logic                  total_known;
+  logic   [ COUNT_W-1:0] written;
+  logic   [ COUNT_W-1:0] total;
+  logic   [ COUNT_W-1:0] fetched;
+  logic                  second_fetch;
+  logic                  want_read;
+  logic   [CREDIT_W-1:0] v_credit;
+  logic   [CREDIT_W-1:0] e_credit;
 
   scv_ram_sp #(
       .DEPTH(CARRIERS_8K),
@@ -256,11 +256,11 @@ module scv_refill
   );
 
   // Cells waiting for their correction
-  entry_t                       e_head;
-  logic                         e_empty;
-  logic                         e_full;
-  logic                         e_pop;
-  logic [$clog2(E_DEPTH+1)-1:0] e_count;
+  entry_t                         e_head;
+  logic                           e_empty;
+  logic                           e_full;
+  logic                           e_pop;
+  logic   [$clog2(E_DEPTH+1)-1:0] e_count;
 
   scv_fifo #(
       .data_t(entry_t),
@@ -279,18 +279,18 @@ module scv_refill
   );
 
   // Trips of the ring
-  logic [SLOT_W-1:0]  slot;
-  logic               go;
-  logic               advance;
-  trip_e              trip_now;
-  trip_e              trip_q;
-  logic [COUNT_W-1:0] trips;
-  logic [1:0]         spread_pending;
-  logic [COUNT_W-1:0] pushed;
-  logic               out_push_corr;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  v_pair_t            v_stage0;
-  v_pair_t            v_stage1;
+  logic    [             SLOT_W-1:0] slot;
+  logic                              go;
+  logic                              advance;
+  trip_e                             trip_now;
+  trip_e                             trip_q;
+  logic    [            COUNT_W-1:0] trips;
+  logic    [                    1:0] spread_pending;
+  logic    [            COUNT_W-1:0] pushed;
+  logic                              out_push_corr;
+  logic    [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  v_pair_t                           v_stage0;
+  v_pair_t                           v_stage1;
 
   always_comb begin
     go = 1'b0;
@@ -326,7 +326,7 @@ module scv_refill
   end
 
   assign advance = go || (slot != '0);
-  assign v_pop = go && (phase == PH_SUM);
+  assign v_pop   = go && (phase == PH_SUM);
 
   always_ff @(posedge clk) begin
     if (v_pop) begin
@@ -338,12 +338,12 @@ module scv_refill
   end
 
   // Lanes
-  logic [NUM_LANES-1:0]                             term_valid;
-  logic [NUM_LANES-1:0]                             term_first;
-  logic [NUM_LANES-1:0]                             term_last;
-  logic [NUM_LANES-1:0][BRANCH_W-1:0]               term_branch;
-  logic signed [NUM_LANES-1:0][TERM_W-1:0]          term_re;
-  logic signed [NUM_LANES-1:0][TERM_W-1:0]          term_im;
+  logic        [NUM_LANES-1:0]               term_valid;
+  logic        [NUM_LANES-1:0]               term_first;
+  logic        [NUM_LANES-1:0]               term_last;
+  logic        [NUM_LANES-1:0][BRANCH_W-1:0] term_branch;
+  logic signed [NUM_LANES-1:0][  TERM_W-1:0] term_re;
+  logic signed [NUM_LANES-1:0][  TERM_W-1:0] term_im;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     scv_refill_lane u_lane (
@@ -373,8 +373,8 @@ module scv_refill
   logic signed [NUM_BRANCHES-1:0][CORR_W-1:0] lanes_re, lanes_im;
   logic signed [NUM_BRANCHES-1:0][CORR_W-1:0] corr_re, corr_im;
   logic signed [NUM_BRANCHES-1:0][CORR_W-1:0] final_re, final_im;
-  logic                                       lanes_valid, lanes_first, lanes_last;
-  logic                                       final_valid;
+  logic lanes_valid, lanes_first, lanes_last;
+  logic final_valid;
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin
@@ -577,15 +577,15 @@ module scv_refill
       case (state)
         ST_IDLE: begin
           if (in_valid) begin
-            tag_q    <= in_cell.hdr.tag;
-            low_if   <= !cfg.input_zif;
-            mode_8k  <= (in_cell.hdr.tag.cfg.mode == MODE_8K);
-            instants <= '0;
-            overflow <= 1'b0;
-            jobs     <= '0;
-            loaded   <= '0;
+            tag_q     <= in_cell.hdr.tag;
+            low_if    <= !cfg.input_zif;
+            mode_8k   <= (in_cell.hdr.tag.cfg.mode == MODE_8K);
+            instants  <= '0;
+            overflow  <= 1'b0;
+            jobs      <= '0;
+            loaded    <= '0;
             lane_next <= '0;
-            state    <= ST_LOOKUP;
+            state     <= ST_LOOKUP;
           end
         end
         ST_LOOKUP: begin
@@ -675,7 +675,9 @@ module scv_refill
   a_trip_whole :
   assert property (@(posedge clk) disable iff (!rst_n) slot != '0 |-> state == ST_RUN);
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({state, phase, in_ready, out_valid, blank_ready}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {state, phase, in_ready, out_valid, blank_ready}
+  ));
 `endif
 
 endmodule

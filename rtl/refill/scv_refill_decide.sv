@@ -4,18 +4,18 @@ module scv_refill_decide
 #(
     parameter int unsigned V_W = 16
 ) (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
-    input  logic                                               in_valid,
-    input  scv_cell_val_t  [NUM_BRANCHES-1:0]                  in_y,
-    input  scv_chan_val_t  [NUM_BRANCHES-1:0]                  in_h,
-    input  scv_cell_type_e                                     in_kind,
-    input  logic                                               in_ref_bit,
-    input  scv_const_e                                         constel,
-    input  scv_alpha_e                                         alpha,
-    output logic                                               out_valid,
-    output logic signed    [NUM_BRANCHES-1:0][        V_W-1:0] out_v_re,
-    output logic signed    [NUM_BRANCHES-1:0][        V_W-1:0] out_v_im
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       in_valid,
+    input  scv_cell_val_t  [NUM_BRANCHES-1:0]          in_y,
+    input  scv_chan_val_t  [NUM_BRANCHES-1:0]          in_h,
+    input  scv_cell_type_e                             in_kind,
+    input  logic                                       in_ref_bit,
+    input  scv_const_e                                 constel,
+    input  scv_alpha_e                                 alpha,
+    output logic                                       out_valid,
+    output logic signed    [NUM_BRANCHES-1:0][V_W-1:0] out_v_re,
+    output logic signed    [NUM_BRANCHES-1:0][V_W-1:0] out_v_im
 );
 
   localparam int unsigned LATENCY = 9;
@@ -67,9 +67,9 @@ module scv_refill_decide
   end
 
   // Kind, reference bit and channel travel alongside
-  scv_cell_type_e kind_q   [LATENCY];
-  logic           ref_q    [LATENCY];
-  scv_chan_val_t  [NUM_BRANCHES-1:0] h_q[LATENCY];
+  scv_cell_type_e                    kind_q[LATENCY];
+  logic                              ref_q [LATENCY];
+  scv_chan_val_t  [NUM_BRANCHES-1:0] h_q   [LATENCY];
 
   always_ff @(posedge clk) begin
     kind_q[0] <= in_kind;
@@ -119,7 +119,7 @@ module scv_refill_decide
     for (int b = 0; b < NUM_BRANCHES; b++) begin
       sum_re += Z_SUM_W'(zb_re[b]);
       sum_im += Z_SUM_W'(zb_im[b]);
-      sum_p  += Z_SUM_W'(pb[b]);
+      sum_p += Z_SUM_W'(pb[b]);
     end
     z_re  <= sum_re;
     z_im  <= sum_im;
@@ -202,7 +202,8 @@ module scv_refill_decide
   end
 
   // H X per branch
-  logic signed [HX_W-1:0] q_rr[NUM_BRANCHES], q_ii[NUM_BRANCHES], q_ri[NUM_BRANCHES], q_ir[NUM_BRANCHES];
+  logic signed [HX_W-1:0]
+      q_rr[NUM_BRANCHES], q_ii[NUM_BRANCHES], q_ri[NUM_BRANCHES], q_ir[NUM_BRANCHES];
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin

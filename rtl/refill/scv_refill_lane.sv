@@ -9,25 +9,25 @@ module scv_refill_lane
   import scv_refill_pkg::*;
   import scv_sine_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      load,
-    input  item_t                                     load_item,
-    input  logic                                      advance,
-    input  trip_e                                     trip,
-    input  logic                                      slot_first,
-    input  logic                                      slot_last,
-    input  logic                                      mode_8k,
-    input  logic                                      low_if,
-    input  logic                                      odd_carriers,
-    input  logic signed [NUM_BRANCHES-1:0][  V_W-1:0] v_re,
-    input  logic signed [NUM_BRANCHES-1:0][  V_W-1:0] v_im,
-    output logic                                      term_valid,
-    output logic                                      term_first,
-    output logic                                      term_last,
-    output logic        [    BRANCH_W-1:0]            term_branch,
-    output logic signed [      TERM_W-1:0]            term_re,
-    output logic signed [      TERM_W-1:0]            term_im
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    load,
+    input  item_t                                   load_item,
+    input  logic                                    advance,
+    input  trip_e                                   trip,
+    input  logic                                    slot_first,
+    input  logic                                    slot_last,
+    input  logic                                    mode_8k,
+    input  logic                                    low_if,
+    input  logic                                    odd_carriers,
+    input  logic signed [NUM_BRANCHES-1:0][V_W-1:0] v_re,
+    input  logic signed [NUM_BRANCHES-1:0][V_W-1:0] v_im,
+    output logic                                    term_valid,
+    output logic                                    term_first,
+    output logic                                    term_last,
+    output logic        [    BRANCH_W-1:0]          term_branch,
+    output logic signed [      TERM_W-1:0]          term_re,
+    output logic signed [      TERM_W-1:0]          term_im
 );
 
   localparam int unsigned STAGES = 5;
@@ -54,7 +54,7 @@ module scv_refill_lane
   function automatic logic signed [R_W-1:0] to_sample(logic signed [ACC_W-1:0] acc, logic is_8k);
     int unsigned shift;
     logic signed [ACC_W:0] rounded;
-    shift = (is_8k ? FFT_LOG2_8K : FFT_LOG2_2K) - 4;
+    shift   = (is_8k ? FFT_LOG2_8K : FFT_LOG2_2K) - 4;
     rounded = (ACC_W + 1)'(acc);
     if (shift > 0) begin
       rounded = (rounded + ((ACC_W + 1)'(1) <<< (shift - 1))) >>> shift;
@@ -113,8 +113,10 @@ module scv_refill_lane
         stage_mark[s] <= '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0};
       end
     end else if (shift) begin
-      stage_mark[0] <= load ? '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0}
-                            : '{trip: trip, first: slot_first, last: slot_last};
+      stage_mark[0] <= load ?
+      '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0}
+      :
+      '{trip: trip, first: slot_first, last: slot_last};
       for (int s = 1; s < STAGES; s++) begin
         stage_mark[s] <= load ? '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0} : stage_mark[s-1];
       end
@@ -210,8 +212,12 @@ module scv_refill_lane
           end
           TRIP_MIRROR: begin
             if (low_if) begin
-              stage_item[4].acc_re <= ACC_W'(saturate_r((ACC_W + 1)'(stage_item[3].acc_re) + (ACC_W + 1)'(sum_re)));
-              stage_item[4].acc_im <= ACC_W'(saturate_r((ACC_W + 1)'(stage_item[3].acc_im) + (ACC_W + 1)'(sum_im)));
+              stage_item[4].acc_re <= ACC_W'(saturate_r(
+                  (ACC_W + 1)'(stage_item[3].acc_re) + (ACC_W + 1)'(sum_re)
+              ));
+              stage_item[4].acc_im <= ACC_W'(saturate_r(
+                  (ACC_W + 1)'(stage_item[3].acc_im) + (ACC_W + 1)'(sum_im)
+              ));
             end
           end
           default: ;

@@ -27,13 +27,13 @@ package scv_refill_pkg;
   // An instant in the ring. In the first pass acc holds the running sum, from
   // the scale trip on it holds the rebuilt sample.
   typedef struct packed {
-    logic                     valid;
-    logic [BRANCH_W-1:0]      branch;
-    logic signed [ACC_W-1:0]  acc_re;
-    logic signed [ACC_W-1:0]  acc_im;
-    logic [TURN_W-1:0]        phase;
-    logic [TURN_W-1:0]        step;
-    logic [PHASE_W-1:0]       mix;
+    logic                    valid;
+    logic [BRANCH_W-1:0]     branch;
+    logic signed [ACC_W-1:0] acc_re;
+    logic signed [ACC_W-1:0] acc_im;
+    logic [TURN_W-1:0]       phase;
+    logic [TURN_W-1:0]       step;
+    logic [PHASE_W-1:0]      mix;
   } item_t;
 
 endpackage

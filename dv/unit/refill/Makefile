@@ -9,13 +9,13 @@ SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl
          $(HARNESS) tb_refill.sv
 SEED  ?= 1
 
-.PHONY: test test_mixed test_stall lint study clean
+.PHONY: test test_mixed test_stall test_reset lint study clean
 
 $(BUILD)/obj/V$(TB_TOP): $(SRCS)
 	mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj $(SRCS)
 
-test: test_mixed test_stall
+test: test_mixed test_stall test_reset
 
 # Mixed symbols at the chest's pace with light backpressure
 test_mixed: $(BUILD)/obj/V$(TB_TOP)
@@ -30,6 +30,13 @@ test_stall: $(BUILD)/obj/V$(TB_TOP)
 	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +stim=$(BUILD)/stall +out=$(BUILD)/stall.out \
 	  +samples=$(BUILD)/stall.got +ready_pct=33 +gap_pct=0
 	$(PYTHON) check_refill.py $(BUILD)/stall $(BUILD)/stall.out $(BUILD)/stall.got
+
+# Reset in mid-traffic, records of the later symbols sent again
+test_reset: $(BUILD)/obj/V$(TB_TOP)
+	$(PYTHON) gen_refill.py --seed $(SEED) --out $(BUILD)/reset
+	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +stim=$(BUILD)/reset +out=$(BUILD)/reset.out \
+	  +samples=$(BUILD)/reset.got +ready_pct=80 +gap_pct=70 +reset_at=150000
+	$(PYTHON) check_refill.py $(BUILD)/reset $(BUILD)/reset.out $(BUILD)/reset.got
 
 # One pass against two on the use case 3 impulse case (several minutes, outside CI)
 study:

@@ -3,9 +3,9 @@ module tb_refill;
   import scv_pkg::*;
   import scv_refill_pkg::*;
 
-  logic                   clk;
-  logic                   rst_n;
-  longint unsigned        cycle;
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
 
   scv_tb_harness #(
       .WATCHDOG_DEFAULT(8_000_000)
@@ -15,17 +15,17 @@ module tb_refill;
       .cycle(cycle)
   );
 
-  scv_cfg_t       cfg;
-  logic           blank_valid;
-  logic           blank_ready;
-  scv_blank_rec_t blank_rec;
-  logic           in_valid;
-  logic           in_ready;
-  scv_chcell_t    in_cell;
-  logic           out_valid;
-  logic           out_ready;
-  scv_chcell_t    out_cell;
-  logic [1:0]     busy_modes;
+  scv_cfg_t             cfg;
+  logic                 blank_valid;
+  logic                 blank_ready;
+  scv_blank_rec_t       blank_rec;
+  logic                 in_valid;
+  logic                 in_ready;
+  scv_chcell_t          in_cell;
+  logic                 out_valid;
+  logic                 out_ready;
+  scv_chcell_t          out_cell;
+  logic           [1:0] busy_modes;
 
   scv_refill dut (
       .clk        (clk),
@@ -50,7 +50,6 @@ module tb_refill;
   int    sample_file;
   int    ready_pct;
   int    gap_pct;
-  int    expected_cells;
   int    seen_cells;
   logic  records_done;
   logic  cells_done;
@@ -66,54 +65,93 @@ module tb_refill;
     if (out_file == 0 || sample_file == 0) $fatal(1, "cannot write the output files");
   end
 
-  // Records, all of them ahead of the cells
+  // Records, all of them ahead of the cells, pushed again after a reset
+  int rec_fields[$][7];
+  int rec_next;
+  int rec_restart;
+  logic abort;
+
   initial begin
     int f;
-    int count, instant, branch, position, phase, overflow, last;
+    int row[7];
     string word;
-    blank_valid  = 1'b0;
-    blank_rec    = '0;
-    records_done = 1'b0;
-    cfg          = '0;
-    cfg.input_zif = 1'b1;
-    @(posedge rst_n);
     f = $fopen({stim, ".rec"}, "r");
     if (f == 0) $fatal(1, "cannot read %s.rec", stim);
-    while ($fscanf(f, "%s %d %d %d %d %d %d %d", word, count, instant, branch, position, phase, overflow,
-                   last) == 8) begin
-      @(posedge clk);
-      while ($urandom_range(99) < 30) @(posedge clk);
-      blank_valid       <= 1'b1;
-      blank_rec.count   <= SYM_CNT_W'(count);
-      blank_rec.instant <= 1'(instant);
-      blank_rec.branch  <= BRANCH_W'(branch);
-      blank_rec.position <= BLANK_POS_W'(position);
-      blank_rec.phase   <= PHASE_W'(phase);
-      blank_rec.overflow <= NUM_BRANCHES'((overflow != 0) ? 2'b11 : 2'b00);
-      blank_rec.last    <= 1'(last);
-      do @(posedge clk); while (!blank_ready);
-      blank_valid <= 1'b0;
+    while ($fscanf(f, "%s %d %d %d %d %d %d %d", word, row[0], row[1], row[2], row[3], row[4], row[5],
+                   row[6]) == 8) begin
+      rec_fields.push_back(row);
     end
     $fclose(f);
-    records_done = 1'b1;
+  end
+
+  assign records_done = (rec_next == rec_fields.size());
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blank_valid <= 1'b0;
+      rec_next    <= rec_restart;
+    end else if (blank_valid && blank_ready) begin
+      blank_valid <= 1'b0;
+      rec_next    <= rec_next + 1;
+    end else if (!blank_valid && rec_next < rec_fields.size() && $urandom_range(99) >= 30) begin
+      blank_valid        <= 1'b1;
+      blank_rec.count    <= SYM_CNT_W'(rec_fields[rec_next][0]);
+      blank_rec.instant  <= 1'(rec_fields[rec_next][1]);
+      blank_rec.branch   <= BRANCH_W'(rec_fields[rec_next][2]);
+      blank_rec.position <= BLANK_POS_W'(rec_fields[rec_next][3]);
+      blank_rec.phase    <= PHASE_W'(rec_fields[rec_next][4]);
+      blank_rec.overflow <= NUM_BRANCHES'((rec_fields[rec_next][5] != 0) ? 2'b11 : 2'b00);
+      blank_rec.last     <= 1'(rec_fields[rec_next][6]);
+    end
+  end
+
+  // Reset in mid-traffic: the symbol being sent is given up, and the records
+  // of the symbols after it are sent again
+  longint unsigned reset_at;
+  int              sending;
+  logic            resetting;
+
+  initial begin
+    resetting   = 1'b0;
+    abort       = 1'b0;
+    rec_restart = 0;
+    blank_rec   = '0;
+    if ($value$plusargs("reset_at=%d", reset_at)) begin
+      wait (cycle == reset_at);
+      abort = 1'b1;
+      rec_restart = rec_fields.size();
+      for (int i = rec_fields.size() - 1; i >= 0; i--) begin
+        if (rec_fields[i][0] > sending) rec_restart = i;
+      end
+      resetting = 1'b1;
+      $fwrite(out_file, "#reset %0d %0d\n", cycle, sending);
+      u_harness.apply_reset(8);
+      resetting = 1'b0;
+    end
   end
 
   // Cells
+  longint unsigned first_in[int];
+
   initial begin
     int f;
     int count, mode, constel, alpha, offset, zif, cells;
     int carrier, kind, ref_bit, grid, first, last, last_data;
     int y0r, y0i, y1r, y1i, h0r, h0i, h1r, h1i;
     string word;
+    cfg = '0;
+    cfg.input_zif = 1'b1;
     in_valid = 1'b0;
-    in_cell  = '0;
+    in_cell = '0;
     cells_done = 1'b0;
-    expected_cells = 0;
-    wait (records_done);
+    sending = -1;
+    @(posedge rst_n);
     f = $fopen({stim, ".cells"}, "r");
     if (f == 0) $fatal(1, "cannot read %s.cells", stim);
-    while ($fscanf(f, "%s %d %d %d %d %d %d %d", word, count, mode, constel, alpha, offset, zif, cells) == 8) begin
+    while ($fscanf(f, "%s %d %d %d %d %d %d %d", word, count, mode, constel, alpha, offset, zif, cells) == 8)
+    begin
       scv_tag_t tag;
+      logic     given_up;
       tag = '0;
       tag.count = SYM_CNT_W'(count);
       tag.win_offset = WIN_OFS_W'(offset);
@@ -122,10 +160,18 @@ module tb_refill;
       tag.cfg.constel = scv_const_e'(constel);
       tag.cfg.alpha = scv_alpha_e'(alpha);
       tag.flags.deliver = 1'b1;
+      while (resetting || !rst_n || !records_done) @(posedge clk);
+      abort = 1'b0;
+      sending = count;
+      given_up = 1'b0;
       for (int c = 0; c < cells; c++) begin
         if ($fscanf(f, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", carrier, kind, ref_bit, grid, first,
                     last, last_data, y0r, y0i, y1r, y1i, h0r, h0i, h1r, h1i) != 15) begin
           $fatal(1, "short cell line in symbol %0d", count);
+        end
+        if (given_up || abort) begin
+          given_up = 1'b1;
+          continue;
         end
         @(posedge clk);
         while ($urandom_range(99) < gap_pct) @(posedge clk);
@@ -143,9 +189,10 @@ module tb_refill;
         in_cell.y[1] <= '{re: CELL_W'(y1r), im: CELL_W'(y1i)};
         in_cell.h[0] <= '{re: CHAN_W'(h0r), im: CHAN_W'(h0i)};
         in_cell.h[1] <= '{re: CHAN_W'(h1r), im: CHAN_W'(h1i)};
-        do @(posedge clk); while (!in_ready);
+        do @(posedge clk); while (!(in_ready && rst_n) && !abort);
+        if (c == 0 && !abort) first_in[count] = cycle;
         in_valid <= 1'b0;
-        expected_cells++;
+        if (abort) given_up = 1'b1;
       end
     end
     $fclose(f);
@@ -153,6 +200,8 @@ module tb_refill;
   end
 
   // Output with random backpressure
+  longint unsigned first_out;
+
   always @(posedge clk) begin
     out_ready <= ($urandom_range(99) < ready_pct);
   end
@@ -168,12 +217,18 @@ module tb_refill;
       v[5] = int'(out_cell.h[0].im);
       v[6] = int'(out_cell.h[1].re);
       v[7] = int'(out_cell.h[1].im);
-      $fwrite(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d", out_cell.hdr.tag.count, out_cell.hdr.carrier,
-              out_cell.hdr.kind, out_cell.hdr.ref_bit, out_cell.hdr.grid, out_cell.hdr.first,
-              out_cell.hdr.last, out_cell.hdr.last_data);
+      $fwrite(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d", out_cell.hdr.tag.count,
+              out_cell.hdr.carrier, out_cell.hdr.kind, out_cell.hdr.ref_bit, out_cell.hdr.grid,
+              out_cell.hdr.first, out_cell.hdr.last, out_cell.hdr.last_data);
       for (int i = 0; i < 8; i++) $fwrite(out_file, " %0d", v[i]);
-      $fwrite(out_file, " %0d %0d\n", out_cell.hdr.tag.blank_count, int'(out_cell.hdr.tag.win_offset));
+      $fwrite(out_file, " %0d %0d\n", out_cell.hdr.tag.blank_count,
+              int'(out_cell.hdr.tag.win_offset));
       seen_cells <= seen_cells + 1;
+      if (out_cell.hdr.first) first_out <= cycle;
+      if (out_cell.hdr.last) begin
+        $fwrite(out_file, "#latency %0d %0d %0d %0d\n", out_cell.hdr.tag.count,
+                first_in[int'(out_cell.hdr.tag.count)], out_cell.hdr.first ? cycle : first_out, cycle);
+      end
     end
   end
 
@@ -210,9 +265,9 @@ module tb_refill;
     wait (cells_done);
     forever begin
       @(posedge clk);
-      if (seen_cells == expected_cells && !in_valid && busy_modes == '0 && !out_valid) begin
-        repeat (20) @(posedge clk);
-        if (seen_cells == expected_cells && !out_valid) break;
+      if (!in_valid && busy_modes == '0 && !out_valid) begin
+        repeat (50) @(posedge clk);
+        if (busy_modes == '0 && !out_valid) break;
       end
     end
     $fclose(out_file);
