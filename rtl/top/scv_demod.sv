@@ -143,12 +143,6 @@ module scv_demod
   logic                                         rf_cell_valid;
   logic                                         rf_cell_ready;
   scv_chcell_t                                  rf_cell;
-  logic                                         blank_valid;
-  // Read by the framer once it sends blank records
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                         blank_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  scv_blank_rec_t                               blank_rec;
   scv_chest_result_t                            chest_result;
   logic                                         chest_flush;
 
@@ -275,15 +269,10 @@ module scv_demod
       .result      (presync_result)
   );
 
-  // Blank records of each window, unused until the refill unit takes them
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Blank records of each window, taken by the refill
   logic           blank_valid;
-  scv_blank_rec_t blank_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic           blank_ready;
-
-  // No refill unit in this build takes the records yet
-  assign blank_ready = 1'b1;
+  scv_blank_rec_t blank_rec;
 
   // Framer, buffers and transform engine
   scv_fft #(
@@ -398,10 +387,6 @@ module scv_demod
       .result         (chest_result),
       .busy_modes     (ch_busy_modes)
   );
-
-  // The framer does not send blank records yet, so every symbol passes the refill unchanged
-  assign blank_valid = 1'b0;
-  assign blank_rec   = '0;
 
   // Impulse refill
   scv_refill #(
