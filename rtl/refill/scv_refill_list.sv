@@ -27,6 +27,7 @@ module scv_refill_list
   logic               re_q;
   logic [  PTR_W-1:0] raddr_q;
   rec_t               rdata;
+  logic [COUNT_W-1:0] push_ptr;
   logic [COUNT_W-1:0] write_ptr;
   logic [COUNT_W-1:0] read_ptr;
   logic [COUNT_W-1:0] held;
@@ -51,7 +52,8 @@ module scv_refill_list
       .rdata(rdata)
   );
 
-  // Write side, one cycle behind the handshake
+  // Write side, one cycle behind the handshake. Reads follow write_ptr, which
+  // moves only once the word is in the RAM.
   assign push = push_valid && push_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -59,12 +61,14 @@ module scv_refill_list
       push_ready <= 1'b0;
       we_q       <= 1'b0;
       waddr_q    <= '0;
+      push_ptr   <= '0;
       write_ptr  <= '0;
     end else begin
       push_ready <= (held + COUNT_W'(push) < COUNT_W'(DEPTH - 1));
       we_q       <= push;
       if (push) begin
-        waddr_q <= write_ptr[PTR_W-1:0];
+        waddr_q  <= push_ptr[PTR_W-1:0];
+        push_ptr <= push_ptr + 1'b1;
       end
       if (we_q) begin
         write_ptr <= write_ptr + 1'b1;

@@ -90,18 +90,23 @@ module tb_refill;
     if (!rst_n) begin
       blank_valid <= 1'b0;
       rec_next    <= rec_restart;
-    end else if (blank_valid && blank_ready) begin
-      blank_valid <= 1'b0;
-      rec_next    <= rec_next + 1;
-    end else if (!blank_valid && rec_next < rec_fields.size() && $urandom_range(99) >= 30) begin
-      blank_valid        <= 1'b1;
-      blank_rec.count    <= SYM_CNT_W'(rec_fields[rec_next][0]);
-      blank_rec.instant  <= 1'(rec_fields[rec_next][1]);
-      blank_rec.branch   <= BRANCH_W'(rec_fields[rec_next][2]);
-      blank_rec.position <= BLANK_POS_W'(rec_fields[rec_next][3]);
-      blank_rec.phase    <= PHASE_W'(rec_fields[rec_next][4]);
-      blank_rec.overflow <= NUM_BRANCHES'((rec_fields[rec_next][5] != 0) ? 2'b11 : 2'b00);
-      blank_rec.last     <= 1'(rec_fields[rec_next][6]);
+    end else begin
+      int next;
+      next = (blank_valid && blank_ready) ? rec_next + 1 : rec_next;
+      if (blank_valid && blank_ready) rec_next <= next;
+      // Back-to-back records as the framer sends them, with random gaps
+      if ((!blank_valid || blank_ready) && next < rec_fields.size() && $urandom_range(99) >= 30) begin
+        blank_valid        <= 1'b1;
+        blank_rec.count    <= SYM_CNT_W'(rec_fields[next][0]);
+        blank_rec.instant  <= 1'(rec_fields[next][1]);
+        blank_rec.branch   <= BRANCH_W'(rec_fields[next][2]);
+        blank_rec.position <= BLANK_POS_W'(rec_fields[next][3]);
+        blank_rec.phase    <= PHASE_W'(rec_fields[next][4]);
+        blank_rec.overflow <= NUM_BRANCHES'((rec_fields[next][5] != 0) ? 2'b11 : 2'b00);
+        blank_rec.last     <= 1'(rec_fields[next][6]);
+      end else if (blank_valid && blank_ready) begin
+        blank_valid <= 1'b0;
+      end
     end
   end
 
