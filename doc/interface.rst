@@ -393,7 +393,8 @@ window start, and ``phase`` is the total mixing phase at that sample (2\
 :sup:`16` is one turn, the mixer multiplies by exp(-j phase)). The list of a
 symbol must reach the unit before the symbol's first cell, which the chest
 delay of three symbols leaves ample time for. The unit queues up to 512
-records and holds ``blank_ready`` low while the queue is full.
+records and holds ``blank_ready`` low only while 511 are queued, which the
+lists of the symbols in flight (at most 65 records each) never reach.
 
 When a symbol's first cell arrives, the unit compares the symbol count of the
 oldest queued record with the cell's:
@@ -420,8 +421,8 @@ presented (the lookup), and each of its cells leaves in the cycle after it is
 taken. It is taken only once the unit has let the previous symbol go, so cells
 never overtake each other. Every cell leaves exactly once, in order, with its
 header and tag unchanged. A reset empties the record queue and drops the
-symbol in the unit, and the unit takes records and cells again from the second
-cycle after the reset ends.
+symbol in the unit, and ``blank_ready`` rises in the second cycle after the
+reset ends.
 
 Arithmetic
 ^^^^^^^^^^
