@@ -60,3 +60,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
+
+# Hold is repaired with a margin, because the first layout of scv_regs left
+# -5.3 ps of hold slack at the slow corner on a port-to-flop path
+export HOLD_SLACK_MARGIN ?= 20
