@@ -10,10 +10,11 @@ import sys
 import time
 
 import numpy as np
+from scipy import stats
 
 from . import cases, cases_sync, fileio, tuner
 from . import params as P
-from .check import Checker, occurrences
+from .check import Checker, occurrences, soft_error_bits
 
 ADC_CYCLES = 23
 STATE_MASK = 0xF
@@ -125,6 +126,23 @@ class Trial:
                 steps.append((cycle, mark))
         return " ".join(f"{mark}@{(cycle - since) / period:.1f}" for cycle, mark in steps)
 
+    def steps(self):
+        """Period of the first entry into each sequencer state, of lock and of the first valid symbol."""
+        period = self.period(0)
+        seen = {}
+        for cycle, status, _ in self.trace:
+            state = status & STATE_MASK
+            name = STATE_NAMES[state] if state < len(STATE_NAMES) else str(state)
+            seen.setdefault(name, (cycle - self.first_sample) / period)
+            if status & LOCKED:
+                seen.setdefault("lock", (cycle - self.first_sample) / period)
+        if self.first is not None:
+            seen["valid"] = self.first
+        return dict(sorted(seen.items(), key=lambda item: item[1]))
+
+    def timeline(self):
+        return " ".join(f"{name} {at:.1f}" for name, at in self.steps().items())
+
     def judge(self):
         for name in self.checks["rows"]:
             rows = [r for r in self.report.rows if r[0] == name]
@@ -168,7 +186,68 @@ class Trial:
             self.check_attempts()
         if self.checks.get("locked"):
             self.check_locked()
+        if self.checks.get("acq_register"):
+            self.check_acq_register(delivered)
+        if self.checks.get("symbol_errors"):
+            self.check_symbol_errors(delivered)
         return not self.problems
+
+    def check_acq_register(self, delivered):
+        """ACQ[7:0] against the measured time to the first delivered symbol.
+
+        The last acquisition starts at the enable, or at the last loss when one
+        was seen. The trace is polled, so the loss is taken at the poll before
+        the one that shows it, and a change between polls costs at most
+        TRACE_POLL cycles, far below a period.
+        """
+        if "ACQ" not in self.regs:
+            return self.problem("ACQ not read")
+        start = self.first_sample
+        losses = [cycle for cycle, _, irq in self.trace if irq & IRQ_LOSS]
+        if losses:
+            start = max(self.first_sample, losses[0] - TRACE_POLL)
+        after = [(tx, cycle) for _, tx, cycle, _ in delivered if cycle > start]
+        if not after:
+            return self.problem("no delivered symbol after the start of the last acquisition")
+        tx, cycle = after[0]
+        period = self.period(self.model.symbols[tx][0] if tx is not None else 0)
+        measured = (cycle - start) / period
+        value = self.regs["ACQ"] & 0xFF
+        self.notes.append(f"ACQ[7:0] {value}, measured {measured:.2f} periods to the first delivered symbol")
+        if abs(value - measured) >= 1.0:
+            self.problem(f"ACQ[7:0] reads {value}, measured {measured:.2f} periods")
+
+    def check_symbol_errors(self, delivered):
+        """Every delivered symbol must carry the bits of a settled receiver.
+
+        A symbol whose errors exceed the 99.9th percentile of a Poisson count
+        at twice the model's mean rate on the delivered symbols was disturbed,
+        for example by a tuner step inside its window.
+        """
+        closed = [occ for occ in occurrences(self.checker.hp, 0, 2) if occ[-1, 2] == 1]
+        counts = []
+        for occ, (count, tx, _, _) in zip(closed, delivered):
+            if tx is None:
+                counts.append((count, None, 0.0, 0.0, 0))
+                continue
+            odd = self.checker.odd(count)
+            sent = self.model.bits(tx, odd)[0]
+            values = occ[:, 3:5].reshape(-1)
+            expect = self.checker.model_soft(tx, odd)[0]
+            counts.append((count, tx, soft_error_bits(values, sent), soft_error_bits(expect, sent), len(sent)))
+        bits = sum(c[4] for c in counts)
+        if not bits:
+            return self.problem("no delivered symbol to count errors on")
+        rate = sum(c[3] for c in counts) / bits
+        wrong = []
+        for count, tx, errors, _, length in counts:
+            if tx is None:
+                wrong.append(f"{count} (matches no transmitted symbol)")
+            elif errors > stats.poisson.ppf(0.999, 2 * rate * length):
+                wrong.append(f"{count} ({errors:.1f} of {length} bits wrong)")
+        self.notes.append(f"{len(counts)} delivered symbols, model rate {rate:.2e}")
+        if wrong:
+            self.problem(f"delivered symbols with wrong bits: {', '.join(wrong)}")
 
     def check_locked(self):
         """No soft bit leaves while STATUS.LOCKED is 0.
@@ -389,6 +468,7 @@ class Trial:
                 f"offset {chan.get('freq_offset', 0.0):+8.3f}  clock {chan.get('sco_ppm', 0.0):+7.2f} ppm  "
                 f"first valid symbol {first}  ACQ {self.regs.get('ACQ', 0) & 0xFF:3d}  "
                 f"{'ok' if not self.problems else 'miss'}")
+        text += f"\n    timeline (state and period of first entry): {self.timeline()}"
         for note in self.notes:
             text += f"\n    {note}"
         if self.problems:
@@ -405,7 +485,8 @@ def run_one(name, seed, out, sim, sim_args, timeout):
     steps = [
         ("generator", [sys.executable, "-m", "scv_model.gen", "--case", name, "--out", folder,
                        "--seed", str(seed)]),
-        ("simulation", [sim, f"+test={name}", f"+case_dir={folder}", f"+seed={seed}"] + sim_args),
+        ("simulation", [sim, f"+test={name}", f"+case_dir={folder}", f"+seed={seed}",
+                        f"+verilator+coverage+file+{folder}/coverage.dat"] + sim_args),
     ]
     for label, command in steps:
         log = os.path.join(folder, "gen.log" if label == "generator" else "sim.log")
@@ -414,7 +495,7 @@ def run_one(name, seed, out, sim, sim_args, timeout):
                 code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, env=env,
                                       timeout=timeout).returncode
         except subprocess.TimeoutExpired:
-            return seed, False, f"seed {seed:3d}  {label} timed out after {timeout} s", time.time() - started
+            return seed, False, f"seed {seed:3d}  {label} timed out after {timeout} s", time.time() - started, {}
         if code != 0:
             with open(log) as handle:
                 lines = [line.strip() for line in handle if "ERROR" in line or "Error" in line]
@@ -426,15 +507,17 @@ def run_one(name, seed, out, sim, sim_args, timeout):
                 trace = f"\n    state trace: {trial.state_trace(trial.first_sample, trial.period(0))}"
             except Exception:
                 pass
-            return seed, False, f"seed {seed:3d}  {label} failed: {detail}{trace}", time.time() - started
+            return seed, False, f"seed {seed:3d}  {label} failed: {detail}{trace}", time.time() - started, {}
     trial = Trial(folder, cases.get(name)["checks"])
+    steps = {}
     try:
         trial.load()
         ok = trial.judge()
         text = trial.line(seed)
+        steps = trial.steps()
     except Exception as err:  # a trial that cannot be judged fails
         ok, text = False, f"seed {seed:3d}  not judged: {type(err).__name__}: {err}"
-    return seed, ok, text, time.time() - started
+    return seed, ok, text, time.time() - started, steps
 
 
 def main(argv=None):
@@ -467,19 +550,29 @@ def main(argv=None):
             if future.cancelled():
                 continue
             results.append(future.result())
-            missed = sum(not ok for _, ok, _, _ in results)
-            if missed > len(seeds) - need and not args.all:
+            missed = sum(not result[1] for result in results)
+            passed = len(results) - missed
+            if (missed > len(seeds) - need or passed >= need) and not args.all:
                 for other in futures:
                     other.cancel()
     results.sort()
     passed = 0
-    for seed, ok, text, wall in results:
+    for seed, ok, text, wall, _ in results:
         passed += ok
         print(f"{text}\n    {wall:.0f} s")
+    # median period of each step over the trials that reached it
+    names = {}
+    for result in results:
+        for step, at in result[4].items():
+            names.setdefault(step, []).append(at)
+    if len(results) > 1 and names:
+        medians = sorted(((float(np.median(v)), k, len(v)) for k, v in names.items()))
+        print("timeline median (state, period, trials): "
+              + " ".join(f"{k} {m:.1f} ({n})" for m, k, n in medians))
     skipped = [seed for seed in seeds if seed not in {result[0] for result in results}]
     if skipped:
-        print(f"seeds {', '.join(map(str, skipped))} not run: {len(results) - passed} misses already fail "
-              f"the case (--all, or TRIAL_ALL=1 in make, runs them)")
+        print(f"seeds {', '.join(map(str, skipped))} not run: {passed} passes and {len(results) - passed} "
+              f"misses already decide the case (--all, or TRIAL_ALL=1 in make, runs them)")
     limit = checks.get("acq_limit")
     print(f"{args.case}: {passed} of {len(seeds)} trials pass, at least {need} needed"
           + (f", {len(skipped)} not run" if skipped else "")

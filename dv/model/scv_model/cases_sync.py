@@ -1,8 +1,17 @@
 """Acquisition, synchronization and bad-input cases with their timing checks."""
 
 import copy
+import os
 
 from .cases import CASES, QAM16, case, segment
+
+# SCV_LONG=1 (make LONG=1) gives the runs behind the README figures. CI runs
+# the same cases with fewer symbols after the first delivery.
+LONG = os.environ.get("SCV_LONG", "0") == "1"
+
+
+def length(short, full):
+    return full if LONG else short
 
 SPACING_2K = 64e6 / 7 / 2048
 
@@ -48,7 +57,7 @@ SYNC_CASES = {
         {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1}),
     "sync_int_m128_2k": timed(
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": -128.0, "sco_ppm": -20.0}, min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT}),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1, "acq_register": 1}),
     "sync_int_edge_2k": timed(
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": 128.5, "sco_ppm": 20.0}, min_symbols=1),
         {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1}),
@@ -63,19 +72,22 @@ SYNC_CASES = {
 
     # 8K timing range: tracking at the resampler limit, and review R6. The
     # +150 ppm preload of the first retry delivers from about 20 periods, so
-    # the run leaves room for 20 more symbols.
+    # the long run leaves room for 20 more symbols and the CI run for 10.
     "sync_8k_200ppm": timed(
-        case([segment("8k", "g32", QAM16, 40)], {"freq_offset": 3.3, "sco_ppm": 200.0}, min_symbols=20),
+        case([segment("8k", "g32", QAM16, length(32, 40))], {"freq_offset": 3.3, "sco_ppm": 200.0},
+             min_symbols=length(10, 20)),
         {"rows": SOFT_ROWS, "no_slip": 1, "locked": 1}),
 
     # review R3 at -200 ppm: a -10 dB path 300 samples ahead of the main one,
     # so the first window, placed on the main path, starts 300 samples past the
     # first path and about 400 from the target; 8K guard 1/16 is the shortest
     # guard that holds both paths. The rate preload reaches -150 ppm only on the
-    # second retry, near 23 periods, so the run leaves room for 20 more symbols.
+    # second retry, near 23 periods, so the long run leaves room for 20 more
+    # symbols and the CI run for 10.
     "sync_8k_pre300_m200ppm": timed(
-        case([segment("8k", "g16", QAM16, 46)],
-             {"paths": [[0.0, -10.0], [300.0, 0.0]], "freq_offset": -2.6, "sco_ppm": -200.0}, min_symbols=20),
+        case([segment("8k", "g16", QAM16, length(36, 46))],
+             {"paths": [[0.0, -10.0], [300.0, 0.0]], "freq_offset": -2.6, "sco_ppm": -200.0},
+             min_symbols=length(10, 20)),
         {"rows": SOFT_ROWS, "no_slip": 1, "converge": (WINDOW_STEP, 6, 3), "locked": 1}, window_reach=640),
     "sync_8k_g4_117ppm": timed(
         case([segment("8k", "g4", QAM16, 16)], {"freq_offset": 64.2, "sco_ppm": 117.0}, min_symbols=2),
@@ -96,20 +108,21 @@ SYNC_CASES = {
     "sync_afc_tuner_2k": timed(
         case([segment("2k", "g4", QAM16, 30)], {"freq_offset": 37.4, "sco_ppm": 30.0},
              config={"afc_tuner": 1, "tuner_settle": 460}, min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "locked": 1}, afc_settle=20000),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "locked": 1, "symbol_errors": 1}, afc_settle=20000),
 
     # impulses in every symbol during acquisition with the blanker off; the
     # blanker-on run is bad_impulse_2k. One retry is allowed (relock bound)
     "sync_impulse_noblank_2k": timed(
         case([segment("2k", "g4", QAM16, 20)], {"impulse": {"length": 20, "level_db": 20.0, "period": 5120}},
              min_symbols=1),
-        {"rows": ("files", "tuner", "HP whole symbols", "HP order", "LP idle"), "acq_limit": 2 * ACQ_LIMIT}),
+        {"rows": ("files", "tuner", "HP whole symbols", "HP order", "LP idle"), "acq_limit": 2 * ACQ_LIMIT,
+         "locked": 1, "acq_register": 1}),
 
     # ADC domain held in reset past the starvation timeout in mid-traffic
     "sync_adc_held_2k": timed(
         case([segment("2k", "g4", QAM16, 32)], min_symbols=4),
         {"rows": ("files", "tuner", "HP whole symbols", "HP order", "HP soft values", "HP BER", "LP idle"),
-         "adc_held": 1},
+         "adc_held": 1, "locked": 1, "acq_register": 1},
         reset_adc_at=14 * 5120 + 2333, reset_len=4000),
 
     # use case 3, bad input: BER within twice the clean figure of the same seed
