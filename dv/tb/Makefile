@@ -16,7 +16,7 @@ MODEL_ENV   := PYTHONPATH=$(ROOT)/dv/model
 
 TESTS := $(shell sed -e 's/\#.*//' $(TB_DIR)/tests.txt | awk 'NF {print $$1}')
 
-TB_SOURCES := $(TB_DIR)/scv_tb_if.sv $(TB_DIR)/scv_tb_pkg.sv $(TB_DIR)/scv_tb_top.sv
+TB_SOURCES := $(TB_DIR)/scv_tb_if.sv $(TB_DIR)/scv_tb_pkg.sv $(TB_DIR)/scv_tb_top.sv $(TB_DIR)/scv_tb_cov.sv
 TB_INCLUDES := $(TB_DIR)/scv_tb_chan.svh $(TB_DIR)/scv_tb_sync.svh
 
 # Link-time optimization lets the model inline the Verilator runtime's
@@ -24,10 +24,13 @@ TB_INCLUDES := $(TB_DIR)/scv_tb_chan.svh $(TB_DIR)/scv_tb_sync.svh
 # a quarter less CPU time, for about 40 s more build time once per run.
 TOP_CFLAGS  := -CFLAGS -O2 -CFLAGS -flto=2 -LDFLAGS -O2 -LDFLAGS -flto=2
 
+# Covergroups of scv_tb_cov; every run writes its own coverage.dat
+TOP_COVER   := --coverage-user
+
 DUT_SOURCES := -f rtl/scv_demod.f
 DUT_DEPS    := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.svh)
 
-.PHONY: build test clean
+.PHONY: build test clean coverage-functional
 
 # A failed build leaves no binary behind, so no test can run a stale one.
 # The .f lists are relative to the repository root.
@@ -35,7 +38,7 @@ $(SIM_BIN): $(TB_SOURCES) $(TB_INCLUDES) $(TB_DIR)/fw.c $(ROOT)/sw/scv_regs.h $(
             $(TB_DIR)/../common.mk
 	@mkdir -p $(OBJ_DIR)
 	@rm -f $@
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) $(TOP_CFLAGS) --timescale 1ps/1ps -Mdir $(OBJ_DIR) \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) $(TOP_CFLAGS) $(TOP_COVER) --timescale 1ps/1ps -Mdir $(OBJ_DIR) \
 	  -CFLAGS -I$(ROOT)/sw -I$(TB_DIR) $(DUT_SOURCES) $(TB_SOURCES) $(TB_DIR)/fw.c
 
 build: $(SIM_BIN)
@@ -74,7 +77,7 @@ result-%:
 	fi; \
 	if [ -z "$$reason" ]; then \
 	  timeout $(SIM_TIMEOUT) $(SIM_BIN) +test=$$name +case_dir=$$dir +seed=$(SIM_SEED) \
-	    $(SIM_ARGS_COMMON) > $$dir/sim.log 2>&1; rc=$$?; \
+	    $(SIM_ARGS_COMMON) +verilator+coverage+file+$$dir/coverage.dat > $$dir/sim.log 2>&1; rc=$$?; \
 	  if [ $$rc = 124 ]; then reason="simulation timed out after $(SIM_TIMEOUT) s"; \
 	  elif [ $$rc != 0 ]; then \
 	    detail=$$(grep -m 1 -E 'ERROR|Error|Assertion|FAILED' $$dir/sim.log); \
@@ -91,6 +94,11 @@ result-%:
 	if [ -z "$$reason" ]; then verdict=PASS; else verdict=FAIL; fi; \
 	printf '%-22s %s %7.1f s  %s  %s\n' $$name $$verdict $$wall "$${rate:-}" "$$reason" \
 	  > $(RESULTS)/$$name
+
+# Covergroup bins hit by the top-level runs left in the build folder
+coverage-functional:
+	$(PYTHON) $(ROOT)/scripts/coverage_functional.py --runs $(TOP_BUILD) \
+	  --report $(TOP_BUILD)/coverage_functional.txt
 
 clean:
 	rm -rf $(TOP_BUILD)
