@@ -48,18 +48,20 @@ def read_counts(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--runs", required=True, help="folder searched for the runs' coverage.dat files")
+    parser.add_argument("--runs", required=True, nargs="+", help="folders searched for the runs' coverage files")
     parser.add_argument("--report", required=True)
     args = parser.parse_args()
 
-    files = sorted(glob.glob(os.path.join(args.runs, "**", "coverage.dat"), recursive=True))
-    if not files:
-        sys.exit(f"no coverage.dat under {args.runs}: run the top-level tests first")
     merged = os.path.join(os.path.dirname(os.path.abspath(args.report)), "coverage_functional.dat")
+    files = sorted({path for folder in args.runs
+                    for path in glob.glob(os.path.join(folder, "**", "*.dat"), recursive=True)
+                    if os.path.abspath(path) != merged})
+    if not files:
+        sys.exit(f"no coverage file under {' '.join(args.runs)}: run the top-level tests first")
     subprocess.run(["verilator_coverage", "--write", merged] + files, check=True, stdout=subprocess.DEVNULL)
     counts = read_counts(merged)
 
-    lines = [f"functional coverage of {len(files)} runs under {args.runs}", ""]
+    lines = [f"functional coverage of {len(files)} runs under {' '.join(args.runs)}", ""]
     missing = []
     total_hit = total_bins = 0
     for point, bins in POINTS.items():

@@ -77,7 +77,7 @@ result-%:
 	fi; \
 	if [ -z "$$reason" ]; then \
 	  timeout $(SIM_TIMEOUT) $(SIM_BIN) +test=$$name +case_dir=$$dir +seed=$(SIM_SEED) \
-	    $(SIM_ARGS_COMMON) +verilator+coverage+file+$$dir/coverage.dat > $$dir/sim.log 2>&1; rc=$$?; \
+	    +verilator+coverage+file+$$dir/coverage.dat $(SIM_ARGS_COMMON) > $$dir/sim.log 2>&1; rc=$$?; \
 	  if [ $$rc = 124 ]; then reason="simulation timed out after $(SIM_TIMEOUT) s"; \
 	  elif [ $$rc != 0 ]; then \
 	    detail=$$(grep -m 1 -E 'ERROR|Error|Assertion|FAILED' $$dir/sim.log); \
@@ -95,9 +95,11 @@ result-%:
 	printf '%-22s %s %7.1f s  %s  %s\n' $$name $$verdict $$wall "$${rate:-}" "$$reason" \
 	  > $(RESULTS)/$$name
 
-# Covergroup bins hit by the top-level runs left in the build folder
+# Covergroup bins hit by the top-level runs left in the build folder. Each
+# run writes its own coverage.dat, unless COVERAGE=1 collects every run's
+# counts in one data folder, whose file name then wins on the command line.
 coverage-functional:
-	$(PYTHON) $(ROOT)/scripts/coverage_functional.py --runs $(TOP_BUILD) \
+	$(PYTHON) $(ROOT)/scripts/coverage_functional.py --runs $(TOP_BUILD) $(if $(COVERAGE),$(BUILD_ROOT)/data) \
 	  --report $(TOP_BUILD)/coverage_functional.txt
 
 clean:

@@ -482,11 +482,15 @@ def run_one(name, seed, out, sim, sim_args, timeout):
     os.makedirs(folder, exist_ok=True)
     started = time.time()
     env = dict(os.environ)
+    # A coverage file named by the caller is shared by every trial, so each
+    # trial writes a copy of its own next to it
+    cover = "+verilator+coverage+file+"
+    sim_args = [arg.replace(".dat", f"_seed{seed}.dat") if arg.startswith(cover) else arg for arg in sim_args]
     steps = [
         ("generator", [sys.executable, "-m", "scv_model.gen", "--case", name, "--out", folder,
                        "--seed", str(seed)]),
         ("simulation", [sim, f"+test={name}", f"+case_dir={folder}", f"+seed={seed}",
-                        f"+verilator+coverage+file+{folder}/coverage.dat"] + sim_args),
+                        f"{cover}{folder}/coverage.dat"] + sim_args),
     ]
     for label, command in steps:
         log = os.path.join(folder, "gen.log" if label == "generator" else "sim.log")
