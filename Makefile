@@ -9,7 +9,7 @@ SHIPPED_F := rtl/scv_demod.f
 SMALL_F   := rtl/scv_demod_small.f
 UNITS     := front r2c resamp presync fft postsync chest eq demap deint ctrl regs
 
-.PHONY: all lint lint-verilator lint-slang test test-units test-top test-model elab formal mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang test test-units test-top test-model elab coverage formal mutants synth pnr gl clean
 
 all: lint test elab
 
@@ -36,6 +36,10 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
+# Line and branch coverage of the RTL per unit over every test of dv/tests.txt
+coverage:
+	$(PYTHON) scripts/coverage.py
+
 formal:
 	$(MAKE) -C formal formal
 
@@ -51,6 +55,10 @@ synth-%:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+# Gate-level checks of the synthesized scv_regs, scv_ctrl and scv_deint
+gl:
+	$(MAKE) -C syn gl
 
 clean:
 	rm -rf $(BUILD)
