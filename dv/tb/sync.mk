@@ -5,9 +5,10 @@ ROOT       := $(abspath $(TB_DIR)/../..)
 TRIAL_JOBS ?= 2
 # TRIAL_ALL=1 runs every trial of a case, also once the trials run have decided it
 TRIAL_ALL  ?= 0
-# LONG=1 runs the full length of the cases whose figures the README reports
-LONG       ?= 0
-LONG_CASES := sync_blind_2k sync_8k_200ppm sync_8k_pre300_m200ppm
+# FULL=1 runs the full length of the timed cases whose figures the README
+# reports, where CI runs them shorter
+FULL       ?= 0
+FULL_CASES := sync_blind_2k sync_8k_200ppm sync_8k_pre300_m200ppm
 
 define timed_result
 	@name=$(@:result-%=%); dir=$(TOP_BUILD)/$$name; mkdir -p $(RESULTS); rm -rf $$dir; \
@@ -15,7 +16,7 @@ define timed_result
 	if [ ! -x $(SIM_BIN) ]; then \
 	  echo "testbench did not build" > $(TOP_BUILD)/$$name.log; rc=1; \
 	else \
-	  cd $(ROOT) && $(MODEL_ENV) SCV_LONG=$(LONG) $(PYTHON) -m scv_model.acq --case $$name --sim $(SIM_BIN) --out $$dir \
+	  cd $(ROOT) && $(MODEL_ENV) SCV_FULL=$(FULL) $(PYTHON) -m scv_model.acq --case $$name --sim $(SIM_BIN) --out $$dir \
 	    --jobs $(TRIAL_JOBS) --timeout $(SIM_TIMEOUT) --sim-args "$(SIM_ARGS_COMMON)" \
 	    $(if $(filter 1,$(TRIAL_ALL)),--all) \
 	    > $(TOP_BUILD)/$$name.log 2>&1; rc=$$?; \
@@ -34,11 +35,11 @@ result-bad_%:
 	$(timed_result)
 
 # Full runs behind the README figures, every trial printed
-.PHONY: long
-long:
-	@status=0; for name in $(LONG_CASES); do \
-	  $(MAKE) --no-print-directory -f $(THIS) LONG=1 TRIAL_ALL=1 test-$$name || status=1; \
+.PHONY: full
+full:
+	@status=0; for name in $(FULL_CASES); do \
+	  $(MAKE) --no-print-directory -f $(THIS) FULL=1 TRIAL_ALL=1 test-$$name || status=1; \
 	done; exit $$status
 
-long-%:
-	@$(MAKE) --no-print-directory -f $(THIS) LONG=1 TRIAL_ALL=1 test-$*
+full-%:
+	@$(MAKE) --no-print-directory -f $(THIS) FULL=1 TRIAL_ALL=1 test-$*

@@ -5,13 +5,13 @@ import os
 
 from .cases import CASES, QAM16, case, segment
 
-# SCV_LONG=1 (make LONG=1) gives the runs behind the README figures. CI runs
+# SCV_FULL=1 (make FULL=1) gives the runs behind the README figures. CI runs
 # the same cases with fewer symbols after the first delivery.
-LONG = os.environ.get("SCV_LONG", "0") == "1"
+FULL = os.environ.get("SCV_FULL", "0") == "1"
 
 
 def length(short, full):
-    return full if LONG else short
+    return full if FULL else short
 
 SPACING_2K = 64e6 / 7 / 2048
 
@@ -72,7 +72,7 @@ SYNC_CASES = {
 
     # 8K timing range: tracking at the resampler limit, and review R6. The
     # +150 ppm preload of the first retry delivers from about 20 periods, so
-    # the long run leaves room for 20 more symbols and the CI run for 10.
+    # the full run leaves room for 20 more symbols and the CI run for 10.
     "sync_8k_200ppm": timed(
         case([segment("8k", "g32", QAM16, length(32, 40))], {"freq_offset": 3.3, "sco_ppm": 200.0},
              min_symbols=length(10, 20)),
@@ -82,7 +82,7 @@ SYNC_CASES = {
     # so the first window, placed on the main path, starts 300 samples past the
     # first path and about 400 from the target; 8K guard 1/16 is the shortest
     # guard that holds both paths. The rate preload reaches -150 ppm only on the
-    # second retry, near 23 periods, so the long run leaves room for 20 more
+    # second retry, near 23 periods, so the full run leaves room for 20 more
     # symbols and the CI run for 10.
     "sync_8k_pre300_m200ppm": timed(
         case([segment("8k", "g16", QAM16, length(36, 46))],
