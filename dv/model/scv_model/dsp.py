@@ -71,28 +71,39 @@ def delay(x, samples):
     return interpolate(x, np.arange(len(x)) - samples)
 
 
-def dc_removal(x, restarts=(0,)):
+def dc_removal(x, restarts=(0,), hold=None, trim=0):
     """The front's DC loop on ADC words (samples, branches), restarted at each given sample.
 
     The loop gain is 2^-12 and halves each time the count of samples since the
-    restart doubles from 2^13 on, down to 2^-17, and the estimate starts at zero.
+    restart doubles from 2^13 on, down to 2^-(17 - trim) with trim at most 5,
+    and the estimate starts at zero. Where hold is set the estimate keeps its
+    value, while the count goes on.
     """
     x = np.asarray(x)
     x = x.astype(complex if np.iscomplexobj(x) else float)
     out = x.copy()
+    last_shift = 17 - min(max(int(trim), 0), 5)
+    hold = np.zeros(len(x), dtype=bool) if hold is None else np.asarray(hold, dtype=bool)
     bounds = sorted(set(int(r) for r in restarts if 0 <= r < len(x))) + [len(x)]
     for start, stop in zip(bounds, bounds[1:]):
         estimate = np.zeros(x.shape[1], dtype=out.dtype)
-        for shift in range(12, 18):
+        for shift in range(12, last_shift + 1):
             first = start + (0 if shift == 12 else 1 << shift)
-            last = stop if shift == 17 else min(stop, start + (1 << (shift + 1)))
+            last = stop if shift == last_shift else min(stop, start + (1 << (shift + 1)))
             if first >= last:
                 continue
             gain = 2.0 ** -shift
-            block = x[first:last]
-            # dc[n + 1] = dc[n] + gain (x[n] - dc[n]), and the output is x[n] - dc[n]
-            after = lfilter([gain], [1, -(1 - gain)], block, axis=0, zi=((1 - gain) * estimate)[None, :])[0]
-            before = np.vstack([estimate[None, :], after[:-1]])
-            out[first:last] = block - before
-            estimate = after[-1]
+            # runs of samples that update the estimate, and held runs between them
+            edges = np.flatnonzero(np.diff(np.r_[False, hold[first:last], False].astype(np.int8))) + first
+            cuts = [first] + [int(e) for e in edges if first < e < last] + [last]
+            for a, b in zip(cuts, cuts[1:]):
+                block = x[a:b]
+                if hold[a]:
+                    out[a:b] = block - estimate
+                    continue
+                # dc[n + 1] = dc[n] + gain (x[n] - dc[n]), and the output is x[n] - dc[n]
+                after = lfilter([gain], [1, -(1 - gain)], block, axis=0, zi=((1 - gain) * estimate)[None, :])[0]
+                before = np.vstack([estimate[None, :], after[:-1]])
+                out[a:b] = block - before
+                estimate = after[-1]
     return out

@@ -37,8 +37,10 @@ class Expected:
         rows = driven[:samples]
         # the front's DC loop starts with the receiver's enable, again after a core reset
         restarts = [0] + [self.run["reset_core_at"]] * (self.run.get("reset_core_at", -1) >= 0)
-        adc_i = dsp.dc_removal(rows[:, [0, 2]], restarts)
-        adc_q = dsp.dc_removal(rows[:, [1, 3]], restarts)
+        hold = self.blanked(samples) if self.config.get("blank_enable", 0) else None
+        trim = self.config.get("dc_trim", 0)
+        adc_i = dsp.dc_removal(rows[:, [0, 2]], restarts, hold, trim)
+        adc_q = dsp.dc_removal(rows[:, [1, 3]], restarts, hold, trim)
         pre = tuner.undo(adc_i, adc_q, rows[:, 4:6], rows[:, 6], self.zero_if)
         fi_set = None if self.config.get("fi_auto", 0) else self.config.get("fi_set", 3)
         self.receiver = rx.Receiver(pre, self.genie, self.segments, self.starts, self.tables,
@@ -48,6 +50,14 @@ class Expected:
                                     noise_shift=self.config.get("noise_shift", 3))
         self.offsets = [np.zeros(seg.symbols) for seg in self.segments]
         self.results = self.receiver.run(self.offsets)
+
+    def blanked(self, samples):
+        """ADC samples of the impulse bursts, on which the DC loop holds."""
+        mask = np.zeros(samples, dtype=bool)
+        length = int(self.genie.get("impulse_length", 0))
+        for at in np.atleast_1d(self.genie.get("impulses", [])):
+            mask[int(at):int(at) + length] = True
+        return mask
 
     def match_window(self, tx, carriers, cells, guess=None):
         """Window offset of symbol tx at which the model's cells come closest to cells."""
