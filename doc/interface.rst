@@ -1223,3 +1223,26 @@ data cell, and 95 % of them must be within max(8, 15 %) of the model's. Their
 MER must be within 1 dB of the model's on the same cells, because a few dozen
 cells cannot resolve the 0.3 dB of a whole symbol. The uncoded BER must not
 exceed twice the model's figure without the CW plus 2e-4.
+
+Bit-error bounds
+~~~~~~~~~~~~~~~~
+
+A bound of the requirements (twice the clean figure) is checked as a count of
+hard-decision errors, in which a soft value of 0 counts as half an error. The
+clean figure is the error rate of the floating-point model on the same mode,
+guard, constellation, SNR and input path without the impairment, measured over
+enough bits to count at least 100 errors. For a run that measured n bits, the
+bound predicts a mean of 2 x clean x n errors, and it holds when the measured
+count does not exceed the 99th percentile of a Poisson count with that mean.
+No fixed floor is added. A test must measure enough bits that the bound
+predicts at least five errors. A figure reported against a bound comes from a
+longer run of the same case in which the bound predicts at least 25 errors,
+because at five the 99th percentile (11) still passes a design at twice the
+bound most of the time.
+
+The comparison of the block with the model on the same samples is a count of
+the same kind. Its mean is 1.3 times the model's own error count on the bits
+that the block delivered.
+
+For example, with a clean figure of 8e-6, a 2K 16-QAM run that delivers 60
+symbols (362,880 bits) predicts 5.8 errors and passes with at most 12.

@@ -96,3 +96,21 @@ clean:
 	rm -rf $(TOP_BUILD)
 
 include $(TB_DIR)/sync.mk
+
+# Long run of a bad-input case, for the figure reported against its bound:
+# the case is lengthened until twice the clean figure predicts 25 errors, and
+# only the stream rows and the bound decide
+LONG_TIMEOUT ?= 7200
+LONG_ROWS    := HP whole symbols,HP order,HP BER against clean
+
+long-%:
+	@mkdir -p $(TOP_BUILD)
+	@$(MAKE) --no-print-directory -f $(THIS) build > $(TOP_BUILD)/build_$(DUT).log 2>&1 \
+	  || { echo "testbench build failed, see $(TOP_BUILD)/build_$(DUT).log"; exit 1; }
+	@dir=$(TOP_BUILD)/long-$*; rm -rf $$dir; mkdir -p $$dir; \
+	cd $(ROOT) && $(MODEL_ENV) $(PYTHON) -m scv_model.gen --case $* --long --out $$dir > $$dir/gen.log 2>&1 \
+	  || { echo "long-$* FAIL generator: $$(tail -n 1 $$dir/gen.log)"; exit 1; }; \
+	timeout $(LONG_TIMEOUT) $(SIM_BIN) +test=$* +case_dir=$$dir +seed=$(SIM_SEED) $(SIM_ARGS_COMMON) \
+	  > $$dir/sim.log 2>&1 || { echo "long-$* FAIL simulation: see $$dir/sim.log"; exit 1; }; \
+	$(MODEL_ENV) $(PYTHON) -m scv_model.check --dir $$dir --rows "$(LONG_ROWS)" > $$dir/check.log 2>&1; \
+	rc=$$?; grep -E 'HP (whole|order|BER)|^result' $$dir/check.log; exit $$rc

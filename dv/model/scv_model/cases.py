@@ -3,6 +3,7 @@
 import copy
 
 from . import params as P
+from .clean import screen
 
 CONFIG_DEFAULTS = {
     "blind": 0,
@@ -126,18 +127,18 @@ CASES = {
                                {"snr_db": 28.0, "paths": [[0.0, 0.0], [1638.4, 0.0]],
                                 "doppler_hz": 40.0, "sco_ppm": 12.0}, min_symbols=1),
 
-    # bad input
-    "impulse_2k": case([segment("2k", "g4", QAM16, 20)],
-                       {"impulse": {"length": 20, "level_db": 20.0, "period": 5120}},
-                       config={"blank_enable": 1}),
-    "cw_2k": case([segment("2k", "g4", QAM16, 20)], {"cw": {"freq_hz": 1.234e6, "level_db": -6.0}},
-                  config={"notch_enable": 1}),
-    "adjacent_2k_zif": case([segment("2k", "g4", QAM16, 20)],
-                            {"adjacent": {"offset_hz": 8.0e6, "level_db": 30.0}}),
-    "adjacent_2k_lowif": case([segment("2k", "g4", QAM16, 20)],
-                              {"adjacent": {"offset_hz": 8.0e6, "level_db": 30.0}},
-                              config={"input_zif": 0}),
-    "clip_2k": case([segment("2k", "g4", QAM16, 20)], {"level_db": 47.0}),
+    # bad input, long enough that twice the clean figure predicts five errors
+    "impulse_2k": screen(case([segment("2k", "g4", QAM16, 20)],
+                              {"impulse": {"length": 20, "level_db": 20.0, "period": 5120}},
+                              config={"blank_enable": 1})),
+    "cw_2k": screen(case([segment("2k", "g4", QAM16, 20)], {"cw": {"freq_hz": 1.234e6, "level_db": -6.0}},
+                         config={"notch_enable": 1})),
+    "adjacent_2k_zif": screen(case([segment("2k", "g4", QAM16, 20)],
+                                   {"adjacent": {"offset_hz": 8.0e6, "level_db": 30.0}})),
+    "adjacent_2k_lowif": screen(case([segment("2k", "g4", QAM16, 20)],
+                                     {"adjacent": {"offset_hz": 8.0e6, "level_db": 30.0}},
+                                     config={"input_zif": 0})),
+    "clip_2k": screen(case([segment("2k", "g4", QAM16, 20)], {"level_db": 47.0})),
     "reconfig_2k_8k": case([segment("2k", "g4", QAM16, 14), segment("2k", "g4", QAM64, 10, alpha=0),
                             segment("8k", "g8", QPSK, 14)],
                            run={"commit": 1, "hp_stall_pct": 40, "mon_stall_pct": 30}, min_symbols=4),

@@ -6,7 +6,7 @@ import sys
 
 import numpy as np
 
-from . import check_channel, fileio, tuner
+from . import check_channel, clean, fileio, tuner
 from . import params as P
 from .expect import Expected
 from .mapping import mer_against, mer_db
@@ -15,7 +15,6 @@ from .mapping import mer_against, mer_db
 SOFT_CLOSE_FRACTION = 0.99
 SOFT_SIGN_FRACTION = 0.995
 BER_RATIO = 1.3
-BER_FLOOR = 2e-4
 CELL_MARGIN_DB = 10.0
 CELL_MER_DB = 0.3
 MER_REG_DB = 0.5
@@ -32,21 +31,37 @@ ACQ_LATENCY = 5
 class Report:
     def __init__(self):
         self.rows = []
+        # rows that decide the result, all of them when None
+        self.judged = None
 
     def add(self, name, ok, detail):
         self.rows.append((name, bool(ok), detail))
         return ok
 
+    def counts(self, name):
+        return self.judged is None or name in self.judged or name == "checker"
+
     def failed(self):
-        return [r for r in self.rows if not r[1]]
+        out = [r for r in self.rows if not r[1] and self.counts(r[0])]
+        present = {r[0] for r in self.rows}
+        for name in self.judged or ():
+            if name not in present:
+                out.append((name, False, "row missing"))
+        return out
 
     def print(self, title):
         print(f"check {title}")
         width = max(len(r[0]) for r in self.rows)
         for name, ok, detail in self.rows:
-            print(f"  {name:<{width}}  {'PASS' if ok else 'FAIL'}  {detail}")
+            verdict = ("PASS" if ok else "FAIL") if self.counts(name) else "info"
+            print(f"  {name:<{width}}  {verdict}  {detail}")
+        for name in self.judged or ():
+            if name not in {r[0] for r in self.rows}:
+                print(f"  {name:<{width}}  FAIL  row missing")
         bad = len(self.failed())
-        print(f"result: {'PASS' if bad == 0 else 'FAIL'} ({len(self.rows) - bad} passed, {bad} failed)")
+        total = len([r for r in self.rows if self.counts(r[0])]) + len(
+            [n for n in self.judged or () if n not in {r[0] for r in self.rows}])
+        print(f"result: {'PASS' if bad == 0 else 'FAIL'} ({total - bad} passed, {bad} failed)")
 
 
 def occurrences(rows, count_col, last_col):
@@ -62,6 +77,32 @@ def occurrences(rows, count_col, last_col):
 def soft_error_bits(values, bits):
     """Hard-decision errors: a zero soft value counts as half an error."""
     return np.sum(np.where(values == 0, 0.5, (values < 0) != (bits == 1)))
+
+
+def model_count_test(errors_rtl, errors_model, bits):
+    """Error count against the model's own count on the same bits."""
+    mean = BER_RATIO * errors_model
+    limit = clean.percentile_count(mean)
+    return (errors_rtl <= limit,
+            f"RTL {errors_rtl:g} errors ({errors_rtl / bits:.2e}), model {errors_model:g} ({errors_model / bits:.2e}), "
+            f"limit {limit} (99 % of Poisson {mean:.1f}), {int(bits)} bits")
+
+
+def clean_count_test(case, errors_rtl, bits):
+    """A bound of the requirements: twice the clean figure, as a count."""
+    key = clean.clean_key(case)
+    figure = clean.figure(case)
+    if figure is None:
+        return False, f"no clean figure for '{key}' (python3 -m scv_model.clean)"
+    rate = figure[0] / figure[1]
+    mean = clean.BOUND_FACTOR * rate * bits
+    limit = clean.percentile_count(mean)
+    enough = mean >= clean.MIN_PREDICTED
+    detail = (f"RTL {errors_rtl:g} errors in {int(bits)} bits ({errors_rtl / bits:.2e}), clean {rate:.2e}, "
+              f"bound predicts {mean:.1f}, limit {limit}")
+    if not enough:
+        detail += f", too few bits (at least {clean.MIN_PREDICTED} predicted errors needed)"
+    return enough and errors_rtl <= limit, detail
 
 
 class Checker:
@@ -224,15 +265,9 @@ class Checker:
         self.report.add(f"{name} soft values", total > 0 and close_fraction >= SOFT_CLOSE_FRACTION
                         and sign_fraction >= SOFT_SIGN_FRACTION,
                         f"within 1 LSB {close_fraction:.4f}, hard decisions agree {sign_fraction:.4f}")
-        ber_rtl, ber_model = errors_rtl / bits, errors_model / bits
-        limit = BER_RATIO * ber_model + BER_FLOOR
-        self.report.add(f"{name} BER", ber_rtl <= limit,
-                        f"RTL {ber_rtl:.2e}, model {ber_model:.2e}, limit {limit:.2e}, {int(bits)} bits")
-        clean = self.model.genie.get("clean_ber")
-        if clean is not None:
-            limit = 2 * clean + BER_FLOOR
-            self.report.add(f"{name} BER against clean", ber_rtl <= limit,
-                            f"RTL {ber_rtl:.2e}, clean model {clean:.2e}, limit {limit:.2e}")
+        self.report.add(f"{name} BER", *model_count_test(errors_rtl, errors_model, bits))
+        if clean.impaired(self.model.case):
+            self.report.add(f"{name} BER against clean", *clean_count_test(self.model.case, errors_rtl, bits))
 
     # drop flags and counters
 
@@ -494,6 +529,8 @@ class Checker:
             self.report.add("files", False, str(err))
             return self.report
         self.report.add("files", True, f"{len(self.hp)} HP, {len(self.lp)} LP, {len(self.mon)} monitor beats")
+        if self.model.case.get("judge") and self.report.judged is None:
+            self.report.judged = tuple(self.model.case["judge"])
         self.check_tuner()
         self.model.receive(self.driven)
         self.align_monitor()
@@ -532,8 +569,11 @@ def main(argv=None):
     parser = argparse.ArgumentParser(prog="scv_model.check")
     parser.add_argument("--dir", required=True)
     parser.add_argument("--symbols", action="store_true", help="also print a line per monitor symbol")
+    parser.add_argument("--rows", help="comma-separated rows that decide the result")
     args = parser.parse_args(argv)
     checker = Checker(args.dir)
+    if args.rows:
+        checker.report.judged = tuple(r.strip() for r in args.rows.split(","))
     try:
         report = checker.run()
     except Exception as err:  # a checker that cannot finish fails the test

@@ -1,20 +1,18 @@
 """Case generator: python3 -m scv_model.gen --case NAME --out DIR [--seed N]."""
 
 import argparse
-import copy
 import os
 import sys
 import time
 
 import numpy as np
 
-from . import cases, channel, fileio, rx, tuner
+from . import cases, channel, clean, fileio, rx, tuner
 from . import params as P
 from .mapping import round_half_away
 from .tables import Tables
 from .tx import Segment, signal_power, transmit
 
-IMPAIRMENTS = ("impulse", "cw", "adjacent", "level_db", "iq", "lo")
 BER_SKIP = 4
 
 
@@ -110,11 +108,8 @@ def model_run(case, seed, genie_channel=False):
     return results, tx
 
 
-def clean_ber(case, seed):
-    """Model BER on the same case without the impairments."""
-    clean = copy.deepcopy(case)
-    for key in IMPAIRMENTS:
-        clean["channel"].pop(key, None)
+def clean_ber_count(clean, seed):
+    """Model bit errors and bits of a case without impairments, ends of each segment left out."""
     results, tx = model_run(clean, seed)
     errors = bits = 0.0
     soft4 = clean["config"]["soft4"]
@@ -125,17 +120,17 @@ def clean_ber(case, seed):
                                  result.bit_streams(s, odd, record["addr_bits"][s])):
                 errors += np.sum(np.where(got == 0, 0.5, (got < 0) != (sent == 1)))
                 bits += len(sent)
-    return errors / bits
+    return errors, bits
 
 
-def generate(name, out_dir, seed=1):
+def generate(name, out_dir, seed=1, long_run=False):
     case = cases.get(name)
     case["name"] = name
+    seed = case.get("seed", seed)
+    if long_run:
+        clean.screen(case, clean.LONG_PREDICTED)
     draw(case, seed)
     rf, genie, tx, starts, segments, tables, spec = synthesize(case, seed)
-    if any(key in case["channel"] for key in IMPAIRMENTS if key != "level_db") or \
-            case["channel"].get("level_db", 0.0) > 20.0:
-        genie["clean_ber"] = clean_ber(case, seed)
 
     os.makedirs(out_dir, exist_ok=True)
     fileio.write_rf(os.path.join(out_dir, "rf.txt"), rf)
@@ -167,6 +162,8 @@ def main(argv=None):
     parser.add_argument("--out", help="output folder")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--list", action="store_true", help="print the case names")
+    parser.add_argument("--long", action="store_true",
+                        help="lengthen the case until twice the clean figure predicts 25 errors")
     args = parser.parse_args(argv)
     if args.list:
         print("\n".join(sorted(cases.CASES)))
@@ -175,7 +172,7 @@ def main(argv=None):
         parser.error("--case and --out are required")
     started = time.time()
     try:
-        generate(args.case, args.out, args.seed)
+        generate(args.case, args.out, args.seed, args.long)
     except KeyError as err:
         print(f"gen: {err.args[0]}", file=sys.stderr)
         return 2

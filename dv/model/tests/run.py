@@ -360,6 +360,27 @@ def checker_cycle_limit():
     expect(rows.get("cycle use") is False, "cycle use beyond 85% not found")
 
 
+@test
+def bit_error_counts():
+    from scv_model import check, clean
+    expect(clean.percentile_count(5.0) == 11 and clean.percentile_count(0.0) == 0, "Poisson percentile")
+    ok, _ = check.model_count_test(22, 10, 1e6)
+    expect(ok, "22 errors against a model count of 10 (limit 22)")
+    ok, _ = check.model_count_test(23, 10, 1e6)
+    expect(not ok, "23 errors against a model count of 10 passed")
+    case = cases.get("impulse_2k")
+    figure = clean.figure(case)
+    expect(figure is not None and figure[0] >= clean.MIN_ERRORS, "clean figure of impulse_2k")
+    rate = figure[0] / figure[1]
+    bits = 6.0 / (2 * rate)
+    limit = clean.percentile_count(6.0)
+    expect(check.clean_count_test(case, limit, bits)[0], "count at the limit must pass")
+    expect(not check.clean_count_test(case, limit + 1, bits)[0], "count above the limit passed")
+    expect(not check.clean_count_test(case, 0, 4.0 / (2 * rate))[0], "a run predicting 4 errors passed")
+    expect(subprocess.run([sys.executable, "-m", "scv_model.clean", "--check"], cwd=MODEL).returncode == 0,
+           "a case with an impairment has no clean figure")
+
+
 def main():
     os.makedirs(SCRATCH, exist_ok=True)
     names = sys.argv[1:]
