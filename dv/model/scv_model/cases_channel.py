@@ -1,7 +1,10 @@
 """Cases for channels, equalization, hierarchy, monitoring and reconfiguration."""
 
+import copy
+
 from . import params as P
 from .cases import ALPHA2, ALPHA4, QAM16, QAM64, QPSK, case, segment
+from .clean import screen
 
 LEAD = 2000
 
@@ -33,21 +36,69 @@ def adc_sample(mode, guard, symbol, lead=LEAD):
 # A CW carrier on branch 0 only, half-way between two carriers after the 0.23-carrier offset
 CW_CARRIER_HZ = (276.5 + 0.23) * P.OFDM_RATE / 2048
 
+# Rows that judge a bad-input case. The model blanks and notches but rebuilds
+# neither the blanked samples nor the notch response, so soft values and cells
+# are printed but not judged.
+BAD_ROWS = ("files", "tuner", "HP whole symbols", "HP order", "HP BER", "HP BER against clean", "LP idle",
+            "symbols delivered")
+LOCK_ROWS = ("files", "tuner", "HP whole symbols", "HP order", "HP BER", "window on the first path",
+             "symbols delivered")
+
+IMPULSE_2K = {"length": 20, "level_db": 20.0, "period": 2 * P.symbol_len(0, 3)}
+IMPULSE_8K_G32 = {"length": 20, "level_db": 20.0, "period": 2 * P.symbol_len(1, 0)}
+
+
+def judged(base, rows, **extra):
+    out = copy.deepcopy(base)
+    out["judge"] = list(rows)
+    out.update(extra)
+    return out
+
+
+def mobile(seed):
+    out = case([segment("8k", "g4", QAM64, 48)],
+                {"snr_db": 28.0, "paths": [[0.0, 0.0], [1638.4, 0.0]],
+                 "doppler_hz": MOBILE_DOPPLER_HZ, "sco_ppm": 12.0},
+                run={"window_isi_free": 1, "after_first_pct": 95, "after_first_min": 30}, min_symbols=31)
+    out["seed"] = seed
+    return out
+
+
+def two_paths(seed):
+    return judged(case([segment("8k", "g4", QAM16, 18)], {"paths": [[0.0, 0.0], [1638.4, 0.0]]},
+                       run={"window_isi_free": 1}, min_symbols=3), LOCK_ROWS, seed=seed)
+
+
 CASES = {
-    # use case 1, also the cold acquisition of review R5 (0 dB paths 1638 samples apart),
-    # long enough to deliver symbols framed after the first impulse-response result
-    "mobile_8k_g4": case([segment("8k", "g4", QAM64, 24)],
-                         {"snr_db": 28.0, "paths": [[0.0, 0.0], [1638.4, 0.0]],
-                          "doppler_hz": MOBILE_DOPPLER_HZ, "sco_ppm": 12.0},
-                         run={"window_isi_free": 1}, min_symbols=3),
+    # use case 1 from a cold start, 30 symbols after the first delivered one
+    "mobile_8k_g4": mobile(1),
+    "mobile_8k_g4_seed2": mobile(2),
+
+    # review R5 and N8: cold acquisition on two 0 dB paths 1638 samples apart
+    "two_paths_8k_g4_seed1": two_paths(1),
+    "two_paths_8k_g4_seed2": two_paths(2),
+    "two_paths_8k_g4_seed3": two_paths(3),
+    "two_paths_8k_g4_seed4": two_paths(4),
+
+    # use case 3 beyond the 2K zero-IF set: impulses at low IF (review N10), in
+    # 8K guard 1/32 with the refill's cycle use, and a CW carrier in 8K (N12)
+    "impulse_lowif_2k": judged(screen(case([segment("2k", "g4", QAM16, 20)], {"impulse": IMPULSE_2K},
+                                           config={"blank_enable": 1, "input_zif": 0})), BAD_ROWS),
+    "impulse_8k_g32": judged(screen(case([segment("8k", "g32", QAM16, 20)], {"impulse": IMPULSE_8K_G32},
+                                         config={"blank_enable": 1}, run={"cycles_limit_pct": 85},
+                                         min_symbols=4)),
+                             BAD_ROWS + ("registers read", "cycle use")),
+    "cw_8k_g32": judged(screen(case([segment("8k", "g32", QAM16, 20)],
+                                    {"cw": {"freq_hz": 1.234e6, "level_db": -6.0}},
+                                    config={"notch_enable": 1}, min_symbols=4)), BAD_ROWS),
     "two_paths_8k_g4": case([segment("8k", "g4", QAM16, 12)],
                             {"paths": [[0.0, 0.0], [1638.4, 0.0]]},
                             run={"window_isi_free": 1}, min_symbols=3),
 
     # per-carrier noise tracking: CW on branch 0, notches off
-    "cw_branch0_2k": case([segment("2k", "g32", QAM16, 22)],
-                          {"cw": {"freq_hz": CW_CARRIER_HZ, "level_db": -10.0, "branches": [0]}},
-                          run={"cw_settle": 4}),
+    "cw_branch0_2k": screen(case([segment("2k", "g32", QAM16, 22)],
+                                 {"cw": {"freq_hz": CW_CARRIER_HZ, "level_db": -10.0, "branches": [0]}},
+                                 run={"cw_settle": 4})),
 
     # echo beyond the guard: 96 samples against a 64-sample guard
     "echo_long_2k_g32": case([segment("2k", "g32", QAM16, 20)],
@@ -95,10 +146,12 @@ CASES = {
                                "fec_hold_to": adc_sample("2k", "g32", 20), "cycles_8k_pct": 85},
                           min_symbols=4),
 
-    # use case 4 corner case: the FEC side holds from the last 2K symbols until four 8K
-    # symbols have left the equalizer, so the first 8K symbols meet a buffer full of 2K ones
+    # use case 4 corner case: the FEC side holds from the last 2K symbols until an 8K
+    # symbol has been dropped at the buffer full of 2K ones, and at least four 8K symbols
+    # have left the equalizer. The first six or so 8K symbols are refused by their
+    # verdicts, so the 8K segment leaves room for the drop and for deliveries after it.
     "overflow_mode_2k_8k": case([segment("2k", "g32", QAM16, 18),
-                                 segment("8k", "g32", QAM16, 14)],
+                                 segment("8k", "g32", QAM16, 22)],
                                 run={"commit": 1, "hp_stall_pct": 30,
                                      "hold_from": adc_sample("2k", "g32", 15), "hold_new_symbols": 4},
                                 min_symbols=6),

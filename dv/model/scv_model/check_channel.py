@@ -82,6 +82,21 @@ def check_windows(checker):
                        f"limit {limit if limit is not None else 0:.1f}, {len(delivered)} delivered symbols")
 
 
+def check_after_first(checker):
+    """Share of the counted symbols after the first delivered one that leave the block."""
+    run = checker.model.run
+    delivered = sorted(tx for tx in checker.delivered_tx if tx < checker.model.counted)
+    if not delivered:
+        return checker.report.add("delivered after the first", False, "nothing delivered")
+    later = checker.model.counted - 1 - delivered[0]
+    left = len(delivered) - 1
+    share = left / later if later else 0.0
+    ok = left >= run["after_first_min"] and share * 100 >= run["after_first_pct"]
+    checker.report.add("delivered after the first", ok,
+                       f"{left} of {later} symbols after transmitted symbol {delivered[0]} ({share:.1%}, "
+                       f"at least {run['after_first_pct']} % and {run['after_first_min']} symbols)")
+
+
 def check_window_energy(checker):
     """Echo longer than the guard: the window settles where the guard-length span holds most power."""
     genie = checker.model.genie
@@ -345,6 +360,8 @@ def finish(checker):
     lookup = count_to_tx(checker)
     if run.get("window_isi_free", 0):
         check_windows(checker)
+    if run.get("after_first_pct", 0):
+        check_after_first(checker)
     if run.get("window_energy", 0):
         check_window_energy(checker)
     if checker.model.case["channel"].get("cw", {}).get("branches"):
