@@ -131,25 +131,46 @@ class scv_chan_hooks;
     $display("%0t FEC side releases tready", $time);
   endtask
 
-  // Hold across a mode change: tready stays low from a sample until the monitor
-  // has carried a number of symbols of the new mode, so that new-mode symbols
-  // find the output buffer full of old-mode ones.
+  // Hold across a mode change: tready stays low from a sample until a symbol
+  // of the new mode has been dropped at the full output buffer, and at least
+  // a number of new-mode symbols have passed the monitor. The first new-mode
+  // symbols are refused by their delivery verdicts and never reach the buffer,
+  // so a fixed count of them does not make the buffer overflow. The hold ends
+  // after 16 new-mode symbols in any case, and the checker then finds no
+  // new-mode drop.
   static task hold_fec_into_mode(scv_env env, longint from_sample, int mode, int symbols);
-    longint unsigned target;
+    localparam int unsigned MAX_NEW_SYMBOLS = 16;
+    longint unsigned first;
+    int unsigned     drops_before;
+    int unsigned     drops;
+    bit              dropped;
 
     check_holdable(env);
     env.adc.wait_sample(from_sample);
     env.hp_sink.hold = 1;
     env.lp_sink.hold = 1;
-    target = env.mon_check.mode_symbols[mode] + symbols;
-    $display("%0t FEC side holds tready low until %0d monitor symbols of mode %0d", $time, symbols,
-             mode);
-    while (env.mon_check.mode_symbols[mode] < target && !env.adc.done) #(64 * CLK_PERIOD);
+    first = env.mon_check.mode_symbols[mode];
+    $display("%0t FEC side holds tready low until a drop after %0d monitor symbols of mode %0d", $time,
+             symbols, mode);
+
+    // The first two new-mode symbols are always refused, and by the time they
+    // have passed the monitor every old-mode symbol has met the buffer
+    while (env.mon_check.mode_symbols[mode] < first + 2 && !env.adc.done) #(64 * CLK_PERIOD);
+    env.apb.read("OUTBUF_DROPS", drops_before);
+    dropped = 0;
+    while (!env.adc.done && env.mon_check.mode_symbols[mode] < first + MAX_NEW_SYMBOLS
+           && !(dropped && env.mon_check.mode_symbols[mode] >= first + symbols)) begin
+      #(1024 * CLK_PERIOD);
+      env.apb.read("OUTBUF_DROPS", drops);
+      if (drops != drops_before) dropped = 1;
+    end
     env.hp_sink.hold = 0;
     env.lp_sink.hold = 0;
-    if (env.mon_check.mode_symbols[mode] < target)
+    if (env.mon_check.mode_symbols[mode] < first + symbols)
       fail("chan", $sformatf("%0d monitor symbols of mode %0d by the end of the samples, %0d needed",
-                             env.mon_check.mode_symbols[mode] + symbols - target, mode, symbols));
-    else $display("%0t FEC side releases tready", $time);
+                             env.mon_check.mode_symbols[mode] - first, mode, symbols));
+    else
+      $display("%0t FEC side releases tready after %0d new-mode symbols, OUTBUF_DROPS %0d to %0d", $time,
+               env.mon_check.mode_symbols[mode] - first, drops_before, drops);
   endtask
 endclass
