@@ -237,7 +237,8 @@ module scv_tb_cov
   // Events raised by a read, whether firmware polls the register or reads it once
   function automatic void observe_irq(int unsigned value);
     int unsigned rising = value & ~irq_seen;
-    if ((rising & IRQ_LOSS) != 0) begin
+    // Disabling a locked receiver also sets LOSS, which is no loss of signal
+    if ((rising & IRQ_LOSS) != 0 && enabled) begin
       sample_outcome(OUTCOME_LOSS);
       loss_since_lock = 1;
     end
