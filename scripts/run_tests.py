@@ -51,10 +51,13 @@ def read_seconds(path):
 
 
 def write_seconds(path, results, jobs):
+    """Update the times of the tests that ran and keep the others, so that --only can refresh a few."""
+    seconds = read_seconds(path)
+    seconds.update({name: value for name, _, value in results})
     with open(path, 'w') as handle:
-        handle.write(f'# wall seconds per test from a {jobs}-job run, to start the longest tests first\n')
-        for name, _, seconds in sorted(results, key=lambda result: -result[2]):
-            handle.write(f'{name:28s} {seconds:7.1f}\n')
+        handle.write(f'# wall seconds per test from {jobs}-job runs, to start the longest tests first\n')
+        for name, value in sorted(seconds.items(), key=lambda item: -item[1]):
+            handle.write(f'{name:28s} {value:7.1f}\n')
 
 
 def uses_top_binary(command):
