@@ -5,10 +5,8 @@ ROOT       := $(abspath $(TB_DIR)/../..)
 TRIAL_JOBS ?= 2
 # TRIAL_ALL=1 runs every trial of a case, also once the trials run have decided it
 TRIAL_ALL  ?= 0
-# FULL=1 runs the full length of the timed cases whose figures the README
-# reports, where CI runs them shorter
-FULL       ?= 0
-FULL_CASES := sync_blind_2k sync_8k_200ppm sync_8k_pre300_m200ppm
+# Cases whose README figure needs every trial
+FULL_CASES := sync_blind_2k
 
 define timed_result
 	@name=$(@:result-%=%); dir=$(TOP_BUILD)/$$name; mkdir -p $(RESULTS); rm -rf $$dir; \
@@ -16,7 +14,7 @@ define timed_result
 	if [ ! -x $(SIM_BIN) ]; then \
 	  echo "testbench did not build" > $(TOP_BUILD)/$$name.log; rc=1; \
 	else \
-	  cd $(ROOT) && $(MODEL_ENV) SCV_FULL=$(FULL) $(PYTHON) -m scv_model.acq --case $$name --sim $(SIM_BIN) --out $$dir \
+	  cd $(ROOT) && $(MODEL_ENV) $(PYTHON) -m scv_model.acq --case $$name --sim $(SIM_BIN) --out $$dir \
 	    --jobs $(TRIAL_JOBS) --timeout $(SIM_TIMEOUT) --sim-args "$(SIM_ARGS_COMMON)" \
 	    $(if $(filter 1,$(TRIAL_ALL)),--all) \
 	    > $(TOP_BUILD)/$$name.log 2>&1; rc=$$?; \
@@ -34,12 +32,12 @@ result-sync_%:
 result-bad_%:
 	$(timed_result)
 
-# Full runs behind the README figures, every trial printed
+# Every trial run and printed, for the README figures
 .PHONY: full
 full:
 	@status=0; for name in $(FULL_CASES); do \
-	  $(MAKE) --no-print-directory -f $(THIS) FULL=1 TRIAL_ALL=1 test-$$name || status=1; \
+	  $(MAKE) --no-print-directory -f $(THIS) TRIAL_ALL=1 test-$$name || status=1; \
 	done; exit $$status
 
 full-%:
-	@$(MAKE) --no-print-directory -f $(THIS) FULL=1 TRIAL_ALL=1 test-$*
+	@$(MAKE) --no-print-directory -f $(THIS) TRIAL_ALL=1 test-$*

@@ -1,17 +1,8 @@
 """Acquisition, synchronization and bad-input cases with their timing checks."""
 
 import copy
-import os
 
 from .cases import CASES, QAM16, case, segment
-
-# SCV_FULL=1 (make FULL=1) gives the runs behind the README figures. CI runs
-# the same cases with fewer symbols after the first delivery.
-FULL = os.environ.get("SCV_FULL", "0") == "1"
-
-
-def length(short, full):
-    return full if FULL else short
 
 SPACING_2K = 64e6 / 7 / 2048
 
@@ -72,22 +63,19 @@ SYNC_CASES = {
 
     # 8K timing range: tracking at the resampler limit, and review R6. The
     # +150 ppm preload of the first retry delivers from about 20 periods, so
-    # the full run leaves room for 20 more symbols and the CI run for 10.
+    # the run leaves room for 20 more symbols.
     "sync_8k_200ppm": timed(
-        case([segment("8k", "g32", QAM16, length(32, 40))], {"freq_offset": 3.3, "sco_ppm": 200.0},
-             min_symbols=length(10, 20)),
+        case([segment("8k", "g32", QAM16, 40)], {"freq_offset": 3.3, "sco_ppm": 200.0}, min_symbols=20),
         {"rows": SOFT_ROWS, "no_slip": 1, "locked": 1}),
 
     # review R3 at -200 ppm: a -10 dB path 300 samples ahead of the main one,
     # so the first window, placed on the main path, starts 300 samples past the
     # first path and about 400 from the target; 8K guard 1/16 is the shortest
     # guard that holds both paths. The rate preload reaches -150 ppm only on the
-    # second retry, near 23 periods, so the full run leaves room for 20 more
-    # symbols and the CI run for 10.
+    # second retry, near 23 periods, so the run leaves room for 20 more symbols.
     "sync_8k_pre300_m200ppm": timed(
-        case([segment("8k", "g16", QAM16, length(36, 46))],
-             {"paths": [[0.0, -10.0], [300.0, 0.0]], "freq_offset": -2.6, "sco_ppm": -200.0},
-             min_symbols=length(10, 20)),
+        case([segment("8k", "g16", QAM16, 46)],
+             {"paths": [[0.0, -10.0], [300.0, 0.0]], "freq_offset": -2.6, "sco_ppm": -200.0}, min_symbols=20),
         {"rows": SOFT_ROWS, "no_slip": 1, "converge": (WINDOW_STEP, 6, 3), "locked": 1}, window_reach=640),
     "sync_8k_g4_117ppm": timed(
         case([segment("8k", "g4", QAM16, 16)], {"freq_offset": 64.2, "sco_ppm": 117.0}, min_symbols=2),
