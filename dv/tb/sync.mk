@@ -3,8 +3,10 @@
 # ROOT in common.mk is taken from the last makefile read, which is this one
 ROOT       := $(abspath $(TB_DIR)/../..)
 TRIAL_JOBS ?= 2
-# TRIAL_ALL=1 runs every trial of a case, also once enough have missed to fail it
+# TRIAL_ALL=1 runs every trial of a case, also once the trials run have decided it
 TRIAL_ALL  ?= 0
+# Cases whose README figure needs every trial
+FULL_CASES := sync_blind_2k
 
 define timed_result
 	@name=$(@:result-%=%); dir=$(TOP_BUILD)/$$name; mkdir -p $(RESULTS); rm -rf $$dir; \
@@ -29,3 +31,13 @@ result-sync_%:
 
 result-bad_%:
 	$(timed_result)
+
+# Every trial run and printed, for the README figures
+.PHONY: full
+full:
+	@status=0; for name in $(FULL_CASES); do \
+	  $(MAKE) --no-print-directory -f $(THIS) TRIAL_ALL=1 test-$$name || status=1; \
+	done; exit $$status
+
+full-%:
+	@$(MAKE) --no-print-directory -f $(THIS) TRIAL_ALL=1 test-$*

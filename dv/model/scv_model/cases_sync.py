@@ -48,7 +48,7 @@ SYNC_CASES = {
         {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1}),
     "sync_int_m128_2k": timed(
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": -128.0, "sco_ppm": -20.0}, min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT}),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1, "acq_register": 1}),
     "sync_int_edge_2k": timed(
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": 128.5, "sco_ppm": 20.0}, min_symbols=1),
         {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1}),
@@ -96,20 +96,21 @@ SYNC_CASES = {
     "sync_afc_tuner_2k": timed(
         case([segment("2k", "g4", QAM16, 30)], {"freq_offset": 37.4, "sco_ppm": 30.0},
              config={"afc_tuner": 1, "tuner_settle": 460}, min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "locked": 1}, afc_settle=20000),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "locked": 1, "symbol_errors": 1}, afc_settle=20000),
 
     # impulses in every symbol during acquisition with the blanker off; the
     # blanker-on run is bad_impulse_2k. One retry is allowed (relock bound)
     "sync_impulse_noblank_2k": timed(
         case([segment("2k", "g4", QAM16, 20)], {"impulse": {"length": 20, "level_db": 20.0, "period": 5120}},
              min_symbols=1),
-        {"rows": ("files", "tuner", "HP whole symbols", "HP order", "LP idle"), "acq_limit": 2 * ACQ_LIMIT}),
+        {"rows": ("files", "tuner", "HP whole symbols", "HP order", "LP idle"), "acq_limit": 2 * ACQ_LIMIT,
+         "locked": 1, "acq_register": 1}),
 
     # ADC domain held in reset past the starvation timeout in mid-traffic
     "sync_adc_held_2k": timed(
         case([segment("2k", "g4", QAM16, 32)], min_symbols=4),
         {"rows": ("files", "tuner", "HP whole symbols", "HP order", "HP soft values", "HP BER", "LP idle"),
-         "adc_held": 1},
+         "adc_held": 1, "locked": 1, "acq_register": 1},
         reset_adc_at=14 * 5120 + 2333, reset_len=4000),
 
     # use case 3, bad input: BER within twice the clean figure of the same seed
