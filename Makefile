@@ -37,8 +37,12 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # Line and branch coverage of the RTL per unit over every test of dv/tests.txt
+# and the functional covergroups of the top-level runs
 coverage:
-	$(PYTHON) scripts/coverage.py
+	@status=0; \
+	$(PYTHON) scripts/coverage.py || status=1; \
+	$(MAKE) --no-print-directory -f dv/tb/Makefile coverage-functional COVERAGE=1 || status=1; \
+	exit $$status
 
 formal:
 	$(MAKE) -C formal formal
