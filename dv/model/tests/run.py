@@ -361,6 +361,26 @@ def checker_cycle_limit():
 
 
 @test
+def dc_loop_hold_and_trim():
+    from scv_model import dsp
+    rng = np.random.default_rng(3)
+    x = rng.normal(size=(300000, 1)) + 40.0
+    bursts = np.zeros(len(x), dtype=bool)
+    for at in range(20000, len(x), 5120):
+        bursts[at:at + 20] = True
+    hit = x + 5000.0 * bursts[:, None]
+    held = dsp.dc_removal(hit, hold=bursts)
+    free = dsp.dc_removal(hit)
+    expect(abs(held[~bursts][-50000:].mean()) < 0.1, "DC loop holding on bursts leaves an offset")
+    expect(abs(free[~bursts][-50000:].mean()) > 1.0, "bursts do not move a loop that does not hold")
+    # the last gear is 2^-17 at DC_TRIM 0 and 2^-12 at 5 and above
+    step = np.r_[np.zeros(200000), np.full(100000, 10.0)][:, None]
+    slow = dsp.dc_removal(step)[200000 + 20000, 0]
+    fast = dsp.dc_removal(step, trim=7)[200000 + 20000, 0]
+    expect(fast < 1.0 < slow, f"DC_TRIM: step left {slow:.2f} at trim 0 and {fast:.2f} at trim 7")
+
+
+@test
 def bit_error_counts():
     from scv_model import check, clean
     expect(clean.percentile_count(5.0) == 11 and clean.percentile_count(0.0) == 0, "Poisson percentile")
