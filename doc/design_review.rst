@@ -4,7 +4,10 @@ Design review
 The plan was reviewed before design work by working concrete cases through it:
 ordinary operation, limits with errors and mode changes, and the budgets. A
 second reading of the plan added the cases S1 to S5, and cases found later in
-tests and synthesis are numbered from L1. Each row gives the failing
+tests and synthesis are numbered from L1. After the first measurements of every
+use case at the top level the plan was read again, which gave N1 to N12.
+Several of their fixes are not in this revision yet, and the last column of
+those rows says so. Each row gives the failing
 case as found, its severity, the fix now in the design and what covers it.
 Where the covering test does not exist yet, the row says so.
 
@@ -210,3 +213,118 @@ Where the covering test does not exist yet, the row says so.
      - ``unit-chest`` (110-sample echo at guard 1/32 measured as a late path
        with the centred estimate, window on the first path) and
        ``top-echo_long_2k_g32`` (window within one step of the first path)
+   * - N1
+     - use case 1: an 8-tap interpolator centred on the window start leaves
+       -29 dB of bias for a path 819 samples off, and the model used its own
+       25-tap kernel, so the cells could not come within 0.3 dB
+     - serious
+     - interpolator centred on the middle of the path span, four sets with at
+       most -45 dB of bias inside their spans, one generator for the RTL
+       package and the model
+     - ``top-mobile_8k_g4`` (fails). The centred interpolator is not in this
+       revision, see the README
+   * - N2
+     - 2K, 0 dB echo at 409.6 samples, 20 dB: the CIR interval anchored on a
+       plateau edge 130 to 300 samples ahead of the first path reads the echo
+       one grid period early
+     - serious
+     - interval placed from the averaged circular profile (refined by N8)
+     - ``top-echo_fade_2k_g4`` (fails). The averaged-profile placement is not in
+       this revision
+   * - N3
+     - use case 1: the loops' settled flag rarely holds under fading, so few
+       symbols leave; use case 2: the flag reports settled while a 70 to 90 ppm
+       rate preload still converges, so symbols leave with high BER
+     - serious
+     - one-shot acquisition estimates measured twice, the first delivery gated
+       by the symbol's own residuals, and in tracking a symbol withheld only on
+       its own evidence
+     - ``top-mobile_8k_g4`` and ``top-sync_blind_2k`` (both fail). The one-shot
+       estimates and the new delivery rule are not in this revision
+   * - N4
+     - CW on one branch: weights capped at 1 under a common floor 12 dB above
+       the higher branch mean ignore a 3.5 dB branch difference and turn the
+       notch neighbours' soft values to 0
+     - serious
+     - weights follow each carrier's tracked noise over its whole range, with
+       only a scatter floor below the branch mean
+     - ``unit-eq-cw``, ``unit-eq-hit-csi``, ``top-cw_branch0_2k`` and
+       ``top-bad_cw_2k`` (all fail). The new weighting is not in this revision
+   * - N5
+     - 20-sample bursts at +20 dB in every 2K symbol: blanking spreads the lost
+       share of the signal over every carrier at about -23 dB on both antennas
+       at once, and even ideal blanking leaves tens of times the clean BER
+     - serious
+     - impulse refill unit between chest and eq, with decision-directed
+       reconstruction of the blanked samples and a frequency-domain correction
+     - ``unit-refill`` (reconstructed samples and corrected cells bit for bit
+       against the integer model, 1 to 32 instants, pass-through order, passes);
+       ``top-bad_impulse_2k`` and ``top-impulse_8k_g32`` (fail, see the README)
+   * - N6
+     - zero IF with the signal at 0 Hz: the DC loop removes the centre
+       carrier's mean, a third of a carrier from its scattered pilot, and its
+       data cross decision boundaries
+     - serious
+     - the additive bias of that carrier is estimated per branch in eq and
+       removed before chest uses its pilot
+     - ``top-bad_iq_2k`` (fails). The bias estimate is not in this revision
+   * - N7
+     - every BER bound adds a fixed 2e-4, so twice a clean figure near 7e-6 is
+       checked as 2.14e-4, about fifteen-fold looser
+     - serious for the tests
+     - clean figure from the model over at least 100 errors, bound checked as
+       the 99th percentile of a Poisson count at twice the clean figure, no
+       floor
+     - every bit-error row of the checker (``dv/model/scv_model/check.py``) and
+       the clean figures of ``scv_model.clean``; ``model-self`` passes
+   * - N8
+     - use case 1 itself: two 0 dB paths 1,638 samples apart on an N/3 = 2,731
+       circle leave gaps of 1,638 and 1,093, so the interval after the largest
+       gap reads the paths 1,093 apart and puts the window inside the echo's
+       ISI
+     - serious
+     - two candidate placements after the two largest gaps, chosen by the
+       middle of presync's plateau (both edges reported)
+     - ``top-mobile_8k_g4`` and ``top-two_paths_8k_g4_seed1`` to ``seed4`` (all
+       fail). The two-candidate placement is not in this revision
+   * - N9
+     - first stored symbol of a fill: its last pilot phase arrives in the drain
+       that reads it out, so its set and centre come from a CIR with images
+       every N/12 about 9.5 dB down, and its only slope measurement is the
+       preload's
+     - serious
+     - the first stored symbol of a fill is never delivered
+     - ``top-path_move_8k_g4`` and ``top-sync_blind_2k`` (both fail). Not in
+       this revision
+   * - N10
+     - low IF: zeroing a real ADC sample removes x + x* exp(-j 2 phi), so a
+       refill of x alone leaves half the blanking error
+     - serious
+     - the mixing phase travels with each blanked instant and the refill
+       rebuilds both terms
+     - ``unit-r2c`` (blank flags and phases of low-IF input), ``unit-fft`` (blank
+       chain, low-IF phases exact) and ``unit-refill`` (mirror term, passes);
+       ``top-impulse_lowif_2k`` (fails)
+   * - N11
+     - blanked instants known to half a sample sit up to a quarter sample off
+       the resampled grid and leave about -8 dB of the blanking error; five
+       expected errors let a design at twice the bound pass most seeds
+     - serious
+     - the Farrow fraction travels with each instant, a second decision pass
+       unless one pass stays within 1.5 times the clean figure, and reported
+       BER figures from runs predicting at least 25 errors at the bound
+     - ``unit-resamp`` (instants at 0 and +-200 ppm) and ``unit-fft`` (positions
+       exact to 1/64, passes). The model study of the refill shows neither one
+       nor two passes within 1.5 times the clean figure, so the second pass is
+       not built. ``make -f dv/tb/Makefile long-bad_impulse_2k`` was not run
+   * - N12
+     - a CW notched 2 kHz wide, narrower than the pilot grid: the interpolated
+       estimate does not contain the notch, the neighbours equalize about 6 dB
+       low and 60 degrees turned, and their CSI falls to 0
+     - serious
+     - r2c reports each locked notch's frequency and pole radius, and chest
+       divides the notch response out of the pilots and multiplies it back
+       near the notch
+     - ``unit-r2c`` (notch report within 377 Hz of the CW, passes). The chest
+       side is not in this revision, and ``top-bad_cw_2k`` and
+       ``top-cw_8k_g32`` fail
