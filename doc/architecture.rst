@@ -69,7 +69,11 @@ Time domain
 the level for the digital AGC that drives the tuner gain word, counts clips and
 blanks impulses. The blanker tracks the signal envelope and zeroes any sample
 above a multiple of it, and the blank flag travels with the sample down to the
-framer, which counts blanked samples per symbol into the tag. The AGC holds its
+framer, which counts blanked samples per symbol into the tag. Each blanked
+ADC-rate instant also keeps its position on the resampled grid (the
+half-sample plus the Farrow fraction, in 1/64 of a sample) and, at low IF,
+the total mixing phase at that instant, and the framer hands the list of each
+window to the impulse refill. The AGC holds its
 word once the level is within 1/16 of the target power and releases it only
 after two blocks in a row miss by more than 1/4, so the tuner gain does not
 move inside FFT windows.
@@ -255,6 +259,20 @@ pre-echo. From the averaged power-delay profile it derives the first path, the
 delay spread and an absolute window target, which ctrl approaches one bounded
 step per symbol.
 
+``scv_refill`` sits between chest and eq and repairs symbols whose window held
+blanked samples. Blanking removes a share of the signal that spreads over every
+carrier, and both antennas see the same impulse, so combining cannot remove it.
+The refill decides every data cell from the combined cell without a division,
+takes pilots at their known values, and rebuilds the signal of each branch at
+each blanked instant from those decisions and the channel estimate (with the
+mirror term at low IF, because zeroing a real sample removes x + x* exp(-j 2
+phi)). It holds the symbol in a one-symbol buffer meanwhile, and a second pass
+over the buffer adds the transform of the rebuilt samples to every cell. A
+symbol without blanked instants passes straight through, so the unit adds
+latency only while impulses arrive. Three complex multipliers turn the
+instants with twiddles from the shared sine package. The cycle budget and the
+latency are given in the interface specification, section Impulse refill.
+
 ``scv_eq`` combines the branches as sum(conj(H_b) Y_b / s_b) / sum(abs(H_b)^2 /
 s_b) with reciprocals from a seed table and Newton iterations, and passes each
 equalized cell with its CSI to the demapper and to the monitor FIFO. The noise
@@ -331,6 +349,9 @@ Memories
      - 66 kbit
    * - eq noise tracking, 2 x 6817 x 12
      - 164 kbit
+   * - refill one-symbol buffer, 6817 x 117 (cells and channel estimates of
+       both branches) in 12 ``fakeram7_2048x39``, record queue 512 x 56
+     - 826 kbit
    * - deint double buffer and output buffer, 4 x 6048 x 24
      - 581 kbit
    * - presync, 2 x 35 kbit
