@@ -553,7 +553,7 @@ void fw_check_strobes(void)
 void fw_check_unmapped(void)
 {
     static const uint32_t holes[] = {
-        0x018u, 0x01Cu, 0x064u, 0x0FCu, 0x128u, 0x17Cu, 0x1A8u, 0x200u,
+        0x018u, 0x01Cu, 0x064u, 0x0FCu, 0x12Cu, 0x17Cu, 0x1ACu, 0x200u,
         SCV_TBL_ENTRY(SCV_TBL_CPLIST_2K_BASE, SCV_TBL_CPLIST_2K_ENTRIES),
         SCV_TBL_ENTRY(SCV_TBL_CPLIST_8K_BASE, SCV_TBL_CPLIST_8K_ENTRIES),
         SCV_TBL_ENTRY(SCV_TBL_BITPERM_BASE, SCV_TBL_BITPERM_ENTRIES),
