@@ -5,7 +5,8 @@ The plan was reviewed before design work by working concrete cases through it:
 ordinary operation, limits with errors and mode changes, and the budgets. A
 second reading of the plan added the cases S1 to S5, and cases found later in
 tests and synthesis are numbered from L1. After the first measurements of every
-use case at the top level the plan was read again, which gave N1 to N12.
+use case at the top level the plan was read again, which gave N1 to N12, and
+the first impulse refill with its study gave N13 to N19.
 Several of their fixes are not in this revision yet, and the last column of
 those rows says so. Each row gives the failing
 case as found, its severity, the fix now in the design and what covers it.
@@ -328,3 +329,74 @@ Where the covering test does not exist yet, the row says so.
      - ``unit-r2c`` (notch report within 377 Hz of the CW, passes). The chest
        side is not in this revision, and ``top-bad_cw_2k`` and
        ``top-cw_8k_g32`` fail
+   * - N13
+     - use case 3 impulses at 2K zero IF: the blanker flags 13 to 20 of a
+       burst's 20 samples, because a noise burst 20 dB above the signal has
+       samples under the threshold, and every unflagged sample costs more than
+       the refill regains
+     - serious
+     - the blanker zeroes a run from ``BLANK_PRE`` samples before the first
+       sample above the threshold to ``BLANK_POST`` after the last, and the
+       model blanks by the same rule
+     - ``unit-front`` (every burst sample flagged at both input formats) and
+       ``top-bad_impulse_2k``. Not in this revision: the blanker still flags
+       single samples, and ``top-bad_impulse_2k`` fails
+   * - N14
+     - bursts at one per symbol period and random positions put two into one
+       window in seven (48 instants with the run), past ``REFILL_MAX`` = 32, so
+       such symbols pass uncorrected (83 times the clean figure at 32 in the
+       study, 12 at 64)
+     - serious
+     - ``REFILL_MAX`` = 64 instants per window, one record per instant with a
+       branch mask, three lanes of 22 instants with two complex multipliers
+       each sharing one twiddle, cycles unchanged
+     - ``unit-refill`` (two runs in a window) and ``top-bad_impulse_2k``. Not in
+       this revision: the framer records 32 instants per branch
+   * - N15
+     - with the refill, the model's own channel estimates leave 12 times the
+       clean figure and clean estimates 2 times, because the blanked instants
+       put -22 dB of noise on every symbol's pilots and a wide interpolator set
+       passes most of it
+     - serious
+     - set selection reads the averaged profile against its own noise floor,
+       and the study is repeated with the model running chest's algorithm
+     - the refill study of ``doc/interface.rst`` and ``top-bad_impulse_2k``.
+       The study was not run again in this revision
+   * - N16
+     - a correction of (1/N) sum x(t) per ADC-rate instant adds twice the lost
+       signal and leaves the blanking error with its sign flipped, and a model
+       written from the same text agrees with it
+     - serious
+     - each ADC-rate instant weighs 1/(2N), and blanking every instant of a
+       window gives back exactly H X
+     - ``unit-refill`` against its integer model, which uses the half weight.
+       The check against the transform of the unblanked window, independent of
+       the model, is not written yet
+   * - N17
+     - lists of windows that never reach the refill (integer search, gap,
+       overrun, chest's delay at a re-synchronization) pair with later symbols
+       if matched by order, and after a re-synchronization that restarted the
+       count an old list looks newer and blocks the queue
+     - serious
+     - lists keyed by a symbol count that no re-synchronization restarts,
+       older lists discarded, a missing list passes its symbol uncorrected,
+       the queue emptied at a re-synchronization
+     - ``unit-refill`` (a stale and a missing list). The top-level impulse
+       cases across a loss and return and across a mode change are not
+       written yet
+   * - N18
+     - TPS cells have no known value, so taking them from the map inverts all
+       of them on about half the symbols
+     - low
+     - TPS cells are decided by the sign of the combined cell
+     - ``unit-refill`` (TPS cells decided by sign). A case with TPS cells of
+       both signs in one symbol is not written yet
+   * - N19
+     - a commit of ``BLANK_PRE`` while locked takes effect in mid-window, and a
+       delay line whose length follows it shifts the sample stream by a sample
+       with no tag recording it
+     - low
+     - fixed-length delay line with a selectable tap, and a change of either
+       count re-synchronizes like the blanker enable
+     - ``unit-front`` and ``unit-regs``. Not in this revision, which has no run
+       counts
