@@ -954,7 +954,10 @@ The AGC measures the mean of I\ :sup:`2` + Q\ :sup:`2` (I\ :sup:`2` alone at
 low IF) over blocks of 256 ADC samples and moves ``agc_word`` by the error to
 the square of the target, shifted right by ``AGC_SHIFT``. The word reads 2048
 after a processing-domain reset, holds while the receiver is disabled and moves
-only at the end of a measured block. When a block clips with the word at 0 or
+only at the end of a measured block. Once a block's power is within 1/16 of
+the target power, the word holds until two blocks in a row miss the target
+power by more than 1/4 on the same side. A disable leaves that hold, so the
+first block after an enable always moves the word by its error. When a block clips with the word at 0 or
 4095, ``STATUS`` shows the branch as AGC saturated until a block ends without
 that condition. The word then stays at its limit, ``CLIP0`` or ``CLIP1`` counts
 every clipped ADC word of an enabled receiver, and the samples keep flowing, so

@@ -12,6 +12,8 @@ IQ_GAIN_MAX = 10 ** (1 / 20)  # Q arm gain error, +1 dB
 IQ_PHASE_MAX = 5.0  # Q arm phase error in degrees
 DC_STEP_AT = 50000
 DC_STEP = 100.0  # ADC LSB on each component
+REENABLE_AT = 30000
+REENABLE_GAP = 2000
 
 
 def ofdm_like(rng, length, n=4096, used=1705, centre=True):
@@ -59,6 +61,7 @@ def main():
 
     # Header: name zif iq_enable blank_enable blank_factor agc_target agc_shift
     #         dc_i dc_q adc_reset_at adc_reset_len core_reset_at length dc_trim
+    #         disable_at disable_len
 
     # Zero IF with DC offsets and I/Q imbalance at the corners of the corrected
     # range (+-1 dB, +-5 degrees), at the AGC target. The centre carrier is left
@@ -69,7 +72,7 @@ def main():
     branches = [iq_imbalance(ofdm_like(rng, length, centre=False), IQ_GAIN_MAX, IQ_PHASE_MAX) * rms,
                 iq_imbalance(ofdm_like(rng, length, centre=False), 1 / IQ_GAIN_MAX, -IQ_PHASE_MAX) * rms]
     path = os.path.join(args.out, "case_zif.txt")
-    write_case(path, ["zif", 1, 1, 0, 8, target, 6, 60, -45, -1, 0, -1, length, 0], branches)
+    write_case(path, ["zif", 1, 1, 0, 8, target, 6, 60, -45, -1, 0, -1, length, 0, -1, 0], branches)
     cases.append(path)
 
     # AGC steps: -20 dB, +25 dB with clipping, +60 dB beyond the gain range, 0 dB
@@ -79,7 +82,7 @@ def main():
     scale = rms * 10 ** (level_db / 20)
     branches = [ofdm_like(rng, length) * scale, ofdm_like(rng, length) * scale * 0.9]
     path = os.path.join(args.out, "case_agc.txt")
-    write_case(path, ["agc", 1, 0, 0, 8, target, 6, 0, 0, -1, 0, -1, length, 0], branches)
+    write_case(path, ["agc", 1, 0, 0, 8, target, 6, 0, 0, -1, 0, -1, length, 0, -1, 0], branches)
     cases.append(path)
 
     # Impulses of 20 samples at +20 dB, blanker on, lower target for headroom
@@ -95,7 +98,7 @@ def main():
             phase = np.exp(2j * np.pi * rng.random(20))
             branches[b][start:start + 20] = 10.0 * rms * phase
     path = os.path.join(args.out, "case_blank.txt")
-    write_case(path, ["blank", 1, 0, 1, 8, target, 6, 0, 0, -1, 0, -1, length, 0], branches,
+    write_case(path, ["blank", 1, 0, 1, 8, target, 6, 0, 0, -1, 0, -1, length, 0, -1, 0], branches,
                impulses)
     cases.append(path)
 
@@ -110,14 +113,14 @@ def main():
     for b in range(2):
         branches[b] = branches[b] + 1j * rng.normal(0, 1200, length)
     path = os.path.join(args.out, "case_lowif.txt")
-    write_case(path, ["lowif", 0, 1, 0, 8, target, 6, 80, 0, -1, 0, -1, length, 0], branches)
+    write_case(path, ["lowif", 0, 1, 0, 8, target, 6, 80, 0, -1, 0, -1, length, 0, -1, 0], branches)
     cases.append(path)
 
     # ADC reset alone, ADC held in reset, then a processing reset
     length = 30000
     branches = [ofdm_like(rng, length) * rms, ofdm_like(rng, length) * rms]
     path = os.path.join(args.out, "case_reset.txt")
-    write_case(path, ["reset", 1, 0, 0, 8, target, 6, 0, 0, 8000, 2, 22000, length, 0], branches)
+    write_case(path, ["reset", 1, 0, 0, 8, target, 6, 0, 0, 8000, 2, 22000, length, 0, -1, 0], branches)
     cases.append(path)
 
     # Real input whose magnitude sits on the blanker threshold. A steady level of
@@ -132,7 +135,7 @@ def main():
         level[start:start + 2] = [381.0, -381.0]
     branches = [level + 0j, -level + 0j]
     path = os.path.join(args.out, "case_edge.txt")
-    write_case(path, ["edge", 0, 0, 1, 3, 0x20, 15, 0, 0, -1, 0, -1, length, 0], branches)
+    write_case(path, ["edge", 0, 0, 1, 3, 0x20, 15, 0, 0, -1, 0, -1, length, 0, -1, 0], branches)
     cases.append(path)
 
     # A DC step of 100 LSB on both components at sample 50000, once with the
@@ -145,8 +148,21 @@ def main():
         branches = [ofdm_like(rng, length, centre=False) * rms + step,
                     ofdm_like(rng, length, centre=False) * rms + step]
         path = os.path.join(args.out, f"case_{name}.txt")
-        write_case(path, [name, 1, 0, 0, 8, target, 6, 0, 0, -1, 0, -1, length, trim], branches)
+        write_case(path, [name, 1, 0, 0, 8, target, 6, 0, 0, -1, 0, -1, length, trim, -1, 0], branches)
         cases.append(path)
+
+    # Settled at the target, then disabled while the level rises by 2 dB. The
+    # enable that follows must leave the hold band, so the first block moves
+    # the word.
+    length = REENABLE_AT + REENABLE_GAP + 20000
+    target = 0x40
+    rms = target * 8 / np.sqrt(0.5)
+    level = np.where(np.arange(length) >= REENABLE_AT, 10 ** (2 / 20), 1.0)
+    branches = [ofdm_like(rng, length) * rms * level, ofdm_like(rng, length) * rms * level]
+    path = os.path.join(args.out, "case_reenable.txt")
+    write_case(path, ["reenable", 1, 0, 0, 8, target, 6, 0, 0, -1, 0, -1, length, 0,
+                      REENABLE_AT, REENABLE_GAP], branches)
+    cases.append(path)
 
     with open(os.path.join(args.out, "cases.txt"), "w") as f:
         f.write("\n".join(cases) + "\n")

@@ -13,6 +13,7 @@ module tb_front;
   localparam int SUBSCALE = 16;
   localparam int HOLD_OFFSET = 6000;
   localparam int HOLD_SAMPLES = 400;
+  localparam int AGC_BLOCK = 256;
 
   logic                                           clk_adc;
   logic                                           rst_adc_n;
@@ -91,6 +92,8 @@ module tb_front;
     int    core_reset_at;
     int    length;
     int    dc_trim;
+    int    disable_at;
+    int    disable_len;
     int    fd;
 
     function bit open(string path);
@@ -100,7 +103,7 @@ module tb_front;
       end
       return $fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           name,
           zif,
           iq_enable,
@@ -114,8 +117,10 @@ module tb_front;
           adc_reset_len,
           core_reset_at,
           length,
-          dc_trim
-      ) == 14;
+          dc_trim,
+          disable_at,
+          disable_len
+      ) == 16;
     endfunction
   endclass
 
@@ -255,6 +260,32 @@ module tb_front;
     check(!moved, $sformatf("gain word at mid-scale after the %s", what));
   endtask
 
+  // The word holds while the receiver is disabled, and the enable that
+  // follows leaves the hold band, so the first block moves the word
+  task automatic check_reenable(int disable_at, int disable_len);
+    logic [NUM_BRANCHES-1:0][GAIN_W-1:0] word_before;
+    bit                                  held;
+    wait_samples(disable_at - sample_index);
+    enable      = 1'b0;
+    word_before = agc_word;
+    held        = 1'b1;
+    while (sample_index < disable_at + disable_len && !stimulus_done) begin
+      @(posedge clk_adc);
+      held &= (agc_word == word_before);
+    end
+    check(held, "gain word held while disabled");
+    enable = 1'b1;
+    wait_samples(AGC_BLOCK + 64);
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      check(agc_word[b] < word_before[b], $sformatf(
+            "branch %0d gain word lowered by the first block after a re-enable (%0d to %0d)",
+            b,
+            word_before[b],
+            agc_word[b]
+            ));
+    end
+  endtask
+
   task automatic wait_samples(int count);
     int target = sample_index + count;
     while (sample_index < target && !stimulus_done) begin
@@ -347,6 +378,10 @@ module tb_front;
       wait_samples(300);
       check(counts.gaps == gaps_before, "no gap after a processing reset");
       check(counts.outputs > outputs_before + 250, "samples resume after a processing reset");
+    end
+
+    if (c.disable_at >= 0) begin
+      check_reenable(c.disable_at, c.disable_len);
     end
 
     while (!stimulus_done) begin
