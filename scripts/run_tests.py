@@ -39,45 +39,70 @@ def read_known(path):
 
 
 def read_seconds(path):
-    """Wall seconds of each test in an earlier run, used only to order the tests."""
+    """Wall and CPU seconds of each test in an earlier run. The wall time orders the
+    tests; the CPU time (none for an older entry) estimates a run on fewer cores."""
     seconds = {}
     if os.path.isfile(path):
         with open(path) as handle:
             for line in handle:
                 fields = line.split('#', 1)[0].split()
-                if len(fields) == 2:
-                    seconds[fields[0]] = float(fields[1])
+                if len(fields) in (2, 3):
+                    seconds[fields[0]] = (float(fields[1]), float(fields[2]) if len(fields) == 3 else None)
     return seconds
 
 
 def write_seconds(path, results, jobs):
     """Update the times of the tests that ran and keep the others, so that --only can refresh a few."""
     seconds = read_seconds(path)
-    seconds.update({name: value for name, _, value in results})
+    seconds.update({name: (wall, cpu) for name, _, wall, cpu in results})
     with open(path, 'w') as handle:
-        handle.write(f'# wall seconds per test from {jobs}-job runs, to start the longest tests first\n')
-        for name, value in sorted(seconds.items(), key=lambda item: -item[1]):
-            handle.write(f'{name:28s} {value:7.1f}\n')
+        handle.write(f'# wall seconds per test from {jobs}-job runs, to start the longest tests first,\n'
+                     '# and CPU seconds (user and system of the whole process tree)\n')
+        for name, (wall, cpu) in sorted(seconds.items(), key=lambda item: -item[1][0]):
+            handle.write(f'{name:28s} {wall:7.1f}' + (f' {cpu:7.1f}' if cpu is not None else '') + '\n')
 
 
 def uses_top_binary(command):
     return TOP_MAKEFILE in command
 
 
+def build_folder(command):
+    """Unit tests run by one makefile with the same variables share their binaries."""
+    words = shlex.split(command)
+    if words[0] != 'make' or uses_top_binary(command):
+        return None
+    return tuple(word for index, word in enumerate(words)
+                 if index == 0 or '=' in word or word.startswith('-') or words[index - 1] in ('-C', '-f'))
+
+
 def run_logged(command, timeout, log_path):
-    """Run one command with its output in its own log, and kill its whole group on a time-out."""
+    """Run one command with its output in its own log, and kill its whole group on a time-out.
+    Returns the outcome and the CPU seconds of the command and of every process it waited for."""
     with open(log_path, 'w') as log:
         log.write(f'$ {shlex.join(command)}\n')
         log.flush()
         process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return f'fail (time-out after {timeout} s)'
-    return 'pass' if status == 0 else f'fail (exit {status})'
+
+        # Reaped with wait4 for the resource usage of the whole tree. Processes
+        # killed on a time-out are not waited for, so their CPU time is missing.
+        deadline = time.monotonic() + timeout
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, status, usage = os.wait4(process.pid, 0)
+                timed_out = True
+                break
+            time.sleep(0.2)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    if timed_out:
+        return f'fail (time-out after {timeout} s)', cpu
+    return ('pass' if process.returncode == 0 else f'fail (exit {process.returncode})'), cpu
 
 
 def print_log(title, log_path):
@@ -118,18 +143,23 @@ def main():
     # The top-level tests share one simulation binary, so it is built once
     # before any of them starts, and a failed build fails all of them.
     need_top = any(uses_top_binary(command) for _, _, command in tests)
-    top_state = {'built': not need_top, 'failure': None}
+    top_state = {'built': not need_top, 'failure': None, 'seconds': (0.0, 0.0)}
     top_log = os.path.join(LOG_DIR, 'top-build.log')
     condition = threading.Condition()
 
     # Longest first, so the last test to start is a short one and the jobs
     # finish together. A test without a recorded time counts as its time-out.
     seconds = read_seconds(args.seconds)
-    pending = sorted(tests, key=lambda test: -seconds.get(test[0], test[1]))
+    pending = sorted(tests, key=lambda test: -seconds.get(test[0], (test[1],))[0])
     results = {}
 
     def build_top():
-        outcome = run_logged(TOP_BUILD, TOP_BUILD_TIMEOUT, top_log)
+        start = time.monotonic()
+        outcome, cpu = run_logged(TOP_BUILD, TOP_BUILD_TIMEOUT, top_log)
+        top_state['seconds'] = (time.monotonic() - start, cpu)
+        with print_lock:
+            print(f'=== top-level testbench build: {outcome}, {top_state["seconds"][0]:.1f} s, '
+                  f'{cpu:.1f} CPU s', flush=True)
         with condition:
             if outcome != 'pass':
                 top_state['failure'] = 'testbench build ' + outcome.replace('fail', 'failed', 1)
@@ -138,33 +168,47 @@ def main():
             top_state['built'] = True
             condition.notify_all()
 
+    # Two tests of one unit folder would build the same binary at once, so
+    # they run one after the other and the second reuses the first one's build
+    busy = set()
+
     def next_test():
         with condition:
             while pending:
                 for index, test in enumerate(pending):
-                    if top_state['built'] or not uses_top_binary(test[2]):
+                    folder = build_folder(test[2])
+                    if ((top_state['built'] or not uses_top_binary(test[2]))
+                            and (folder is None or folder not in busy)):
+                        if folder is not None:
+                            busy.add(folder)
                         return pending.pop(index)
                 condition.wait()
             return None
 
+    def finished(command):
+        with condition:
+            busy.discard(build_folder(command))
+            condition.notify_all()
+
     def run_test(name, timeout, command):
         if uses_top_binary(command) and top_state['failure']:
-            return name, f"fail ({top_state['failure']})", 0.0
+            return name, f"fail ({top_state['failure']})", 0.0, 0.0
         log_path = os.path.join(LOG_DIR, f'{name}.log')
         start = time.monotonic()
-        outcome = run_logged(shlex.split(command), timeout, log_path)
+        outcome, cpu = run_logged(shlex.split(command), timeout, log_path)
         seconds = time.monotonic() - start
         with print_lock:
-            print(f'=== {name}: {outcome}, {seconds:.1f} s', flush=True)
+            print(f'=== {name}: {outcome}, {seconds:.1f} s, {cpu:.1f} CPU s', flush=True)
             if outcome != 'pass':
                 print_log(name, log_path)
-        return name, outcome, seconds
+        return name, outcome, seconds, cpu
 
     def worker(builds):
         if builds:
             build_top()
         while (test := next_test()) is not None:
             results[test[0]] = run_test(*test)
+            finished(test[2])
 
     jobs = max(1, args.jobs)
     print(f'running {len(tests)} tests, {jobs} at a time, logs in {os.path.relpath(LOG_DIR, ROOT)}',
@@ -178,8 +222,8 @@ def main():
     results = [results[name] for name, _, _ in tests]
 
     failed = False
-    print('\n%-28s %-34s %8s' % ('test', 'result', 'seconds'))
-    for name, outcome, seconds in results:
+    print('\n%-28s %-34s %8s %8s' % ('test', 'result', 'seconds', 'CPU s'))
+    for name, outcome, seconds, cpu in results:
         note = ''
         if outcome != 'pass':
             if name in known:
@@ -188,7 +232,7 @@ def main():
                 failed = True
         elif name in known:
             note = '  passes, still listed as a known issue'
-        print('%-28s %-34s %8.1f%s' % (name, outcome, seconds, note))
+        print('%-28s %-34s %8.1f %8.1f%s' % (name, outcome, seconds, cpu, note))
 
     for name in stale:
         print(f'known-issues list names {name}, which is not in {args.list}')
@@ -196,7 +240,14 @@ def main():
 
     if args.write_seconds:
         write_seconds(args.seconds, results, jobs)
+
+    # CPU time is steadier than wall time on a shared machine, so it gives the
+    # estimate for a run on this many otherwise idle cores
+    build_cpu = top_state['seconds'][1]
+    test_cpu = sum(result[3] for result in results)
     print(f'\ntotal wall time {time.monotonic() - started:.1f} s with {jobs} jobs')
+    print(f'CPU time {build_cpu + test_cpu:.0f} s ({build_cpu:.0f} s testbench build, {test_cpu:.0f} s tests), '
+          f'about {(build_cpu + test_cpu) / jobs / 60:.1f} min on {jobs} idle cores')
     return 1 if failed else 0
 
 
