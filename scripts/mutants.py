@@ -9,6 +9,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), '..'))
 FIELDS = ['id', 'unit', 'kind', 'file', 'line', 'old', 'new', 'test', 'status']
@@ -171,11 +172,57 @@ def check(args):
     return 1 if gone else 0
 
 
+LINT_TIMEOUT = 300
+
 # Signs that the test failed to build: a Verilator compile error, or make failing on
 # the target that builds a simulation binary (V<top>) rather than on the run
 BUILD_FAILURE = re.compile(r'%Error: Exiting due to|^%Error-[A-Z]|^%Error: Can\'t |'
                            r'\*\*\* \[[^\]]*(/|\b)V\w+(\.mk)?\] Error|testbench (build failed|did not build)',
                            re.M)
+
+
+def run_tree(command, cwd, timeout, log_path, shell=False):
+    """Run a command in its own process group with its output in a log. Returns the
+    exit status (None after a time-out, which kills the group) and the CPU seconds
+    of the command and of every process it waited for."""
+    with open(log_path, 'w') as log:
+        process = subprocess.Popen(command, shell=shell, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        deadline = time.monotonic() + timeout
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                break
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, status, usage = os.wait4(process.pid, 0)
+                process.returncode = os.waitstatus_to_exitcode(status)
+                return None, usage.ru_utime + usage.ru_stime
+            time.sleep(0.2)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+def seed_build(command, copy):
+    """Give the copy the Verilator runtime objects of the unit's own build, if there is one.
+
+    They depend only on the Verilator install and on compile flags, which the copy
+    shares, but Verilator rewrites the generated makefile they depend on. Their
+    times are set a day ahead so that make keeps them, which saves about ten CPU
+    seconds per testbench binary."""
+    words = command.split()
+    if '-C' not in words:
+        return
+    unit = os.path.basename(words[words.index('-C') + 1].rstrip('/'))
+    source = os.path.join(ROOT, 'build', unit)
+    ahead = time.time() + 86400
+    for folder, _, names in os.walk(source):
+        for name in names:
+            if name.startswith('verilated') and name.endswith(('.o', '.d')):
+                target = os.path.join(copy, 'build', unit, os.path.relpath(folder, source))
+                os.makedirs(target, exist_ok=True)
+                shutil.copy(os.path.join(folder, name), target)
+                os.utime(os.path.join(target, name), (ahead, ahead))
 
 
 def run_row(row, tests):
@@ -186,7 +233,7 @@ def run_row(row, tests):
     found = locate(row, copy)
     if found is None:
         return 'gone', (f"{row['id']} {row['unit']:9s} line gone: {row['file']}:{row['line']} "
-                        f"no longer holds '{row['old']}', so the row must leave the table")
+                        f"no longer holds '{row['old']}', so the row must leave the table"), 0.0
     path, number, note = found
     target = os.path.join(copy, path)
     with open(target) as handle:
@@ -196,27 +243,22 @@ def run_row(row, tests):
         handle.write('\n'.join(lines))
     where = f'{path}:{number}' + (f' ({note})' if note else '')
     unit_list = os.path.join('rtl', row['unit'], row['unit'] + '.f')
-    lint = subprocess.run(['verilator', '--lint-only', '-Wno-fatal', '-Wno-lint', '-Wno-style',
-                           'rtl/pkg/scv_pkg.sv', *sorted(
-                               os.path.join('rtl', 'wrap', name)
-                               for name in os.listdir(os.path.join(copy, 'rtl', 'wrap'))),
-                           '-f', unit_list, '--top-module', 'scv_' + row['unit']],
-                          cwd=copy, capture_output=True)
-    if lint.returncode != 0:
-        return 'unbuilt', (f"{row['id']} {row['unit']:9s} {where} does not build, "
-                           f"so the row must leave the table")
-    timeout, command = tests[row['test']]
     os.makedirs(os.path.join(copy, 'build'), exist_ok=True)
+    started = time.monotonic()
+    lint, cpu = run_tree(['verilator', '--lint-only', '-Wno-fatal', '-Wno-lint', '-Wno-style',
+                          'rtl/pkg/scv_pkg.sv', *sorted(
+                              os.path.join('rtl', 'wrap', name)
+                              for name in os.listdir(os.path.join(copy, 'rtl', 'wrap'))),
+                          '-f', unit_list, '--top-module', 'scv_' + row['unit']],
+                         copy, LINT_TIMEOUT, os.path.join(copy, 'build', 'lint.log'))
+    if lint != 0:
+        return 'unbuilt', (f"{row['id']} {row['unit']:9s} {where} does not build, "
+                           f"so the row must leave the table"), cpu
+    timeout, command = tests[row['test']]
+    seed_build(command, copy)
     log_path = os.path.join(copy, 'build', 'mutant.log')
-    with open(log_path, 'w') as log:
-        process = subprocess.Popen(command, shell=True, cwd=copy, stdout=log,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            status = None
+    status, test_cpu = run_tree(command, copy, timeout, log_path, shell=True)
+    cpu += test_cpu
     with open(log_path, errors='replace') as handle:
         output = handle.read()
     # Only the test's own checks kill: a build failure or a wall-clock time-out does not
@@ -228,7 +270,8 @@ def run_row(row, tests):
         verdict = 'survived (the test did not build, not a kill)'
     else:
         verdict = 'killed'
-    return verdict, f"{row['id']} {row['unit']:9s} {row['kind']:8s} {where} {verdict}"
+    return verdict, (f"{row['id']} {row['unit']:9s} {row['kind']:8s} {where} {verdict} "
+                     f"({time.monotonic() - started:.0f} s, {cpu:.0f} CPU s)"), cpu
 
 
 def run(args):
@@ -250,6 +293,8 @@ def run(args):
     selected = [row for row in rows if not args.units or row['unit'] in args.units]
 
     survivors, gone, unbuilt = [], [], []
+    started = time.monotonic()
+    total_cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {}
         for row in selected:
@@ -259,7 +304,8 @@ def run(args):
             if row['status'].startswith('waived'):
                 print(f"{row['id']} {row['unit']:9s} {row['status']}", flush=True)
                 continue
-            outcome, message = futures[row['id']].result()
+            outcome, message, cpu = futures[row['id']].result()
+            total_cpu += cpu
             print(message, flush=True)
             if outcome == 'gone':
                 gone.append(row['id'])
@@ -280,6 +326,8 @@ def run(args):
         print(f'rows whose line is gone: {" ".join(gone)}')
     if unbuilt:
         print(f'rows that do not build: {" ".join(unbuilt)}')
+    print(f'{len(selected)} rows in {time.monotonic() - started:.0f} s with {args.jobs} jobs, '
+          f'{total_cpu:.0f} CPU s')
     return 1 if (set(survivors) - known) or gone or unbuilt else 0
 
 
