@@ -9,10 +9,16 @@ DUT         := rtl
 TOP_BUILD   := $(BUILD_ROOT)/top
 OBJ_DIR     := $(TOP_BUILD)/obj_$(DUT)
 SIM_BIN     := $(OBJ_DIR)/V$(TB_TOP)
-RESULTS     := $(TOP_BUILD)/results_$(DUT)
 SIM_TIMEOUT ?= 1200
 GEN_TIMEOUT ?= 300
 MODEL_ENV   := PYTHONPATH=$(ROOT)/dv/model
+
+# LENGTH=long runs every case at the length whose figure the README reports,
+# with every check kept, in a folder of its own (see long-%)
+LENGTH      ?= ci
+export SCV_LENGTH := $(LENGTH)
+RUNS        := $(TOP_BUILD)$(if $(filter long,$(LENGTH)),/long)
+RESULTS     := $(RUNS)/results_$(DUT)
 
 TESTS := $(shell sed -e 's/\#.*//' $(TB_DIR)/tests.txt | awk 'NF {print $$1}')
 
@@ -66,7 +72,7 @@ test-%:
 
 # One test: generate, simulate, check. Every step that cannot run is a failure.
 result-%:
-	@name=$*; dir=$(TOP_BUILD)/$$name; reason=""; \
+	@name=$*; dir=$(RUNS)/$$name; reason=""; \
 	flow=$$(sed -e 's/#.*//' $(TB_DIR)/tests.txt | awk -v n=$$name '$$1 == n {print $$2}'); \
 	flow=$${flow:-model}; \
 	rm -rf $$dir; mkdir -p $$dir $(RESULTS); start=$$(date +%s.%N); \
@@ -107,20 +113,12 @@ clean:
 
 include $(TB_DIR)/sync.mk
 
-# Long run of a bad-input case, for the figure reported against its bound:
-# the case is lengthened until twice the clean figure predicts 25 errors, and
-# only the stream rows and the bound decide
+# Long run of a case, for the figure reported against its bound: the length
+# switch of scv_model.cases picks the long symbol counts, a bad-input case is
+# lengthened until twice the clean figure predicts 25 errors, and a case of
+# several trials runs every one of them
 LONG_TIMEOUT ?= 7200
-LONG_ROWS    := HP whole symbols,HP order,HP BER against clean
 
 long-%:
-	@mkdir -p $(TOP_BUILD)
-	@$(MAKE) --no-print-directory -f $(THIS) build > $(TOP_BUILD)/build_$(DUT).log 2>&1 \
-	  || { echo "testbench build failed, see $(TOP_BUILD)/build_$(DUT).log"; exit 1; }
-	@dir=$(TOP_BUILD)/long-$*; rm -rf $$dir; mkdir -p $$dir; \
-	cd $(ROOT) && $(MODEL_ENV) $(PYTHON) -m scv_model.gen --case $* --long --out $$dir > $$dir/gen.log 2>&1 \
-	  || { echo "long-$* FAIL generator: $$(tail -n 1 $$dir/gen.log)"; exit 1; }; \
-	timeout $(LONG_TIMEOUT) $(SIM_BIN) +test=$* +case_dir=$$dir +seed=$(SIM_SEED) $(SIM_ARGS_COMMON) \
-	  > $$dir/sim.log 2>&1 || { echo "long-$* FAIL simulation: see $$dir/sim.log"; exit 1; }; \
-	$(MODEL_ENV) $(PYTHON) -m scv_model.check --dir $$dir --rows "$(LONG_ROWS)" > $$dir/check.log 2>&1; \
-	rc=$$?; grep -E 'HP (whole|order|BER)|^result' $$dir/check.log; exit $$rc
+	@$(MAKE) --no-print-directory -f $(THIS) LENGTH=long TRIAL_ALL=1 SIM_TIMEOUT=$(LONG_TIMEOUT) \
+	  GEN_TIMEOUT=$(LONG_TIMEOUT) test-$*

@@ -9,21 +9,21 @@ TRIAL_ALL  ?= 0
 FULL_CASES := sync_blind_2k
 
 define timed_result
-	@name=$(@:result-%=%); dir=$(TOP_BUILD)/$$name; mkdir -p $(RESULTS); rm -rf $$dir; \
+	@name=$(@:result-%=%); dir=$(RUNS)/$$name; mkdir -p $(RESULTS); rm -rf $$dir; \
 	start=$$(date +%s.%N); \
 	if [ ! -x $(SIM_BIN) ]; then \
-	  echo "testbench did not build" > $(TOP_BUILD)/$$name.log; rc=1; \
+	  echo "testbench did not build" > $(RUNS)/$$name.log; rc=1; \
 	else \
 	  cd $(ROOT) && $(MODEL_ENV) $(PYTHON) -m scv_model.acq --case $$name --sim $(SIM_BIN) --out $$dir \
 	    --jobs $(TRIAL_JOBS) --timeout $(SIM_TIMEOUT) --sim-args "$(SIM_ARGS_COMMON)" \
 	    $(if $(filter 1,$(TRIAL_ALL)),--all) \
-	    > $(TOP_BUILD)/$$name.log 2>&1; rc=$$?; \
+	    > $(RUNS)/$$name.log 2>&1; rc=$$?; \
 	fi; \
 	wall=$$(awk -v a=$$start -v b=$$(date +%s.%N) 'BEGIN {print b - a}'); \
 	if [ $$rc = 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
-	printf '%-22s %s %7.1f s  %s\n' $$name $$verdict $$wall "$$(tail -n 1 $(TOP_BUILD)/$$name.log)" \
+	printf '%-22s %s %7.1f s  %s\n' $$name $$verdict $$wall "$$(tail -n 1 $(RUNS)/$$name.log)" \
 	  > $(RESULTS)/$$name; \
-	sed -e '$$d' -e 's/^/  /' $(TOP_BUILD)/$$name.log >> $(RESULTS)/$$name
+	sed -e '$$d' -e 's/^/  /' $(RUNS)/$$name.log >> $(RESULTS)/$$name
 endef
 
 result-sync_%:

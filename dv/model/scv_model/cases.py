@@ -1,9 +1,23 @@
 """Named test cases."""
 
 import copy
+import os
 
 from . import params as P
 from .clean import screen
+
+# Test length: CI runs a screen of each long case with every check kept, and
+# SCV_LENGTH=long (make -f dv/tb/Makefile long-<case>) runs the length whose
+# figure the README reports
+LENGTH = os.environ.get("SCV_LENGTH", "ci")
+if LENGTH not in ("ci", "long"):
+    raise ValueError(f"SCV_LENGTH must be ci or long, not {LENGTH!r}")
+LONG = LENGTH == "long"
+
+
+def length(ci, long):
+    """A symbol or trial count, or an SNR: the CI screen's value or the long run's."""
+    return long if LONG else ci
 
 CONFIG_DEFAULTS = {
     "blind": 0,

@@ -76,12 +76,16 @@ def hp_bits_per_symbol(case):
     return P.DATA_CELLS[seg["mode"]] * bits
 
 
-def screen(case, predicted=MIN_PREDICTED):
-    """Lengthen the last segment so that the bound predicts this many errors.
+def screen(case, predicted=None):
+    """Lengthen the last segment so that the bound predicts this many errors,
+    by default five in a CI run and 25 in a long one.
 
     The delivered share is taken as 1/1.3 of the symbols after acquisition, to
     leave room for symbols refused while the loops settle.
     """
+    if predicted is None:
+        from . import cases
+        predicted = LONG_PREDICTED if cases.LONG else MIN_PREDICTED
     found = figure(case)
     if found is None:
         return case

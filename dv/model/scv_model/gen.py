@@ -7,7 +7,7 @@ import time
 
 import numpy as np
 
-from . import cases, channel, clean, fileio, rx, tuner
+from . import cases, channel, fileio, rx, tuner
 from . import params as P
 from .mapping import round_half_away
 from .tables import Tables
@@ -123,12 +123,11 @@ def clean_ber_count(clean, seed):
     return errors, bits
 
 
-def generate(name, out_dir, seed=1, long_run=False):
+def generate(name, out_dir, seed=1):
     case = cases.get(name)
     case["name"] = name
+    case["length"] = cases.LENGTH
     seed = case.get("seed", seed)
-    if long_run:
-        clean.screen(case, clean.LONG_PREDICTED)
     draw(case, seed)
     rf, genie, tx, starts, segments, tables, spec = synthesize(case, seed)
 
@@ -162,8 +161,6 @@ def main(argv=None):
     parser.add_argument("--out", help="output folder")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--list", action="store_true", help="print the case names")
-    parser.add_argument("--long", action="store_true",
-                        help="lengthen the case until twice the clean figure predicts 25 errors")
     args = parser.parse_args(argv)
     if args.list:
         print("\n".join(sorted(cases.CASES)))
@@ -172,11 +169,11 @@ def main(argv=None):
         parser.error("--case and --out are required")
     started = time.time()
     try:
-        generate(args.case, args.out, args.seed, args.long)
+        generate(args.case, args.out, args.seed)
     except KeyError as err:
         print(f"gen: {err.args[0]}", file=sys.stderr)
         return 2
-    print(f"gen: {args.case} seed {args.seed} -> {args.out} ({time.time() - started:.1f} s)")
+    print(f"gen: {args.case} seed {args.seed}, {cases.LENGTH} length -> {args.out} ({time.time() - started:.1f} s)")
     return 0
 
 
