@@ -3,7 +3,7 @@
 import copy
 
 from . import params as P
-from .cases import ALPHA2, ALPHA4, QAM16, QAM64, QPSK, case, segment
+from .cases import ALPHA2, ALPHA4, QAM16, QAM64, QPSK, case, length, segment
 from .clean import screen
 
 LEAD = 2000
@@ -56,10 +56,11 @@ def judged(base, rows, **extra):
 
 
 def mobile(seed):
-    out = case([segment("8k", "g4", QAM64, 48)],
+    out = case([segment("8k", "g4", QAM64, length(30, 48))],
                 {"snr_db": 28.0, "paths": [[0.0, 0.0], [1638.4, 0.0]],
                  "doppler_hz": MOBILE_DOPPLER_HZ, "sco_ppm": 12.0},
-                run={"window_isi_free": 1, "after_first_pct": 95, "after_first_min": 30}, min_symbols=31)
+                run={"window_isi_free": 1, "after_first_pct": 95, "after_first_min": length(12, 30)},
+                min_symbols=length(13, 31))
     out["seed"] = seed
     return out
 
@@ -71,6 +72,7 @@ def two_paths(seed):
 
 CASES = {
     # use case 1 from a cold start, 30 symbols after the first delivered one
+    # (12 in CI)
     "mobile_8k_g4": mobile(1),
     "mobile_8k_g4_seed2": mobile(2),
 

@@ -2,7 +2,7 @@
 
 import copy
 
-from .cases import CASES, QAM16, case, segment
+from .cases import CASES, QAM16, case, length, segment
 
 SPACING_2K = 64e6 / 7 / 2048
 
@@ -11,6 +11,9 @@ ACQ_LIMIT = 14
 
 # Largest window step of the placement, in samples
 WINDOW_STEP = 16
+
+# SNR of the frequency step and drift cases, for which no SNR is required
+STEP_SNR_DB = 19.0
 
 # Rows of the model checker that make up "valid soft bits"
 # A gap in the counts without the drop flag is allowed, because symbols that
@@ -63,31 +66,38 @@ SYNC_CASES = {
 
     # 8K timing range: tracking at the resampler limit, and review R6. The
     # +150 ppm preload of the first retry delivers from about 20 periods, so
-    # the run leaves room for 20 more symbols.
+    # the run leaves room for 20 more symbols (12 in CI).
     "sync_8k_200ppm": timed(
-        case([segment("8k", "g32", QAM16, 40)], {"freq_offset": 3.3, "sco_ppm": 200.0}, min_symbols=20),
+        case([segment("8k", "g32", QAM16, length(32, 40))], {"freq_offset": 3.3, "sco_ppm": 200.0},
+             min_symbols=length(12, 20)),
         {"rows": SOFT_ROWS, "no_slip": 1, "locked": 1}),
 
     # review R3 at -200 ppm: a -10 dB path 300 samples ahead of the main one,
     # so the first window, placed on the main path, starts 300 samples past the
     # first path and about 400 from the target; 8K guard 1/16 is the shortest
     # guard that holds both paths. The rate preload reaches -150 ppm only on the
-    # second retry, near 23 periods, so the run leaves room for 20 more symbols.
+    # second retry, near 23 periods, so the run leaves room for 20 more symbols
+    # (12 in CI).
     "sync_8k_pre300_m200ppm": timed(
-        case([segment("8k", "g16", QAM16, 46)],
-             {"paths": [[0.0, -10.0], [300.0, 0.0]], "freq_offset": -2.6, "sco_ppm": -200.0}, min_symbols=20),
+        case([segment("8k", "g16", QAM16, length(38, 46))],
+             {"paths": [[0.0, -10.0], [300.0, 0.0]], "freq_offset": -2.6, "sco_ppm": -200.0},
+             min_symbols=length(12, 20)),
         {"rows": SOFT_ROWS, "no_slip": 1, "converge": (WINDOW_STEP, 6, 3), "locked": 1}, window_reach=640),
     "sync_8k_g4_117ppm": timed(
         case([segment("8k", "g4", QAM16, 16)], {"freq_offset": 64.2, "sco_ppm": 117.0}, min_symbols=2),
         {"rows": SOFT_ROWS, "locked": 1}),
 
     # a frequency step of 0.2 carrier and a drift of 0.5 carrier per 100,000
-    # samples (about 20 symbols), both from symbol 18 while tracking
+    # samples (about 20 symbols), both from symbol 18 while tracking. At 19 dB
+    # the bound predicts about 10 errors in the 16 symbols delivered in CI, and
+    # the long run keeps the SNR so that it uses the same clean figure.
     "sync_freq_step_2k": timed(
-        case([segment("2k", "g4", QAM16, 26)], {"lo": {"at": 18 * 5120, "step": 0.2, "spacing_hz": SPACING_2K}}),
+        case([segment("2k", "g4", QAM16, length(26, 52))],
+             {"snr_db": STEP_SNR_DB, "lo": {"at": 18 * 5120, "step": 0.2, "spacing_hz": SPACING_2K}}),
         {"rows": CLEAN_ROWS}),
     "sync_freq_drift_2k": timed(
-        case([segment("2k", "g4", QAM16, 26)], {"lo": {"at": 18 * 5120, "drift": 0.5, "spacing_hz": SPACING_2K}}),
+        case([segment("2k", "g4", QAM16, length(26, 52))],
+             {"snr_db": STEP_SNR_DB, "lo": {"at": 18 * 5120, "drift": 0.5, "spacing_hz": SPACING_2K}}),
         {"rows": CLEAN_ROWS}),
 
     # tuner AFC: the testbench tuner retunes 20,000 samples after a new word,

@@ -3,6 +3,7 @@
 
 FIGURES = {
     '2k guard 1/32 constel 1 alpha 0 snr 20 zif soft4 fi 3': (108, 11225088),
+    '2k guard 1/4 constel 1 alpha 0 snr 19 zif soft4 fi 3': (145, 2806272),
     '2k guard 1/4 constel 1 alpha 0 snr 20 lowif soft4 fi 3': (101, 12628224),
     '2k guard 1/4 constel 1 alpha 0 snr 20 zif soft4 fi 3': (101.5, 12628224),
     '8k guard 1/32 constel 1 alpha 0 snr 20 zif soft4 fi 3': (104, 10063872),
