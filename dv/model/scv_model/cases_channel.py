@@ -139,10 +139,12 @@ CASES = {
                            min_symbols=40),
 
     # use case 4: constellation and alpha change, then 2K to 8K at guard 1/32, with
-    # both streams stalled at random and held across the mode change
+    # both streams stalled at random and held across the mode change. The model's
+    # HP rate in the 8K segment is about 1.6e-6, so only the long run (about 260
+    # delivered 8K symbols) has enough HP bits for the count rule.
     "reconfig_load": case([segment("2k", "g32", QAM16, 12, alpha=ALPHA2),
                            segment("2k", "g32", QAM64, 6, alpha=ALPHA4),
-                           segment("8k", "g32", QAM64, 12, alpha=ALPHA2)],
+                           segment("8k", "g32", QAM64, length(12, 270), alpha=ALPHA2)],
                           run={"commit": 1, "hp_stall_pct": 40, "lp_stall_pct": 50, "mon_stall_pct": 20,
                                "fec_hold_from": adc_sample("2k", "g32", 15),
                                "fec_hold_to": adc_sample("2k", "g32", 20), "cycles_8k_pct": 85},
