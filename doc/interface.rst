@@ -1589,3 +1589,77 @@ that the block delivered.
 
 For example, with a clean figure of 8e-6, a 2K 16-QAM run that delivers 60
 symbols (362,880 bits) predicts 5.8 errors and passes with at most 12.
+
+Test lengths
+~~~~~~~~~~~~
+
+Every long case has two lengths, chosen by one switch of the case definitions
+(``SCV_LENGTH``, ``ci`` or ``long``). CI runs the screen, which is the same case
+with every check but fewer symbols after the first delivered one, or with trials
+that stop once the verdict is known. ``make -f dv/tb/Makefile long-<case>`` runs
+the long version, and the figure reported against a bound comes from it. A
+bad-input case is lengthened until the bound predicts five errors in CI and 25
+in the long run. The requirements set no SNR for the frequency step and drift,
+so those cases run at 19 dB, where the bound predicts about ten errors in the CI
+length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 20 20 22
+
+   * - case
+     - SNR (dB)
+     - CI symbols (trials)
+     - long-run symbols
+     - errors predicted at the bound in CI
+   * - ``bad_impulse_2k``, ``bad_cw_2k``, ``bad_adjacent_zif_2k``,
+       ``bad_clip_2k``
+     - 20
+     - 81
+     - 349
+     - 7.3
+   * - ``bad_adjacent_lowif_2k``, ``impulse_lowif_2k``
+     - 20
+     - 82
+     - 350
+     - 7.4
+   * - ``impulse_8k_g32``, ``cw_8k_g32``
+     - 20
+     - 27
+     - 79
+     - 9.5
+   * - ``cw_branch0_2k``
+     - 20
+     - 70
+     - 294
+     - 7.4
+   * - ``sync_freq_step_2k``, ``sync_freq_drift_2k``
+     - 19
+     - 26
+     - 52
+     - 10.6 and 11.2
+   * - ``sync_8k_pre300_m200ppm``
+     - 20
+     - 38, at least 12 delivered
+     - 46, at least 20 delivered
+     - about 50 (model count)
+   * - ``mobile_8k_g4``, ``mobile_8k_g4_seed2``
+     - 28
+     - 30, 12 after the first delivered
+     - 48, 30 after the first delivered
+     - not measured, no symbol is delivered on this revision
+   * - ``reconfig_load``
+     - 20
+     - 12 + 6 + 12
+     - 12 + 6 + 270
+     - HP below 0.1 (6.5 in the long run)
+   * - ``sync_blind_2k``
+     - 15
+     - 17 (16, stops once decided)
+     - 17 (all 16)
+     - not a bound row
+
+Predicted errors are twice the clean figure times the bits delivered in the last
+run, or 1.3 times the model's own count on those bits for a comparison with the
+model. For example, a 2K 16-QAM screen at 20 dB delivers about 75 of its 81
+symbols, which predicts 7.3 errors against a clean figure of 8.0e-6.
