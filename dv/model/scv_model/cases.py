@@ -99,6 +99,8 @@ CASES = {
                            config={"input_zif": 0}, min_symbols=1),
     "smoke_8k_qpsk": case([segment("8k", "g32", QPSK, 10)], {"snr_db": 30.0, "freq_offset": 0.0},
                           min_symbols=1),
+    # training run of the profile-guided top-level build
+    "profile_2k": case([segment("2k", "g4", QAM16, 10)]),
 
     # AWGN at 20 dB per branch, known mode and guard
     "awgn_2k_g4_qpsk": case([segment("2k", "g4", QPSK, 20)]),
