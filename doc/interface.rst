@@ -1632,7 +1632,7 @@ length.
      - 20
      - 70
      - 294
-     - 7.4
+     - 5 by design, not measured
    * - ``sync_freq_step_2k``, ``sync_freq_drift_2k``
      - 19
      - 26
@@ -1642,7 +1642,7 @@ length.
      - 20
      - 38, at least 12 delivered
      - 46, at least 20 delivered
-     - about 50 (model count)
+     - about 50, scaled from the long run
    * - ``mobile_8k_g4``, ``mobile_8k_g4_seed2``
      - 28
      - 30, 12 after the first delivered
@@ -1662,4 +1662,6 @@ length.
 Predicted errors are twice the clean figure times the bits delivered in the last
 run, or 1.3 times the model's own count on those bits for a comparison with the
 model. For example, a 2K 16-QAM screen at 20 dB delivers about 75 of its 81
-symbols, which predicts 7.3 errors against a clean figure of 8.0e-6.
+symbols, which predicts 7.3 errors against a clean figure of 8.0e-6. The length
+of a bad-input screen is set by design for five errors, with 14 symbols for
+acquisition and 1.3 times the delivered symbols needed.
