@@ -1642,7 +1642,7 @@ length.
      - 20
      - 38, at least 12 delivered
      - 46, at least 20 delivered
-     - about 50, scaled from the long run
+     - 20.8 (model count)
    * - ``mobile_8k_g4``, ``mobile_8k_g4_seed2``
      - 28
      - 30, 12 after the first delivered
