@@ -40,9 +40,10 @@ DUT_DEPS    := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv $
 
 # Profile-guided build. The model is first compiled with profiling and runs
 # one short case, then compiled again with that profile. The second binary
-# gives the same outputs and takes about 40 % less CPU time per test, for about
-# three minutes more build time once per run. The training run is not a test,
-# so its verdict is ignored and a missing profile only costs speed.
+# gives the same outputs, and a top-level test takes a fifth to a quarter less
+# CPU time, for about 360 CPU seconds more build time once per run. The
+# training run is not a test, so its verdict is ignored and a missing profile
+# only costs speed.
 PROFILE_CASE := profile_2k
 PROFILE_DIR  := $(BUILD_ROOT)/top_profile
 VERILATE_TOP  = cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) $(TOP_CFLAGS) $(TOP_COVER) --timescale 1ps/1ps \
