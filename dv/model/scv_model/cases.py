@@ -1,9 +1,23 @@
 """Named test cases."""
 
 import copy
+import os
 
 from . import params as P
 from .clean import screen
+
+# Test length: CI runs a screen of each long case with every check kept, and
+# SCV_LENGTH=long (make -f dv/tb/Makefile long-<case>) runs the length whose
+# figure the README reports
+LENGTH = os.environ.get("SCV_LENGTH", "ci")
+if LENGTH not in ("ci", "long"):
+    raise ValueError(f"SCV_LENGTH must be ci or long, not {LENGTH!r}")
+LONG = LENGTH == "long"
+
+
+def length(ci, long):
+    """A symbol or trial count, or an SNR: the CI screen's value or the long run's."""
+    return long if LONG else ci
 
 CONFIG_DEFAULTS = {
     "blind": 0,
@@ -85,6 +99,8 @@ CASES = {
                            config={"input_zif": 0}, min_symbols=1),
     "smoke_8k_qpsk": case([segment("8k", "g32", QPSK, 10)], {"snr_db": 30.0, "freq_offset": 0.0},
                           min_symbols=1),
+    # training run of the profile-guided top-level build
+    "profile_2k": case([segment("2k", "g4", QAM16, 10)]),
 
     # AWGN at 20 dB per branch, known mode and guard
     "awgn_2k_g4_qpsk": case([segment("2k", "g4", QPSK, 20)]),

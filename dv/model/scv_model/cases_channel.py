@@ -3,7 +3,7 @@
 import copy
 
 from . import params as P
-from .cases import ALPHA2, ALPHA4, QAM16, QAM64, QPSK, case, segment
+from .cases import ALPHA2, ALPHA4, QAM16, QAM64, QPSK, case, length, segment
 from .clean import screen
 
 LEAD = 2000
@@ -56,10 +56,11 @@ def judged(base, rows, **extra):
 
 
 def mobile(seed):
-    out = case([segment("8k", "g4", QAM64, 48)],
+    out = case([segment("8k", "g4", QAM64, length(30, 48))],
                 {"snr_db": 28.0, "paths": [[0.0, 0.0], [1638.4, 0.0]],
                  "doppler_hz": MOBILE_DOPPLER_HZ, "sco_ppm": 12.0},
-                run={"window_isi_free": 1, "after_first_pct": 95, "after_first_min": 30}, min_symbols=31)
+                run={"window_isi_free": 1, "after_first_pct": 95, "after_first_min": length(12, 30)},
+                min_symbols=length(13, 31))
     out["seed"] = seed
     return out
 
@@ -71,6 +72,7 @@ def two_paths(seed):
 
 CASES = {
     # use case 1 from a cold start, 30 symbols after the first delivered one
+    # (12 in CI)
     "mobile_8k_g4": mobile(1),
     "mobile_8k_g4_seed2": mobile(2),
 
@@ -137,10 +139,12 @@ CASES = {
                            min_symbols=40),
 
     # use case 4: constellation and alpha change, then 2K to 8K at guard 1/32, with
-    # both streams stalled at random and held across the mode change
+    # both streams stalled at random and held across the mode change. The model's
+    # HP rate in the 8K segment is about 1.6e-6, so only the long run (about 260
+    # delivered 8K symbols) has enough HP bits for the count rule.
     "reconfig_load": case([segment("2k", "g32", QAM16, 12, alpha=ALPHA2),
                            segment("2k", "g32", QAM64, 6, alpha=ALPHA4),
-                           segment("8k", "g32", QAM64, 12, alpha=ALPHA2)],
+                           segment("8k", "g32", QAM64, length(12, 270), alpha=ALPHA2)],
                           run={"commit": 1, "hp_stall_pct": 40, "lp_stall_pct": 50, "mon_stall_pct": 20,
                                "fec_hold_from": adc_sample("2k", "g32", 15),
                                "fec_hold_to": adc_sample("2k", "g32", 20), "cycles_8k_pct": 85},
