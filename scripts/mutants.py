@@ -6,10 +6,11 @@ import csv
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import time
+
+from process_tree import run_tree
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), '..'))
 FIELDS = ['id', 'unit', 'kind', 'file', 'line', 'old', 'new', 'test', 'status']
@@ -179,28 +180,6 @@ LINT_TIMEOUT = 300
 BUILD_FAILURE = re.compile(r'%Error: Exiting due to|^%Error-[A-Z]|^%Error: Can\'t |'
                            r'\*\*\* \[[^\]]*(/|\b)V\w+(\.mk)?\] Error|testbench (build failed|did not build)',
                            re.M)
-
-
-def run_tree(command, cwd, timeout, log_path, shell=False):
-    """Run a command in its own process group with its output in a log. Returns the
-    exit status (None after a time-out, which kills the group) and the CPU seconds
-    of the command and of every process it waited for."""
-    with open(log_path, 'w') as log:
-        process = subprocess.Popen(command, shell=shell, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        deadline = time.monotonic() + timeout
-        while True:
-            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
-            if pid:
-                process.returncode = os.waitstatus_to_exitcode(status)
-                break
-            if time.monotonic() > deadline:
-                os.killpg(process.pid, signal.SIGKILL)
-                _, status, usage = os.wait4(process.pid, 0)
-                process.returncode = os.waitstatus_to_exitcode(status)
-                return None, usage.ru_utime + usage.ru_stime
-            time.sleep(0.2)
-    return process.returncode, usage.ru_utime + usage.ru_stime
 
 
 def seed_build(command, copy):

@@ -4,11 +4,11 @@ import argparse
 import os
 import re
 import shlex
-import signal
-import subprocess
 import sys
 import threading
 import time
+
+from process_tree import run_tree
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), '..'))
 LOG_DIR = os.path.join(ROOT, 'build', 'tests')
@@ -78,31 +78,10 @@ def build_folder(command):
 def run_logged(command, timeout, log_path):
     """Run one command with its output in its own log, and kill its whole group on a time-out.
     Returns the outcome and the CPU seconds of the command and of every process it waited for."""
-    with open(log_path, 'w') as log:
-        log.write(f'$ {shlex.join(command)}\n')
-        log.flush()
-        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-
-        # Reaped with wait4 for the resource usage of the whole tree. Processes
-        # killed on a time-out are not waited for, so their CPU time is missing.
-        deadline = time.monotonic() + timeout
-        timed_out = False
-        while True:
-            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
-            if pid:
-                break
-            if time.monotonic() > deadline:
-                os.killpg(process.pid, signal.SIGKILL)
-                _, status, usage = os.wait4(process.pid, 0)
-                timed_out = True
-                break
-            time.sleep(0.2)
-        process.returncode = os.waitstatus_to_exitcode(status)
-    cpu = usage.ru_utime + usage.ru_stime
-    if timed_out:
+    status, cpu = run_tree(command, ROOT, timeout, log_path, header=f'$ {shlex.join(command)}')
+    if status is None:
         return f'fail (time-out after {timeout} s)', cpu
-    return ('pass' if process.returncode == 0 else f'fail (exit {process.returncode})'), cpu
+    return ('pass' if status == 0 else f'fail (exit {status})'), cpu
 
 
 def print_log(title, log_path):
