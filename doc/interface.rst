@@ -373,6 +373,169 @@ result comes shortly after the last cell of the first fill symbol has left
 chest (about 0.1 ms in 8K), so that symbol is delivered on its postsync
 judgement alone.
 
+Frequency interpolation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+After temporal interpolation chest holds one estimate P\ :sub:`g` per branch
+on each grid carrier k = 3g, g = 0 to G - 1, where G = (K + 2)/3 (569 in 2K,
+2273 in 8K). Carriers 0 and K - 1 are grid carriers. Every carrier of the
+symbol, grid carriers included, gets its estimate from a 16-tap FIR across that
+grid. We centre the filter on the middle of the counted paths of the window
+placement: with c the centre in samples of the symbol's own mode, counted from
+the window start, the grid is turned to
+
+    Q\ :sub:`g` = P\ :sub:`g` exp(+j 2 pi 3g c / N),
+
+which moves the middle of the paths to delay zero. The estimate of carrier k is
+
+    H\ :sub:`k` = exp(-j 2 pi k c / N) x sum over i = 0 to 15 of
+    C[s][r][i] Q\ :sub:`w + i`
+
+with the window start w = min(max(floor(k/3) - 7, 0), G - 16) and the row
+r = k - 3w. Inside the grid r is 21, 22 or 23 (the target sits 7, 7 1/3 or
+7 2/3 grid steps into the window). Near the two ends the window stops at the
+grid edge and the target moves inside it, so the first carriers use rows 0 to
+20 and the last ones rows 24 to 45, each designed for its own target
+position. No pilot is mirrored or repeated. For example in 2K, carrier 10
+uses w = 0 and r = 10, carrier 100 uses w = 26 and r = 22, and carrier 1704
+uses w = 553 and r = 45 (the last tap itself). C is
+the table of set s. A grid shorter than 16 carriers exists only in the
+reduced build of the proofs. There w = 0 and the missing taps read zero.
+
+c is the centre of the last impulse response that chest measured when the
+symbol starts to leave the delay. Until the first impulse response after a
+reset or a flush c is 0. The set s is ``CFG_CHEST.FI_SET`` of the symbol, or
+with ``FI_AUTO`` the set from the averaged profile (see the thresholds in the
+register section).
+
+Each set is a low-pass over the grid whose passband covers a total delay
+span around the centre. Its bias is the largest error abs(H\ :sub:`k` -
+exp(-j 2 pi k d / N)) for one path of unit gain at a delay d from the centre,
+over every d inside the span and every carrier. The sets are designed for a
+bias of -50 dB and, under that bound, for the least noise gain (the sum of the
+squared taps). Thresholds leave one eighth of each span for the error of the
+measured centre. The figures below are those of the quantized tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - set
+     - span
+     - 2K samples
+     - 8K samples
+     - default threshold to the next set (8K samples)
+     - worst bias, rows 21 to 23
+     - worst bias, every row
+   * - 0
+     - N/32
+     - 64
+     - 256
+     - 224
+     - -49.9 dB
+     - -49.8 dB
+   * - 1
+     - N/16
+     - 128
+     - 512
+     - 448
+     - -49.9 dB
+     - -49.6 dB
+   * - 2
+     - N/8
+     - 256
+     - 1024
+     - 896
+     - -49.9 dB
+     - -49.6 dB
+   * - 3
+     - N/4
+     - 512
+     - 2048
+     - 
+     - -49.8 dB
+     - -33.2 dB
+
+The widest set cannot reach -45 dB on the first and last few carriers. A
+target one third of a grid step from the edge of the grid with a passband of
+three quarters of the grid's alias period needs an extrapolating filter, and
+even 24 taps leave -43.5 dB there at a noise gain of +24 dB. Rows 1, 2 and 4
+of set 3 (and their mirrors 44, 43 and 41) are therefore designed for the
+smallest bias within +6 dB of noise gain, and reach -33.2, -38.1 and -44.4
+dB. Every other row of every set meets -49.6 dB. This misses the limit of
+-45 dB on carriers 1, 2, 4, K - 5, K - 3 and K - 2 of set 3.
+
+Arithmetic
+^^^^^^^^^^
+
+The tables hold the taps as 16-bit integers in units of 2\ :sup:`-14`. The
+FIR sums the products of the 12-bit grid values and the taps, rounds once at
+2\ :sup:`-14` and saturates to 12 bits. Both turns take the top 12 bits of a
+24-bit phase in turns (2\ :sup:`24` to the circle) to the shared quarter-wave
+sine table and round the product to 12 bits. The phase steps are exact: c x
+2\ :sup:`24 - L` per carrier for N = 2\ :sup:`L`, and three times that per
+grid carrier.
+
+Tables
+^^^^^^
+
+``scripts/gen_chest_coeffs.py`` designs the sets and writes both
+``rtl/chest/scv_fi_coeff_pkg.sv`` and ``dv/model/scv_model/fi_tables.py``, so
+the block and the model use the same integers. The RTL package stores rows 0
+to 22 of each set, and row r above 22 reads row 45 - r with its taps
+reversed, because the design is symmetric. The model file holds every row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - name in ``fi_tables.py``
+     - content
+   * - ``FI_TAPS``, ``FI_PHASES``, ``FI_SETS``, ``FI_ROWS``
+     - 16, 3, 4 and 46
+   * - ``COEFF_W``, ``COEFF_FRAC``
+     - 16 and 14: a table entry v stands for the tap v x 2\ :sup:`-14`
+   * - ``FI_SPAN``
+     - span of each set as a fraction of N (1/32, 1/16, 1/8, 1/4)
+   * - ``FI_BIAS_DB``
+     - worst bias of each set over every row, in dB
+   * - ``FI_SPREAD_THR``
+     - ``{'2k': (56, 112, 224), '8k': (224, 448, 896)}``, the default
+       thresholds 0 to 2 in samples of each mode
+   * - ``FI_COEFF``
+     - ``FI_COEFF[s][r][i]``, the integer tap i of row r of set s
+
+Cycle budget
+^^^^^^^^^^^^
+
+Chest delivers one cell of both branches every four cycles, the beat of the
+frequency domain. The FIR of each branch takes four taps per cycle on four
+real multipliers per component, so the 16 taps of a cell fit in its beat and
+chest keeps the rate of the drain. Chest adds no cycles to ``CYCLES``,
+because it works while the drain runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - cells
+     - chest cycles per symbol
+     - symbol period, guard 1/32
+     - share
+   * - 2K
+     - 1705
+     - 6,820
+     - 97,152
+     - 7.0 %
+   * - 8K
+     - 6817
+     - 27,268
+     - 388,608
+     - 7.0 %
+
+The estimate of carrier k needs the grid up to carrier 3(floor(k/3) + 8) of
+the symbol coming in, so the first cell leaves only after the first 46 cells of
+that symbol have entered, and the same-slot FIFO holds them meanwhile.
+
 Impulse refill
 ~~~~~~~~~~~~~~
 

@@ -1,59 +1,132 @@
 #!/usr/bin/env python3
-"""Write the frequency-interpolator coefficient package used by scv_chest.
+"""Write the frequency-interpolator tables of scv_chest for the RTL and the model.
 
-The frequency-interpolator sets are Wiener interpolators across the
-every-third-carrier pilot grid for a channel whose delays spread evenly over a
-fraction of the grid's alias period (N/3 samples), centred on zero delay.
+Each set is designed row by row for the least noise gain whose bias stays
+below DESIGN_BIAS_DB for every path inside the set's span. Rows whose window
+cannot reach that bias at any noise gain (the first and last carriers of the
+widest set) take the smallest bias within NOISE_CAP_DB of noise gain.
 """
 import argparse
 import os
 
 import numpy as np
 
-TAPS = 8
+TAPS = 16
 PHASES = 3
 SETS = 4
+ROWS = PHASES * (TAPS - 1) + 1
+STORED_ROWS = (ROWS + 1) // 2
 COEFF_W = 16
-COEFF_FRAC = 14
-SPREAD_FRACTION = (0.2, 0.4, 0.6, 0.8)
-NOISE = 0.03
+# Total delay width of each set around the centre, as a fraction of N
+SPAN = (1 / 32, 1 / 16, 1 / 8, 1 / 4)
+# Thresholds leave an eighth of each span for the error of the measured centre
+THRESHOLD_SHARE = 7 / 8
+DESIGN_BIAS_DB = -50.0
+NOISE_CAP_DB = 6.0
+POINTS = 241
+FFT_SIZE = {"2k": 2048, "8k": 8192}
 
 
-def design(fraction, phase, taps=TAPS, noise=NOISE):
-    """Return float taps at grid offsets -(taps/2-1) .. taps/2 for target phase/3."""
-    half = taps // 2
-    offsets = np.arange(-(half - 1), half + 1, dtype=float)
-    target = phase / PHASES
-    corr = np.sinc(fraction * (offsets[:, None] - offsets[None, :]))
-    corr += noise * np.eye(taps)
-    cross = np.sinc(fraction * (offsets - target))
-    return np.linalg.solve(corr, cross)
+def span_grid(span):
+    """Delay phase per grid step (cycles) across the span of a set."""
+    width = PHASES * span
+    return np.linspace(-width / 2, width / 2, POINTS)
 
 
-def coefficients():
-    """Quantized table, shape (SETS, PHASES, TAPS), integers in Q COEFF_FRAC."""
-    table = np.zeros((SETS, PHASES, TAPS), dtype=np.int64)
-    for s, fraction in enumerate(SPREAD_FRACTION):
-        for p in range(PHASES):
-            # The noise term of the Wiener design shrinks the taps by up to
-            # 3.5 %, which the equalizer would turn into a gain error on every
-            # cell. Each phase is scaled back to unit gain at zero delay, and
-            # the rounding residue goes to the largest tap.
-            taps = design(fraction, p)
-            taps = taps / taps.sum()
-            row = np.round(taps * (1 << COEFF_FRAC)).astype(np.int64)
-            row[np.argmax(row)] += (1 << COEFF_FRAC) - row.sum()
-            table[s, p] = row
-    limit = 1 << (COEFF_W - 1)
-    assert np.all(table < limit) and np.all(table >= -limit)
+def solve(system, target, lam, iterations=25):
+    """Real taps for the weighted minimax fit with noise weight lam."""
+    stacked = np.vstack([system.real, system.imag])
+    goal = np.concatenate([target.real, target.imag])
+    weight = np.ones(len(target))
+    for _ in range(iterations):
+        root = np.sqrt(np.concatenate([weight, weight]))
+        matrix = stacked * root[:, None]
+        taps = np.linalg.solve(matrix.T @ matrix + lam * len(target) * np.eye(TAPS),
+                               matrix.T @ (goal * root))
+        error = np.abs(system @ taps - target)
+        weight = weight * (error + 1e-15)
+        weight /= weight.mean()
+    return taps
+
+
+def bias_db(taps, span, row):
+    x = span_grid(span)
+    system = np.exp(-2j * np.pi * np.outer(x, np.arange(TAPS)))
+    target = np.exp(-2j * np.pi * x * row / PHASES)
+    return 20 * np.log10(np.max(np.abs(system @ taps - target)) + 1e-300)
+
+
+def noise_db(taps):
+    return 10 * np.log10(np.sum(np.asarray(taps, dtype=float) ** 2))
+
+
+def design_row(span, row):
+    """Float taps over grid offsets 0..TAPS-1 for the target at row/PHASES."""
+    x = span_grid(span)
+    system = np.exp(-2j * np.pi * np.outer(x, np.arange(TAPS)))
+    target = np.exp(-2j * np.pi * x * row / PHASES)
+    limit = 10 ** (DESIGN_BIAS_DB / 20)
+
+    def fit(lam):
+        taps = solve(system, target, lam)
+        return taps, np.max(np.abs(system @ taps - target))
+
+    low, high = -14.0, 2.0
+    taps, error = fit(10 ** low)
+    if error > limit:
+        # Out of reach: the smallest bias whose noise gain stays under the cap
+        if noise_db(taps) <= NOISE_CAP_DB:
+            return taps
+        for _ in range(20):
+            middle = (low + high) / 2
+            trial, _ = fit(10 ** middle)
+            if noise_db(trial) > NOISE_CAP_DB:
+                low = middle
+            else:
+                high = middle
+        return fit(10 ** high)[0]
+    best = taps
+    for _ in range(20):
+        middle = (low + high) / 2
+        trial, error = fit(10 ** middle)
+        if error <= limit:
+            low, best = middle, trial
+        else:
+            high = middle
+    return best
+
+
+def float_table():
+    """Float taps, shape (SETS, ROWS, TAPS); row r sits r/3 grid steps into its window."""
+    table = np.zeros((SETS, ROWS, TAPS))
+    for s, span in enumerate(SPAN):
+        for row in range(STORED_ROWS):
+            table[s, row] = design_row(span, row)
+        # The span is symmetric, so the right half mirrors the left
+        for row in range(STORED_ROWS, ROWS):
+            table[s, row] = table[s, ROWS - 1 - row][::-1]
     return table
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("out_dir")
-    args = parser.parse_args()
-    table = coefficients()
+def quantize(table):
+    largest = np.max(np.abs(table))
+    frac = COEFF_W - 2 - int(np.floor(np.log2(largest)))
+    frac = min(frac, COEFF_W - 2)
+    coeffs = np.round(table * (1 << frac)).astype(np.int64)
+    limit = 1 << (COEFF_W - 1)
+    assert np.all(coeffs < limit) and np.all(coeffs >= -limit)
+    return coeffs, frac
+
+
+def thresholds():
+    """Spread thresholds between the sets, in samples of each mode."""
+    out = {}
+    for mode, size in FFT_SIZE.items():
+        out[mode] = tuple(int(round(THRESHOLD_SHARE * span * size)) for span in SPAN[:-1])
+    return out
+
+
+def write_package(path, coeffs, frac, bias, limits):
     mask = (1 << COEFF_W) - 1
     lines = [
         "// Generated by scripts/gen_chest_coeffs.py, do not edit",
@@ -62,24 +135,92 @@ def main():
         f"  localparam int unsigned FI_TAPS = {TAPS};",
         f"  localparam int unsigned FI_PHASES = {PHASES};",
         f"  localparam int unsigned FI_SETS = {SETS};",
-        f"  localparam int unsigned FI_ROWS = {SETS * PHASES};",
+        f"  localparam int unsigned FI_ROWS = {ROWS};",
+        f"  localparam int unsigned FI_STORED_ROWS = {STORED_ROWS};",
+        f"  localparam int unsigned FI_STORED = {SETS * STORED_ROWS};",
         f"  localparam int unsigned COEFF_W = {COEFF_W};",
-        f"  localparam int unsigned COEFF_FRAC = {COEFF_FRAC};",
+        f"  localparam int unsigned COEFF_FRAC = {frac};",
         "",
-        "  // Row set * FI_PHASES + phase, tap 0 is the leftmost grid pilot",
-        "  localparam logic [FI_ROWS-1:0][FI_TAPS-1:0][COEFF_W-1:0] FI_COEFF = {",
+        "  // Spread thresholds in samples of the 8K mode",
+        f"  localparam int unsigned FI_SPREAD_THR_8K[{SETS - 1}] = "
+        f"'{{{', '.join(str(v) for v in limits['8k'])}}};",
+        "",
+        "  // Worst designed bias in dB per set, every row",
+        "  // " + ", ".join(f"set {s} {b:.1f}" for s, b in enumerate(bias)),
+        "",
+        "  // Entry set * FI_STORED_ROWS + row for rows 0 to FI_STORED_ROWS - 1, tap 0 first.",
+        "  // Row r above those reads row FI_ROWS - 1 - r with its taps reversed.",
+        "  localparam logic [FI_STORED-1:0][FI_TAPS-1:0][COEFF_W-1:0] FI_COEFF = {",
     ]
     rows = []
     for s in reversed(range(SETS)):
-        for p in reversed(range(PHASES)):
-            taps = ", ".join(f"16'h{int(v) & mask:04x}" for v in reversed(table[s, p]))
+        for row in reversed(range(STORED_ROWS)):
+            taps = ", ".join(f"16'h{int(v) & mask:04x}" for v in reversed(coeffs[s, row]))
             rows.append(f"    {{{taps}}}")
     lines.append(",\n".join(rows))
-    lines.append("  };")
-    lines.append("")
-    lines.append("endpackage")
-    with open(os.path.join(args.out_dir, "scv_fi_coeff_pkg.sv"), "w") as f:
+    lines += ["  };", "", "endpackage"]
+    with open(path, "w") as f:
         f.write("\n".join(lines) + "\n")
+
+
+def write_model(path, coeffs, frac, bias, limits):
+    lines = [
+        '"""Frequency-interpolator tables of scv_chest.',
+        "",
+        "Generated by scripts/gen_chest_coeffs.py, do not edit.",
+        '"""',
+        "",
+        f"FI_TAPS = {TAPS}",
+        f"FI_PHASES = {PHASES}",
+        f"FI_SETS = {SETS}",
+        f"FI_ROWS = {ROWS}",
+        f"COEFF_W = {COEFF_W}",
+        f"COEFF_FRAC = {frac}",
+        "",
+        "# total delay width of each set around the centre, as a fraction of N",
+        f"FI_SPAN = {tuple(SPAN)!r}",
+        "",
+        "# worst designed bias in dB over the span, every row",
+        f"FI_BIAS_DB = {tuple(round(float(b), 1) for b in bias)!r}",
+        "",
+        "# default spread thresholds 0..2 in samples of each mode",
+        f"FI_SPREAD_THR = {{'2k': {limits['2k']!r}, '8k': {limits['8k']!r}}}",
+        "",
+        "# FI_COEFF[set][row][tap], integers in units of 2**-COEFF_FRAC",
+        "FI_COEFF = (",
+    ]
+    for s in range(SETS):
+        lines.append("    (")
+        for row in range(ROWS):
+            lines.append("        (" + ", ".join(str(int(v)) for v in coeffs[s, row]) + "),")
+        lines.append("    ),")
+    lines.append(")")
+    with open(path, "w") as f:
+        f.write("\n".join(lines) + "\n")
+
+
+def tables():
+    """Quantized taps (SETS, ROWS, TAPS), their fraction bits and the worst bias per set."""
+    coeffs, frac = quantize(float_table())
+    bias = [max(bias_db(coeffs[s, row] / (1 << frac), SPAN[s], row) for row in range(ROWS))
+            for s in range(SETS)]
+    return coeffs, frac, bias
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--rtl", required=True, help="folder of scv_fi_coeff_pkg.sv")
+    parser.add_argument("--model", required=True, help="folder of fi_tables.py")
+    args = parser.parse_args()
+    coeffs, frac, bias = tables()
+    limits = thresholds()
+    write_package(os.path.join(args.rtl, "scv_fi_coeff_pkg.sv"), coeffs, frac, bias, limits)
+    write_model(os.path.join(args.model, "fi_tables.py"), coeffs, frac, bias, limits)
+    for s in range(SETS):
+        rows = [bias_db(coeffs[s, row] / (1 << frac), SPAN[s], row) for row in range(ROWS)]
+        gains = [noise_db(coeffs[s, row] / (1 << frac)) for row in range(ROWS)]
+        print(f"set {s}: worst bias {max(rows):.1f} dB (row {int(np.argmax(rows))}), "
+              f"middle rows {max(rows[21:24]):.1f} dB, noise gain {min(gains):.1f} to {max(gains):.1f} dB")
 
 
 if __name__ == "__main__":
