@@ -238,11 +238,17 @@ acquisition. A symbol whose tag starts a new pilot-store fill (after
 acquisition or a tuner step) discards the symbols still held in the delay, as a
 flush from ctrl does, because their interpolation would mix pilots from before
 and after the change. Cells already read out of the delay still leave, so a
-discarded symbol can end early but never leaves out of order. Frequency interpolation is a polyphase FIR across the grid with
-four coefficient sets chosen by the measured delay spread. Before frequency
-interpolation the grid is rotated by the channel's measured centre delay in the
-reference frame and the estimates are rotated back afterwards, so paths that
-have moved since acquisition do not alias.
+discarded symbol can end early but never leaves out of order.
+
+Frequency interpolation is a 16-tap FIR across the grid with four coefficient
+sets chosen by the measured delay spread. Before frequency interpolation the
+grid is rotated by the middle of the measured path span and the estimates are
+rotated back afterwards, so each set only has to pass a span around delay
+zero. Near the two ends of the grid the tap window stops at the edge and each
+carrier there has its own coefficient row, so no pilot is mirrored. The FIR of
+each branch takes four taps per cycle, so a cell still takes one four-cycle
+beat. The rows come from ``scripts/gen_chest_coeffs.py``, which also writes
+the model's copy of the tables.
 
 The CIR is formed from the temporally interpolated grid of one branch, before
 frequency interpolation, so every delay up to Tu/3 stays visible whichever set

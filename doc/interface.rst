@@ -405,16 +405,20 @@ reduced build of the proofs. There w = 0 and the missing taps read zero.
 c is the centre of the last impulse response that chest measured when the
 symbol starts to leave the delay. Until the first impulse response after a
 reset or a flush c is 0. The set s is ``CFG_CHEST.FI_SET`` of the symbol, or
-with ``FI_AUTO`` the set from the averaged profile (see the thresholds in the
-register section).
+with ``FI_AUTO`` the set that the measured spread selects against
+``CFG_SPREAD01`` and ``CFG_SPREAD2``. Those registers reset to 0, which
+selects set 3 for every spread, so firmware that sets ``FI_AUTO`` writes the
+default thresholds of the table below.
 
 Each set is a low-pass over the grid whose passband covers a total delay
 span around the centre. Its bias is the largest error abs(H\ :sub:`k` -
 exp(-j 2 pi k d / N)) for one path of unit gain at a delay d from the centre,
 over every d inside the span and every carrier. The sets are designed for a
-bias of -50 dB and, under that bound, for the least noise gain (the sum of the
-squared taps). Thresholds leave one eighth of each span for the error of the
-measured centre. The figures below are those of the quantized tables.
+bias of -56 dB and, under that bound, for the least noise gain (the sum of the
+squared taps). The margin to the limit of -45 dB covers two paths at once
+(3 dB) and the rounding of the 12-bit datapath. Thresholds leave one eighth of
+each span for the error of the measured centre. The figures below are those
+of the quantized tables.
 
 .. list-table::
    :header-rows: 1
@@ -431,38 +435,39 @@ measured centre. The figures below are those of the quantized tables.
      - 64
      - 256
      - 224
-     - -49.9 dB
-     - -49.8 dB
+     - -55.7 dB
+     - -55.2 dB
    * - 1
      - N/16
      - 128
      - 512
      - 448
-     - -49.9 dB
-     - -49.6 dB
+     - -55.5 dB
+     - -55.4 dB
    * - 2
      - N/8
      - 256
      - 1024
      - 896
-     - -49.9 dB
-     - -49.6 dB
+     - -55.6 dB
+     - -55.3 dB
    * - 3
      - N/4
      - 512
      - 2048
-     - 
-     - -49.8 dB
+     - none
+     - -55.6 dB
      - -33.2 dB
 
 The widest set cannot reach -45 dB on the first and last few carriers. A
 target one third of a grid step from the edge of the grid with a passband of
 three quarters of the grid's alias period needs an extrapolating filter, and
-even 24 taps leave -43.5 dB there at a noise gain of +24 dB. Rows 1, 2 and 4
-of set 3 (and their mirrors 44, 43 and 41) are therefore designed for the
-smallest bias within +6 dB of noise gain, and reach -33.2, -38.1 and -44.4
-dB. Every other row of every set meets -49.6 dB. This misses the limit of
--45 dB on carriers 1, 2, 4, K - 5, K - 3 and K - 2 of set 3.
+even 24 taps leave -43.5 dB there at a noise gain of +24 dB. Rows 1, 2, 4 and
+5 of set 3 (and their mirrors 44, 43, 41 and 40) are therefore designed for
+the smallest bias within +6 dB of noise gain, and reach -33.2, -38.1, -44.4
+and -47.0 dB. Every other row of every set meets -50 dB. This misses the limit
+of -45 dB on carriers 1, 2, 4, K - 5, K - 3 and K - 2 of set 3, and rows 5 and
+40 leave no margin for two paths.
 
 Arithmetic
 ^^^^^^^^^^

@@ -21,7 +21,7 @@ COEFF_W = 16
 SPAN = (1 / 32, 1 / 16, 1 / 8, 1 / 4)
 # Thresholds leave an eighth of each span for the error of the measured centre
 THRESHOLD_SHARE = 7 / 8
-DESIGN_BIAS_DB = -50.0
+DESIGN_BIAS_DB = -56.0
 NOISE_CAP_DB = 6.0
 POINTS = 241
 FFT_SIZE = {"2k": 2048, "8k": 8192}
@@ -141,9 +141,8 @@ def write_package(path, coeffs, frac, bias, limits):
         f"  localparam int unsigned COEFF_W = {COEFF_W};",
         f"  localparam int unsigned COEFF_FRAC = {frac};",
         "",
-        "  // Spread thresholds in samples of the 8K mode",
-        f"  localparam int unsigned FI_SPREAD_THR_8K[{SETS - 1}] = "
-        f"'{{{', '.join(str(v) for v in limits['8k'])}}};",
+        "  // Default spread thresholds in samples of the 8K mode: "
+        + ", ".join(str(v) for v in limits["8k"]),
         "",
         "  // Worst designed bias in dB per set, every row",
         "  // " + ", ".join(f"set {s} {b:.1f}" for s, b in enumerate(bias)),

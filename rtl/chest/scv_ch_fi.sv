@@ -1,5 +1,5 @@
 // Frequency interpolation of the cells leaving the data delay. Each cell
-// picks the coefficient row of its set and its phase between grid carriers,
+// picks the coefficient row of its set and its position in the tap window,
 // the FIR runs over the centred tap line, and the estimate is turned back by
 // the centring angle at the cell's own carrier. The cell header and values
 // travel alongside, so the cell leaves with its estimate CELL_LAT cycles later.
@@ -8,7 +8,9 @@ module scv_ch_fi
   import scv_fi_coeff_pkg::*;
 #(
     parameter  int unsigned TURN_BITS = 24,
-    localparam int unsigned FIR_LAT   = FI_TAPS / 2 + 3,
+    localparam int unsigned ROW_W     = $clog2(FI_ROWS),
+    localparam int unsigned FIR_LANES = 4,
+    localparam int unsigned FIR_LAT   = FI_TAPS / FIR_LANES + 4,
     localparam int unsigned ROT_LAT   = 4,
     localparam int unsigned CELL_LAT  = FIR_LAT + 1 + ROT_LAT
 ) (
@@ -24,7 +26,7 @@ module scv_ch_fi
     input logic                                           in_first,
     input logic                                           in_last,
     input logic                                           in_last_data,
-    input logic           [             1:0]              in_phase,
+    input logic           [       ROW_W-1:0]              in_row,
     input logic           [             1:0]              set,
     input logic           [   TURN_BITS-1:0]              step,
     input scv_chan_val_t  [NUM_BRANCHES-1:0][FI_TAPS-1:0] taps,
@@ -53,20 +55,32 @@ module scv_ch_fi
     scv_cell_val_t [NUM_BRANCHES-1:0] y;
   } pipe_t;
 
-  // Coefficient row
-  logic [$clog2(FI_ROWS)-1:0]              coeff_row;
-  logic [        FI_TAPS-1:0][COEFF_W-1:0] coeff;
+  // Coefficient row, the right half of the window read from its mirror
+  localparam int unsigned ENTRY_W = $clog2(FI_STORED);
 
-  assign coeff_row = $clog2(FI_ROWS)'(set * 2'(FI_PHASES)) + $clog2(FI_ROWS)'(in_phase);
+  logic                            mirror;
+  logic                            mirror_q;
+  logic [ENTRY_W-1:0]              coeff_entry;
+  logic [FI_TAPS-1:0][COEFF_W-1:0] coeff;
+
+  assign mirror = (32'(in_row) >= FI_STORED_ROWS);
+  assign coeff_entry = ENTRY_W'(32'(set) * FI_STORED_ROWS)
+                     + (mirror ? ENTRY_W'(FI_ROWS - 1) - ENTRY_W'(in_row) : ENTRY_W'(in_row));
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      mirror_q <= mirror;
+    end
+  end
 
   scv_rom #(
-      .DEPTH   (FI_ROWS),
+      .DEPTH   (FI_STORED),
       .WIDTH   (FI_TAPS * COEFF_W),
       .CONTENTS(FI_COEFF)
   ) u_coeff (
       .clk  (clk),
       .en   (in_valid),
-      .addr (coeff_row),
+      .addr (coeff_entry),
       .rdata(coeff)
   );
 
@@ -75,13 +89,16 @@ module scv_ch_fi
   scv_chan_val_t [NUM_BRANCHES-1:0] cell_h;
 
   for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_fir
-    scv_ch_fir u_fir (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .start(pipe_valid[0]),
-        .taps (taps[b]),
-        .coeff(coeff),
-        .h    (fir_h[b])
+    scv_ch_fir #(
+        .LANES(FIR_LANES)
+    ) u_fir (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .start (pipe_valid[0]),
+        .mirror(mirror_q),
+        .taps  (taps[b]),
+        .coeff (coeff),
+        .h     (fir_h[b])
     );
   end
 
@@ -153,8 +170,8 @@ module scv_ch_fi
   a_set_range :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> (32'(set) < FI_SETS));
 
-  a_phase_range :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> (32'(in_phase) < FI_PHASES));
+  a_row_range :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> (32'(in_row) < FI_ROWS));
 `endif
 
 endmodule

@@ -53,14 +53,20 @@ module scv_chest
   localparam int unsigned G_MAX = (CARRIERS_8K + 2) / 3;
   localparam int unsigned G_W = $clog2(G_MAX + 1);
   localparam int unsigned GI_W = $clog2(G_MAX);
-  localparam int unsigned SSF_DEPTH = 32;
+  // The first cell leaves once 16 grid carriers (46 cells) of the symbol
+  // coming in have reached the store, and those cells wait here meanwhile
+  localparam int unsigned SSF_DEPTH = 56;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned GRID_DEPTH = 8;
   localparam int unsigned ROT_LAT = 4;
   localparam int unsigned READ_LAT = 3;
   localparam int unsigned TURN_BITS = 24;
   localparam int unsigned CIR_BIN_W = $clog2(MAX_FFT_SIZE / 2) + 1;
-  localparam int unsigned FILL_STEPS = FI_TAPS / 2 + 1;
+  localparam int unsigned FILL_STEPS = FI_TAPS;
+  localparam int unsigned FILL_W = $clog2(FILL_STEPS + 1);
+  localparam int unsigned SHIFT_FROM = FI_TAPS / 2;
+  localparam int unsigned SEEN_W = $clog2(SHIFT_FROM + 1);
+  localparam int unsigned ROW_W = $clog2(FI_ROWS);
   localparam int unsigned FLUSH_HOLD = 8;
 
   // The carrier is the cell's index in its symbol, so it is not stored
@@ -124,9 +130,10 @@ module scv_chest
   logic        [              IDX_W-1:0] out_index;
   logic        [                G_W-1:0] grid_requested;
   logic        [                G_W-1:0] grid_consumed;
-  logic        [                    2:0] fill_step;
-  logic                                  first_grid_seen;
-  logic        [                    1:0] cell_phase;
+  logic        [             FILL_W-1:0] fill_step;
+  logic        [             SEEN_W-1:0] grid_cells;
+  logic        [              ROW_W-1:0] row_next;
+  logic        [              ROW_W-1:0] cell_row;
   logic        [                    3:0] cells_inflight;
   logic        [                    2:0] grid_inflight;
   logic        [          TURN_BITS-1:0] step_cell;
@@ -396,12 +403,11 @@ module scv_chest
       .count    (grid_count)
   );
 
-  // Tap line per branch, tap i at grid offset i - (FI_TAPS/2 - 1)
+  // Tap line per branch over the window w .. w + FI_TAPS - 1 of the grid
   scv_chan_val_t [NUM_BRANCHES-1:0][FI_TAPS-1:0] taps;
-  logic                                          fill_pop;
-  logic                                          fill_repeat;
+  logic                                          fill_shift;
+  logic                                          grid_left;
   logic                                          cell_shift;
-  logic                                          cell_shift_pop;
   logic          [    READ_LAT-1:0]              read_pipe;
   delay_word_t                                   cell_word;
   logic                                          cell_valid;
@@ -410,15 +416,16 @@ module scv_chest
   logic                                          cell_last_data;
   logic          [       IDX_W-1:0]              read_index_q   [READ_LAT];
 
-  assign fill_pop = out_active && (fill_step == '0) && !grid_empty && (out_grid != '0);
-  assign fill_repeat = out_active && (fill_step != '0) && (32'(fill_step) < FILL_STEPS)
-                     && ((grid_consumed == out_grid) || !grid_empty);
+  // The fill shifts the first FI_TAPS grid carriers in, zeros past a short
+  // grid. The window then moves one grid carrier at each grid cell from
+  // grid carrier SHIFT_FROM on, until the last grid carrier has come in.
+  assign grid_left = (grid_consumed != out_grid);
+  assign fill_shift = out_active && (32'(fill_step) < FILL_STEPS) && (!grid_left || !grid_empty);
 
   assign cell_valid = read_pipe[READ_LAT-1];
   assign cell_word = delay_rdata;
-  assign cell_shift = cell_valid && cell_word.grid && first_grid_seen;
-  assign cell_shift_pop = cell_shift && (grid_consumed != out_grid);
-  assign grid_pop = fill_pop || (fill_repeat && (grid_consumed != out_grid)) || cell_shift_pop;
+  assign cell_shift = cell_valid && cell_word.grid && (32'(grid_cells) == SHIFT_FROM) && grid_left;
+  assign grid_pop = (fill_shift && grid_left) || cell_shift;
 
   assign delay_read = out_active && (phase == 2'd0) && (32'(fill_step) == FILL_STEPS)
                     && (out_index != out_cells)
@@ -426,20 +433,12 @@ module scv_chest
                     && ((grid_consumed == out_grid) || !grid_empty);
 
   always_ff @(posedge clk) begin
-    if (fill_pop) begin
-      for (int b = 0; b < NUM_BRANCHES; b++) begin
-        for (int i = 0; i < FI_TAPS; i++) begin
-          taps[b][i] <= grid_head[b];
-        end
-      end
-    end else if (fill_repeat || cell_shift) begin
+    if (fill_shift || cell_shift) begin
       for (int b = 0; b < NUM_BRANCHES; b++) begin
         for (int i = 0; i < FI_TAPS - 1; i++) begin
           taps[b][i] <= taps[b][i+1];
         end
-        if (grid_consumed != out_grid) begin
-          taps[b][FI_TAPS-1] <= grid_head[b];
-        end
+        taps[b][FI_TAPS-1] <= grid_left ? grid_head[b] : '0;
       end
     end else if (out_starts && slot_grid[start_slot] == '0) begin
       taps <= '0;
@@ -459,24 +458,24 @@ module scv_chest
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_active      <= 1'b0;
-      out_slot        <= '0;
-      out_tag         <= '0;
-      out_cells       <= '0;
-      out_last_data   <= '0;
-      out_grid        <= '0;
-      out_set         <= '0;
-      out_index       <= '0;
-      grid_requested  <= '0;
-      grid_consumed   <= '0;
-      fill_step       <= '0;
-      first_grid_seen <= 1'b0;
-      cell_phase      <= '0;
-      grid_inflight   <= '0;
-      read_pipe       <= '0;
-      step_cell       <= '0;
-      step_grid       <= '0;
-      grid_phase      <= '0;
+      out_active     <= 1'b0;
+      out_slot       <= '0;
+      out_tag        <= '0;
+      out_cells      <= '0;
+      out_last_data  <= '0;
+      out_grid       <= '0;
+      out_set        <= '0;
+      out_index      <= '0;
+      grid_requested <= '0;
+      grid_consumed  <= '0;
+      fill_step      <= '0;
+      grid_cells     <= '0;
+      row_next       <= '0;
+      grid_inflight  <= '0;
+      read_pipe      <= '0;
+      step_cell      <= '0;
+      step_grid      <= '0;
+      grid_phase     <= '0;
       for (int i = 0; i < READ_LAT; i++) begin
         read_index_q[i] <= '0;
       end
@@ -516,9 +515,9 @@ module scv_chest
         out_index <= '0;
         grid_requested <= '0;
         grid_consumed <= '0;
-        fill_step <= (slot_grid[start_slot] == '0) ? 3'(FILL_STEPS) : '0;
-        first_grid_seen <= 1'b0;
-        cell_phase <= '0;
+        fill_step <= (slot_grid[start_slot] == '0) ? FILL_W'(FILL_STEPS) : '0;
+        grid_cells <= '0;
+        row_next <= '0;
       end else begin
         if (out_done) begin
           out_active <= 1'b0;
@@ -529,18 +528,16 @@ module scv_chest
         if (delay_read) begin
           out_index <= out_index + 1'b1;
         end
-        if (fill_pop || fill_repeat) begin
+        if (fill_shift) begin
           fill_step <= fill_step + 1'b1;
         end
         if (grid_pop) begin
           grid_consumed <= grid_consumed + 1'b1;
         end
         if (cell_valid) begin
-          if (cell_word.grid) begin
-            first_grid_seen <= 1'b1;
-            cell_phase      <= '0;
-          end else if (first_grid_seen && cell_phase != 2'd2) begin
-            cell_phase <= cell_phase + 1'b1;
+          row_next <= cell_row + 1'b1;
+          if (cell_word.grid && (32'(grid_cells) < SHIFT_FROM)) begin
+            grid_cells <= grid_cells + 1'b1;
           end
         end
       end
@@ -548,15 +545,9 @@ module scv_chest
   end
 
   // Frequency interpolation and the centring turned back
-  logic    [1:0] coeff_phase;
-  chcell_t       cell_out;
+  chcell_t cell_out;
 
-  always_comb begin
-    coeff_phase = '0;
-    if (!cell_word.grid && first_grid_seen) begin
-      coeff_phase = (cell_phase == 2'd2) ? 2'd2 : cell_phase + 2'd1;
-    end
-  end
+  assign cell_row       = cell_shift ? row_next - ROW_W'(FI_PHASES) : row_next;
 
   assign cell_first     = (read_index_q[READ_LAT-1] == '0);
   assign cell_last      = (read_index_q[READ_LAT-1] + 1'b1 == out_cells);
@@ -576,7 +567,7 @@ module scv_chest
       .in_first    (cell_first),
       .in_last     (cell_last),
       .in_last_data(cell_last_data),
-      .in_phase    (coeff_phase),
+      .in_row      (cell_row),
       .set         (out_set),
       .step        (step_cell),
       .taps        (taps),

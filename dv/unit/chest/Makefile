@@ -9,7 +9,7 @@ HARNESS   = $(ROOT)/dv/unit/common/scv_tb_harness.sv
 TB_FILES  = $(HARNESS) $(CURDIR)/tb_chest.sv
 LINT_CFG  = $(ROOT)/dv/unit/postsync/lint.vlt
 
-.PHONY: test lint clean
+.PHONY: test fi lint clean
 
 SCENARIOS = echo preecho long
 
@@ -25,7 +25,28 @@ test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/obj_small/V$(TB_TOP) $(BUILD)/obj_cir/Vtb
 	echo "chest scenario small"; \
 	$(BUILD)/obj_small/V$(TB_TOP) $(SIM_ARGS_COMMON) +data=$(DATA)_small +aux_latency=1
 
-$(DATA)_%/cells_in.txt: gen_chest.py ../postsync/ofdm_model.py $(ROOT)/scripts/gen_chest_coeffs.py
+# Frequency-interpolator bias of every set in both modes: two 0 dB paths at
+# the edges of the set's span, and one path alone at each edge
+FI_MODES = 2k 8k
+FI_SETS  = 0 1 2 3
+FI_CASES = both early late
+
+fi: $(BUILD)/obj_fi/Vtb_ch_fi
+	@status=0; for m in $(FI_MODES); do for s in $(FI_SETS); do for c in $(FI_CASES); do \
+	  dir=$(BUILD)/fi/$${m}_$${s}_$${c}; \
+	  $(PYTHON) fi_bias.py gen --mode $$m --set $$s --case $$c --out $$dir || exit 1; \
+	  $(BUILD)/obj_fi/Vtb_ch_fi $(SIM_ARGS_COMMON) +data=$$dir > $$dir/sim.log 2>&1 \
+	    || { cat $$dir/sim.log; exit 1; }; \
+	  $(PYTHON) fi_bias.py check --mode $$m --set $$s --case $$c --dir $$dir || status=1; \
+	done; done; done; \
+	if [ $$status -ne 0 ]; then echo "chest fi: FAIL"; else echo "chest fi: PASS"; fi; exit $$status
+
+$(BUILD)/obj_fi/Vtb_ch_fi: $(RTL_FILES) $(HARNESS) $(CURDIR)/tb_ch_fi.sv
+	mkdir -p $(BUILD)
+	$(VERILATOR) $(filter-out --top-module $(TB_TOP),$(VFLAGS_COMMON)) --top-module tb_ch_fi \
+	  -Mdir $(BUILD)/obj_fi $(RTL_FILES) $(HARNESS) $(CURDIR)/tb_ch_fi.sv
+
+$(DATA)_%/cells_in.txt: gen_chest.py ../postsync/ofdm_model.py $(ROOT)/dv/model/scv_model/fi_tables.py
 	$(PYTHON) gen_chest.py --out $(DATA)_$* --seed $(SIM_SEED) --scenario $*
 
 $(BUILD)/obj/V$(TB_TOP): $(RTL_FILES) $(TB_FILES)

@@ -8,14 +8,14 @@ import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "postsync"))
-sys.path.insert(0, os.path.join(HERE, "..", "..", "..", "scripts"))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
 from ofdm_model import CarrierMap, symbol_cells, multipath  # noqa: E402
-import gen_chest_coeffs  # noqa: E402
+from scv_model import fi_tables  # noqa: E402
 
 CELL_MAX = 2047
-TAPS = gen_chest_coeffs.TAPS
-FRAC = gen_chest_coeffs.COEFF_FRAC
+TAPS = fi_tables.FI_TAPS
+FRAC = fi_tables.COEFF_FRAC
 SCENARIOS = {
     # delays in samples and gains per branch, the expected fi set for the
     # thresholds 80, 400 and 1600 samples that the testbench programs. The
@@ -96,28 +96,17 @@ def frequency_interp(cells, grid_values, coeffs, fi_set, centre, fft_size):
 
     The grid is first turned so that a channel centred at `centre` samples
     sits at zero delay, and each estimate is turned back at its own carrier.
+    Carrier k takes the window of grid carriers from w on and row k - 3w.
     """
     count = len(grid_values)
     grid_values = [rotate(v, 3 * g * centre / fft_size) for g, v in enumerate(grid_values)]
+    grid_values += [np.zeros((2, 2))] * max(TAPS - count, 0)
     out = []
-    g_cur = 0
-    seen = False
-    since = 0
     for cell in cells:
-        if cell["grid"]:
-            if seen:
-                g_cur += 1
-            seen = True
-            phase = 0
-            since = 0
-        elif seen:
-            since = min(since + 1, 2)
-            phase = since
-        else:
-            phase = 0
-        idx = [min(max(g_cur - (TAPS // 2 - 1) + i, 0), count - 1) for i in range(TAPS)]
-        taps = np.array([grid_values[i] for i in idx]) if count else np.zeros((TAPS, 2, 2))
-        c = coeffs[fi_set, phase]
+        k = cell["carrier"]
+        w = min(max(k // 3 - (TAPS // 2 - 1), 0), max(count - TAPS, 0))
+        taps = np.array(grid_values[w:w + TAPS])
+        c = coeffs[fi_set, k - 3 * w]
         acc = np.tensordot(c, taps, axes=(0, 0))
         h = sat(np.floor((acc + (1 << (FRAC - 1))) / (1 << FRAC)))
         out.append(rotate(h, -cell["carrier"] * centre / fft_size))
@@ -135,7 +124,7 @@ def main():
     scenario = SCENARIOS[args.scenario]
     map_mode = scenario.get("mode", "2k")
     cm = CarrierMap(map_mode)
-    coeffs = gen_chest_coeffs.coefficients()
+    coeffs = np.array(fi_tables.FI_COEFF)
     kc = cm.carriers
     grid_index = np.cumsum(cm.grid) - 1
     grid_count = int(cm.grid.sum())
@@ -149,6 +138,10 @@ def main():
     folded = [d - period if d >= late else (d + period if d < late - period else d) for d in delays]
     centre = (min(folded) + max(folded)) / 2
     auto_set = scenario["fi_set"]
+    if map_mode.endswith("small"):
+        shifts = [0] + [c for c in range(-cm.fft_size // 12, cm.fft_size // 4 + 1) if c != 0]
+    else:
+        shifts = [0, -1, 1]
     guard_code = scenario.get("guard", GUARD_1_4)
 
     # Symbol plan: flush before symbol 7, which restarts the store
@@ -199,11 +192,19 @@ def main():
             grids.append((old_p["count"], [v[branch] for v in values]))
             fi_set = auto_set if old_p["fi_auto"] else old_p["fi_set"]
             # Until the first impulse response of a fill is measured the
-            # channel is not centred, so both variants are written
+            # channel is not centred, so both variants are written. The
+            # measured centre may sit one sample either side of the model's,
+            # where leakage puts a neighbour bin of a path above the
+            # threshold, and a narrow set then moves the estimate by several
+            # LSB, so those two centres are written as well. The 6-carrier
+            # grid of the small build smears one path over most of its
+            # impulse response, so there every centre of the interval is
+            # offered.
             plain = frequency_interp(old_cells, values, coeffs, fi_set, 0, cm.fft_size)
-            centred = frequency_interp(old_cells, values, coeffs, fi_set, centre, cm.fft_size)
-            for cell, h, hc in zip(old_cells, plain, centred):
-                outputs.append((old_p["count"], m, cell, h, hc))
+            centred = [frequency_interp(old_cells, values, coeffs, fi_set, centre + shift,
+                                        cm.fft_size) for shift in shifts]
+            for index, (cell, h) in enumerate(zip(old_cells, plain)):
+                outputs.append((old_p["count"], m, cell, h, [v[index] for v in centred]))
         held.append((p, cells))
 
     with open(os.path.join(args.out, "cells_in.txt"), "w") as f:
@@ -218,14 +219,12 @@ def main():
                 f.write(f"{c['carrier']} {c['kind']} {c['ref']} {c['grid']} {c['first']} {c['last']} "
                         f"{yy[0,0]} {yy[0,1]} {yy[1,0]} {yy[1,1]}\n")
     with open(os.path.join(args.out, "exp_out.txt"), "w") as f:
-        f.write(f"{len(outputs)}\n")
-        for count, during, c, h, hc in outputs:
-            yy = c["y"].astype(int)
-            hh = h.astype(int)
-            cc = hc.astype(int)
+        f.write(f"{len(outputs)} {len(shifts)}\n")
+        for count, during, c, h, variants in outputs:
+            values = [c["y"], h] + variants
             f.write(f"{count} {200 + during} {c['carrier']} {c['kind']} {c['first']} {c['last']} "
-                    f"{yy[0,0]} {yy[0,1]} {yy[1,0]} {yy[1,1]} {hh[0,0]} {hh[0,1]} {hh[1,0]} {hh[1,1]} "
-                    f"{cc[0,0]} {cc[0,1]} {cc[1,0]} {cc[1,1]}\n")
+                    + " ".join(str(int(v)) for v in np.concatenate([x.ravel() for x in values]))
+                    + "\n")
     # Impulse-response input: the temporal grid of one branch, 32 times larger
     with open(os.path.join(args.out, "exp_grid.txt"), "w") as f:
         f.write(f"{len(grids)} {grid_count}\n")

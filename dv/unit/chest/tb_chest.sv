@@ -32,6 +32,7 @@ package tb_chest_pkg;
   import scv_pkg::*;
 
   localparam int unsigned H_TOL = 3;
+  localparam int unsigned MAX_VARIANTS = 32;
 
   class Lfsr;
     logic [31:0] state;
@@ -210,11 +211,14 @@ package tb_chest_pkg;
       bit centred_ok;
       int plain_error;
       int centred_error;
+      int variants;
+      int variant_error[MAX_VARIANTS];
       int last_data_flags;
       bit data_after_flag;
       fd = $fopen({dir, "/exp_out.txt"}, "r");
       if (fd == 0) $fatal(1, "cannot open exp_out.txt");
-      void'($fscanf(fd, "%d", expected));
+      void'($fscanf(fd, "%d %d", expected, variants));
+      if (variants < 1 || variants > MAX_VARIANTS) $fatal(1, "exp_out.txt: %0d centres", variants);
       vif.out_ready = 1'b0;
       while (received < expected) begin
         @(negedge vif.clk);
@@ -224,12 +228,12 @@ package tb_chest_pkg;
           int count, during, carrier, kind, first, last;
           int y[4];
           int h[4];
-          int hc[4];
+          int hc[MAX_VARIANTS][4];
           int got_y[4];
           int got_h[4];
           void'($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               count,
               during,
               carrier,
@@ -243,12 +247,11 @@ package tb_chest_pkg;
               h[0],
               h[1],
               h[2],
-              h[3],
-              hc[0],
-              hc[1],
-              hc[2],
-              hc[3]
+              h[3]
           ));
+          for (int v = 0; v < variants; v++) begin
+            void'($fscanf(fd, "%d %d %d %d", hc[v][0], hc[v][1], hc[v][2], hc[v][3]));
+          end
           got_y = '{
               int'(vif.out_cell.y[0].re),
               int'(vif.out_cell.y[0].im),
@@ -310,20 +313,25 @@ package tb_chest_pkg;
                      ));
           end
 
-          // The whole symbol must match one variant, centred or not
+          // The whole symbol must match one variant, plain or with one of
+          // the centres that the model offers
           if (first != 0) begin
-            plain_ok = 1;
-            centred_ok = 1;
-            plain_error = 0;
-            centred_error = 0;
+            plain_error   = 0;
+            variant_error = '{default: 0};
           end
           for (int i = 0; i < 4; i++) begin
             if (distance(got_h[i], h[i]) > plain_error) plain_error = distance(got_h[i], h[i]);
-            if (distance(got_h[i], hc[i]) > centred_error)
-              centred_error = distance(got_h[i], hc[i]);
+            for (int v = 0; v < variants; v++) begin
+              if (distance(got_h[i], hc[v][i]) > variant_error[v])
+                variant_error[v] = distance(got_h[i], hc[v][i]);
+            end
           end
-          plain_ok   = plain_ok && (plain_error <= H_TOL);
-          centred_ok = centred_ok && (centred_error <= H_TOL);
+          centred_error = variant_error[0];
+          for (int v = 1; v < variants; v++) begin
+            if (variant_error[v] < centred_error) centred_error = variant_error[v];
+          end
+          plain_ok   = (plain_error <= H_TOL);
+          centred_ok = (centred_error <= H_TOL);
           if (last != 0) begin
             sb.check(plain_ok || centred_ok, $sformatf(
                      "h of symbol %0d: largest error %0d plain, %0d centred",
