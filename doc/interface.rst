@@ -515,8 +515,10 @@ Cycle budget
 Chest delivers one cell of both branches every four cycles, the beat of the
 frequency domain. The FIR of each branch takes four taps per cycle on four
 real multipliers per component, so the 16 taps of a cell fit in its beat and
-chest keeps the rate of the drain. Chest adds no cycles to ``CYCLES``,
-because it works while the drain runs.
+chest keeps the rate of the drain. The drain of a symbol takes the same 4K
+cycles whichever set is in use, and the interpolator adds nothing to the
+cycle use that ``CYCLES`` reports. ``top-cycles_8k_g32`` measures that figure
+against the limit of 85 % of the symbol period.
 
 .. list-table::
    :header-rows: 1
