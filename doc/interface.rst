@@ -465,9 +465,18 @@ three quarters of the grid's alias period needs an extrapolating filter, and
 even 24 taps leave -43.5 dB there at a noise gain of +24 dB. Rows 1, 2, 4 and
 5 of set 3 (and their mirrors 44, 43, 41 and 40) are therefore designed for
 the smallest bias within +6 dB of noise gain, and reach -33.2, -38.1, -44.4
-and -47.0 dB. Every other row of every set meets -50 dB. This misses the limit
-of -45 dB on carriers 1, 2, 4, K - 5, K - 3 and K - 2 of set 3, and rows 5 and
-40 leave no margin for two paths.
+and -47.0 dB. Every other row of every set meets -50 dB. Set 3 therefore
+misses the limit of -45 dB on carriers 1, 2 and 4 and K - 5, K - 3 and K - 2,
+and with the rounding of the datapath also on carriers 5 and K - 6.
+
+The unit test ``make -C dv/unit/chest fi`` sends noise-free symbols through
+chest in both modes with the centre held at N/32 + 3 samples, for every set
+with two 0 dB paths at the two edges of its span and with one path alone at
+each edge. Pilots peak at 1950, and the error of every estimate against the
+channel from NumPy is taken relative to the channel's mean power. Sets 0 to 2
+measure -45.8 to -50.7 dB on their worst carrier, where the rounding of the
+12-bit datapath adds to the designed bias. Set 3 measures -46.9 to -48.4 dB
+on every carrier from 48 to K - 49 and down to -30.5 dB at the ends.
 
 Arithmetic
 ^^^^^^^^^^
