@@ -104,6 +104,9 @@ package tb_ctrl_pkg;
     longint          delivered_cycles         [$];
     int              open_while_unlocked           = 0;
     bit              bad_counts[int unsigned];
+    // Last postsync result handed to the DUT
+    int              result_count                  = -1;
+    int              result_slope                  = 0;
 
     function new(virtual ctrl_if bus);
       vif  = bus;
@@ -336,6 +339,8 @@ package tb_ctrl_pkg;
         if (win.restart) fill_count = win.count;
         vif.postsync_result.slope = (fill_count >= 0 && win.count > fill_count + 1) ? 16'sd200
                                                                                 : 16'sd2000;
+        w.result_count = win.count;
+        w.result_slope = vif.postsync_result.slope_valid ? int'(vif.postsync_result.slope) : 0;
         vif.postsync_result.cpe[0] = aligned ? 16'sd300 : 16'sd3000;
         vif.postsync_result.cpe[1] = aligned ? 16'sd500 : 16'sd5000;
         prev_int_search = win.int_search;
@@ -481,6 +486,28 @@ package tb_ctrl_pkg;
       // A positive slope lowers the rate word
       check(vif.resamp_rate == 32'h8000_0000 - (32'd2000 << 16 >> fft_log2(MODE_2K)), $sformatf(
             "rate preload %08h", vif.resamp_rate));
+      // Second rate shot: the next rate load takes the first valid slope of a
+      // result at least two symbols after the preload, at the preload gain
+      begin
+        int          preload_count;
+        logic [31:0] preload_rate;
+        longint      shot_wait;
+        preload_count = w.result_count;
+        preload_rate  = vif.resamp_rate;
+        @(negedge vif.clk);
+        shot_wait = 0;
+        while (!vif.resamp_rate_load && shot_wait < 8 * symbol_cycles()) begin
+          @(negedge vif.clk);
+          shot_wait++;
+        end
+        #1;
+        check(vif.resamp_rate_load, "second rate shot taken");
+        check(w.result_count >= preload_count + 2, $sformatf(
+              "second shot from result %0d, preload from result %0d", w.result_count, preload_count));
+        check(w.result_slope != 0 && vif.resamp_rate == preload_rate
+                - 32'(longint'(w.result_slope) * (longint'(1) << 16) >>> fft_log2(MODE_2K)),
+              $sformatf("second shot rate %08h from slope %0d", vif.resamp_rate, w.result_slope));
+      end
       wait_locked(16 * symbol_cycles(), waited);
       check(waited >= 0, "locked");
       check(vif.status.state == SEQ_TRACK, "tracking once locked");
