@@ -79,17 +79,6 @@ module scv_ctrl_loops
     RETRY_MINUS
   } retry_step_e;
 
-  // Rate shots of an acquisition. After the preload the next slope still
-  // reads the old rate, because the window it closes was framed before the
-  // preload, so the second shot waits for a result two symbols on. The
-  // result after the second shot is stale in the same way and only ends the
-  // prediction the shot left in the ramp.
-  typedef enum logic [1:0] {
-    SHOT_NONE,
-    SHOT_ARMED,
-    SHOT_CLOSE
-  } shot_e;
-
   // Tracking gears from wide to the configured gains. The widest gear is
   // close to dead-beat for a frequency step and learns a drift within a few
   // symbols, the last runs AFC_KP and AFC_KI.
@@ -146,22 +135,27 @@ module scv_ctrl_loops
   logic signed [  PHASE_W-1:0] preload_value_q;
   logic signed [INT_OFS_W-1:0] int_value_q;
 
-  // Rate shots
-  shot_e                       shot_q;
+  // Rate shots of an acquisition. After the preload the next slope still
+  // reads the old rate, because the window it closes was framed before the
+  // preload, so the second shot waits for a result two symbols on. The
+  // result after either shot is stale in the same way and only ends the
+  // prediction the shot left in the ramp.
+  logic                        shot_armed_q;
   logic        [SYM_CNT_W-1:0] shot_count_q;
+  logic                        predict_q;
+  logic        [SYM_CNT_W-1:0] predict_count_q;
   logic        [SYM_CNT_W-1:0] result_count_q;
   logic        [SYM_CNT_W-1:0] time_count_q;
   logic        [SYM_CNT_W-1:0] time_age;
-  logic        [SYM_CNT_W-1:0] result_age;
+  logic        [SYM_CNT_W-1:0] predict_age;
   logic                        time_stale;
   logic                        stale_next_q;
 
   assign time_age = result_count_q - shot_count_q;
-  assign result_age = result.count - shot_count_q;
+  assign predict_age = result.count - predict_count_q;
   // A slope of the result that took a shot, or of the one after it, still
   // reads the rate before the shot
-  assign time_stale = preload_req || stale_next_q
-                    || (shot_q == SHOT_ARMED && time_age <= SYM_CNT_W'(1));
+  assign time_stale = preload_req || stale_next_q || (shot_armed_q && time_age <= SYM_CNT_W'(1));
 
   // Gains of the shift amounts
   logic   [3:0] fft_bits;
@@ -256,7 +250,7 @@ module scv_ctrl_loops
       next_prog  = PROG_TRACK;
       next_input = LOOP_W'(track_value_q);
     end else if (pend_time_q) begin
-      next_prog  = (shot_q == SHOT_ARMED) ? PROG_RATE_SHOT : PROG_TIME;
+      next_prog  = shot_armed_q ? PROG_RATE_SHOT : PROG_TIME;
       next_input = LOOP_W'(time_value_q);
     end
   end
@@ -310,8 +304,10 @@ module scv_ctrl_loops
       time_value_q     <= '0;
       preload_value_q  <= '0;
       int_value_q      <= '0;
-      shot_q           <= SHOT_NONE;
+      shot_armed_q     <= 1'b0;
       shot_count_q     <= '0;
+      predict_q        <= 1'b0;
+      predict_count_q  <= '0;
       result_count_q   <= '0;
       time_count_q     <= '0;
       stale_next_q     <= 1'b0;
@@ -351,9 +347,10 @@ module scv_ctrl_loops
           PROG_TRACK:          pend_track_q <= 1'b0;
           PROG_TIME:           pend_time_q <= 1'b0;
           PROG_RATE_SHOT: begin
-            pend_time_q  <= 1'b0;
-            shot_q       <= SHOT_CLOSE;
-            shot_count_q <= time_count_q;
+            pend_time_q     <= 1'b0;
+            shot_armed_q    <= 1'b0;
+            predict_q       <= 1'b1;
+            predict_count_q <= time_count_q;
           end
           default:             active_q <= 1'b0;
         endcase
@@ -383,16 +380,16 @@ module scv_ctrl_loops
         end
       end
 
-      // Results after the second shot. The first one ends the ramp
-      // prediction of the shot whatever its slope, and its own slope, if it
-      // comes the next cycle, is dropped.
+      // The first result after a shot ends the ramp prediction of the shot
+      // whatever its slope, and its own slope, if it comes the next cycle, is
+      // dropped
       if (result.valid) begin
         result_count_q <= result.count;
         stale_next_q   <= 1'b0;
-        if (shot_q == SHOT_CLOSE && result_age != '0) begin
-          shot_q          <= SHOT_NONE;
+        if (predict_q && predict_age != '0) begin
+          predict_q       <= 1'b0;
           pend_shot_end_q <= 1'b1;
-          stale_next_q    <= (result_age == SYM_CNT_W'(1));
+          stale_next_q    <= (predict_age == SYM_CNT_W'(1));
         end
       end
 
@@ -427,13 +424,16 @@ module scv_ctrl_loops
         pend_time_q     <= 1'b0;
         pend_preload_q  <= 1'b1;
         preload_value_q <= preload_slope;
-        shot_q          <= SHOT_ARMED;
+        shot_armed_q    <= 1'b1;
         shot_count_q    <= result_count_q;
+        predict_q       <= 1'b1;
+        predict_count_q <= result_count_q;
       end
       if (retry_start) begin
         pend_retry_q <= 1'b1;
         retry_step_q <= retry_step;
-        shot_q       <= SHOT_NONE;
+        shot_armed_q <= 1'b0;
+        predict_q    <= 1'b0;
       end
       if (handover_req) begin
         pend_handover_q <= 1'b1;
@@ -453,7 +453,8 @@ module scv_ctrl_loops
         tracking_q       <= 1'b0;
         gear_q           <= '0;
         gear_count_q     <= '0;
-        shot_q           <= SHOT_NONE;
+        shot_armed_q     <= 1'b0;
+        predict_q        <= 1'b0;
         stale_next_q     <= 1'b0;
         if (clear_all) begin
           pend_clear_all_q <= 1'b1;
@@ -495,7 +496,6 @@ module scv_ctrl_loops
       .settled    (settled)
   );
 
-
 `ifndef SYNTHESIS
   // Assertions
   a_program_ends :
@@ -503,18 +503,14 @@ module scv_ctrl_loops
 
   a_shot_after_preload :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start_prog && next_prog == PROG_RATE_SHOT |-> shot_q == SHOT_ARMED);
+    start_prog && next_prog == PROG_RATE_SHOT |-> shot_armed_q);
 
   a_shot_waits_two_symbols :
   assert property (@(posedge clk) disable iff (!rst_n)
     start_prog && next_prog == PROG_RATE_SHOT |-> time_count_q - shot_count_q >= SYM_CNT_W'(2));
 
   a_shot_end_after_shot :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      pend_shot_end_q
-  ) |-> $past(
-      shot_q
-  ) == SHOT_CLOSE);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(pend_shot_end_q) |-> $past(predict_q));
 `endif
 
 endmodule

@@ -177,17 +177,11 @@ package scv_ctrl_loops_pkg;
           default: op = make_op(R_RATE_OUT, R_TMP, R_T_PRE, SH_T_KP, 1'b1, 1'b1);
         endcase
       end
-      PROG_PRELOAD: begin
-        case (int'(step))
-          0: op = make_op(R_RATE_BASE, R_RATE_BASE, R_IN, SH_PRELOAD, 1'b1, 1'b0);
-          default: op = make_op(R_RATE_OUT, R_RATE_BASE, R_ZERO, SH_NONE, 1'b0, 1'b1);
-        endcase
-      end
-      // Second rate shot. The slope of a window pair read at the preloaded
-      // rate goes into the base word at the preload gain. The symbol already
-      // framed still drifts at the old rate, so the ramp predicts that drift
-      // for it, and PROG_SHOT_END takes the prediction away one result later.
-      PROG_RATE_SHOT: begin
+      // Rate preload and the second rate shot. The slope goes into the base
+      // word at the preload gain. The symbol already framed still drifts at
+      // the old rate, so the ramp predicts that drift for it, and
+      // PROG_SHOT_END takes the prediction away one result later.
+      PROG_PRELOAD, PROG_RATE_SHOT: begin
         case (int'(step))
           0: op = make_op(R_RATE_BASE, R_RATE_BASE, R_IN, SH_PRELOAD, 1'b1, 1'b0);
           1: op = make_op(R_T_INT, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);

@@ -494,6 +494,15 @@ package tb_ctrl_pkg;
         longint      shot_wait;
         preload_count = w.result_count;
         preload_rate  = vif.resamp_rate;
+        // The ramp predicts the old drift, slope / 32, for the symbol framed
+        // before the preload, and the next result ends the prediction
+        wait_cycles(20);
+        check(vif.timing_drift == PHASE_W'(2000 / 32), $sformatf(
+              "ramp prediction %0d after the preload", vif.timing_drift));
+        while (w.result_count == preload_count) @(negedge vif.clk);
+        wait_cycles(20);
+        check(vif.timing_drift == '0, $sformatf(
+              "ramp prediction %0d one result after the preload", vif.timing_drift));
         @(negedge vif.clk);
         shot_wait = 0;
         while (!vif.resamp_rate_load && shot_wait < 8 * symbol_cycles()) begin
