@@ -642,22 +642,22 @@ to the next. The quarter bands of the same pilots resolve the turn, so the
 slope reads right up to 2.4 samples of timing drift per symbol (for example
 +-234 ppm at 8K, guard 1/4) and saturates beyond that. The first valid slope
 after the integer search preloads the resampler rate. The preload gain takes
-one turn of slope per symbol as 2\ :sup:`32`/N rate LSB, which leaves a few
-ppm at large clock offsets, because the slope reads low when the pilots of a
-half band spread over most of a turn. A second shot removes that rest. The
-rate change reaches the resampler while the next window is already being
-framed, so the slope of the result that follows the preload still reads the
-old rate and is dropped. The first valid slope of a result at least two
-symbol counts after the preload goes into the rate at the preload gain. For
-the one symbol framed before the second shot took effect the ramp predicts the
-drift of the old rate, and the next result ends that prediction and its own
-slope is dropped. For example, at +117 ppm in 8K guard 1/4 the preload from
-the result of symbol 4 leaves about 9 ppm (0.1 samples per symbol), the
-second shot from the result of symbol 6 removes it, the slope of symbol 7 is
-dropped, and the timing loop takes over from symbol 8. When the first slope is too small for a preload, neither shot is
-taken. The timing loop follows the slope with ``TIM_KP`` widened by two shifts
-and ``TIM_KI`` widened by four until lock, and with the configured gains from
-then on.
+one turn of slope per symbol as 2\ :sup:`32`/N rate LSB, which leaves a few ppm
+at large clock offsets, for example about 9 ppm of 117 ppm in 8K guard 1/4. A
+second shot removes that rest. The rate
+change reaches the resampler while the next window is already being framed, so
+the slope of the result that follows the preload still reads the old rate and
+is dropped. The first valid slope of a result at least two symbol counts after
+the preload goes into the rate at the preload gain. After either shot the ramp
+predicts the drift of the old rate (the slope / 32 in ``timing_drift``) for the
+one symbol framed before the shot took effect, and the next result ends that
+prediction and its own slope is dropped, so the pilot store sees no timing
+step. In that example the preload is taken
+from the result of symbol 4, the second shot from the result of symbol 6, the
+slope of symbol 7 is dropped, and the timing loop takes over from symbol 8. When the first slope is too small for a preload,
+neither shot is taken. The timing loop follows the slope with ``TIM_KP``
+widened by two shifts and ``TIM_KI`` widened by four until lock, and with the
+configured gains from then on.
 
 With the mode and guard known (``BLIND`` = 0), a search that follows a failed
 attempt (the same condition that widens the integer search) starts from a
