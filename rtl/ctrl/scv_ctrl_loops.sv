@@ -157,6 +157,16 @@ module scv_ctrl_loops
   // reads the rate before the shot
   assign time_stale = preload_req || stale_next_q || (shot_armed_q && time_age <= SYM_CNT_W'(1));
 
+  // A pilot history restarted between the preload and the second shot
+  // starts the settling again, because the first symbols of the new history
+  // still drift at the preloaded rate and the ramp cannot predict that drift
+  logic history_restart;
+  logic rate_shot;
+
+  assign history_restart = result.valid && !result.slope_valid && shot_armed_q
+                         && result.count != shot_count_q;
+  assign rate_shot = time_req && !time_stale && shot_armed_q;
+
   // Gains of the shift amounts
   logic   [3:0] fft_bits;
   logic   [3:0] afc_kp_acq;
@@ -487,14 +497,19 @@ module scv_ctrl_loops
   );
 
   // Settled judgement
+  logic settle_restart;
+  assign settle_restart = clear_acq || clear_all || history_restart
+                        || (handover_req && (handover_tuner || !handover_full));
+
   scv_ctrl_loops_judge u_judge (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .restart    (clear_acq || clear_all || (handover_req && (handover_tuner || !handover_full))),
-      .preload_req(preload_req),
-      .result     (result),
-      .settled    (settled)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .restart(settle_restart),
+      .shot   (preload_req || rate_shot),
+      .result (result),
+      .settled(settled)
   );
+
 
 `ifndef SYNTHESIS
   // Assertions

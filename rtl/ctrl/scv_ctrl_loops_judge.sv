@@ -1,11 +1,11 @@
 // Settled judgement of the loops after an acquisition
 //
 // Settling needs two results in a row with a small CPE while the timing is
-// settled, which it is once a slope was small or the rate preload was taken,
-// because the preload removes the measured error in one step. The timing part
-// is decided a cycle after the result, when a preload request for that result
-// has arrived. Settled then holds until a clear, the integer shift or the
-// tuner handover.
+// settled, which it is once a slope was small or a rate shot was taken,
+// because a shot removes the measured error in one step. The timing part is
+// decided a cycle after the result, when a shot request for that result has
+// arrived. Settled then holds until a restart (a clear, the integer shift, the
+// tuner handover, or a pilot history restarted between the two rate shots).
 module scv_ctrl_loops_judge
   import scv_pkg::*;
 (
@@ -16,7 +16,7 @@ module scv_ctrl_loops_judge
     /* verilator lint_on SYNCASYNCNET */
 
     input logic restart,
-    input logic preload_req,
+    input logic shot,
     // Only the CPE, the slope and their valid bits are read
     /* verilator lint_off UNUSEDSIGNAL */
     input scv_postsync_result_t result,
@@ -45,7 +45,7 @@ module scv_ctrl_loops_judge
   assign cpe_abs = (cpe_mean < 0) ? JUDGE_W'(-cpe_mean) : JUDGE_W'(cpe_mean);
   assign slope_abs = (result.slope < 0) ? JUDGE_W'(-JUDGE_W'(result.slope))
                                         : JUDGE_W'(JUDGE_W'(result.slope));
-  assign timing_ok = timing_ok_q || slope_ok_q || preload_req;
+  assign timing_ok = timing_ok_q || slope_ok_q || shot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
