@@ -694,7 +694,7 @@ without a valid slope) between the preload and the second shot. In the last
 case the first symbols of the new history still drift at the preloaded rate,
 so they are not delivered. For example, at -200 ppm in 8K guard 1/16 a preload
 that restarts the pilot history at symbol 6 leaves symbols 6 and 7 undelivered,
-and delivery starts with symbol 8, two results after the second shot.
+and delivery starts with symbol 8, one result after the second shot.
 
 Configuration
 -------------
