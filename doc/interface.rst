@@ -820,9 +820,23 @@ between the lower and the upper half of the continual pilots from one symbol
 to the next. The quarter bands of the same pilots resolve the turn, so the
 slope reads right up to 2.4 samples of timing drift per symbol (for example
 +-234 ppm at 8K, guard 1/4) and saturates beyond that. The first valid slope
-after the integer search preloads the resampler rate, and the timing loop then
-follows the slope with ``TIM_KP`` widened by two shifts and ``TIM_KI`` widened
-by four until lock, and with the configured gains from then on.
+after the integer search preloads the resampler rate. The preload gain takes
+one turn of slope per symbol as 2\ :sup:`32`/N rate LSB, which leaves a few ppm
+at large clock offsets, for example about 9 ppm of 117 ppm in 8K guard 1/4. A
+second shot removes that rest. The rate
+change reaches the resampler while the next window is already being framed, so
+the slope of the result that follows the preload still reads the old rate and
+is dropped. The first valid slope of a result at least two symbol counts after
+the preload goes into the rate at the preload gain. After either shot the ramp
+predicts the drift of the old rate (the slope / 32 in ``timing_drift``) for the
+one symbol framed before the shot took effect, and the next result ends that
+prediction and its own slope is dropped, so the pilot store sees no timing
+step. In that example the preload is taken
+from the result of symbol 4, the second shot from the result of symbol 6, the
+slope of symbol 7 is dropped, and the timing loop takes over from symbol 8. When the first slope is too small for a preload,
+neither shot is taken. The timing loop follows the slope with ``TIM_KP``
+widened by two shifts and ``TIM_KI`` widened by four until lock, and with the
+configured gains from then on.
 
 With the mode and guard known (``BLIND`` = 0), a search that follows a failed
 attempt (the same condition that widens the integer search) starts from a
@@ -851,10 +865,15 @@ acquisition therefore covers about +-100 ppm only.
 The loops report settled to the sequencer once two results in a row have a
 valid slope and a mean CPE below 1024 in magnitude, while the timing is
 settled. The timing counts as settled from the first result whose slope is
-below 2048 in magnitude or whose slope was taken as the rate preload, because
-the preload removes the measured rate error in one step. Settled then holds
-until the search restarts, the integer offset is applied or the tuner takes
-the correction.
+below 2048 in magnitude or whose slope was taken as the rate preload or the
+second shot, because a shot removes the measured rate error in one step.
+Settled then holds until the search restarts, the integer offset is applied,
+the tuner takes the correction, or the pilot history restarts (a result
+without a valid slope) between the preload and the second shot. In the last
+case the first symbols of the new history still drift at the preloaded rate,
+so they are not delivered. For example, at -200 ppm in 8K guard 1/16 a preload
+that restarts the pilot history at symbol 6 leaves symbols 6 and 7 undelivered,
+and delivery starts with symbol 8, one result after the second shot.
 
 Configuration
 -------------
