@@ -5,23 +5,25 @@ module scv_ctrl_bound_fv
     parameter int unsigned TIMEOUT_SHIFT = 10,
     parameter int unsigned SETTLE_MAX = 3
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input scv_cfg_t             cfg,
-    input logic                 enable,
-    input logic                 resync,
-    input logic                 sample_valid,
-    input logic                 sample_gap,
-    input logic                 presync_valid,
-    input scv_presync_result_t  presync_result,
-    input logic                 boundary,
-    input scv_tag_t             boundary_tag,
-    input logic                 overrun,
-    input logic                 gap_drop,
-    input scv_postsync_result_t postsync_result,
-    input scv_tps_cell_t        tps_cell,
-    input scv_chest_result_t    chest_result,
-    input logic                 tps_pop
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input scv_cfg_t                             cfg,
+    input logic                                 enable,
+    input logic                                 resync,
+    input logic                                 sample_valid,
+    input logic                                 sample_gap,
+    input logic                                 presync_valid,
+    input scv_presync_result_t                  presync_result,
+    input logic                                 boundary,
+    input scv_tag_t                             boundary_tag,
+    input logic                                 overrun,
+    input logic                                 gap_drop,
+    input scv_postsync_result_t                 postsync_result,
+    input scv_tps_cell_t                        tps_cell,
+    input scv_chest_result_t                    chest_result,
+    input logic                                 tps_pop,
+    input logic                                 verdict_read,
+    input logic                 [SYM_CNT_W-1:0] verdict_count
 );
 
   scv_presync_cmd_t                    presync_cmd;
@@ -74,6 +76,8 @@ module scv_ctrl_bound_fv
       .derot_freq      (derot_freq),
       .afc_word        (afc_word),
       .deliver_ok      (deliver_ok),
+      .verdict_read    (verdict_read),
+      .verdict_count   (verdict_count),
       .tps_pop         (tps_pop),
       .tps_word        (tps_word),
       .status          (status)

@@ -58,6 +58,9 @@ module scv_ctrl
     output logic signed [       NCO_W-1:0] derot_freq,
     output logic signed [       NCO_W-1:0] afc_word,
     output logic        [NUM_VERDICTS-1:0] deliver_ok,
+    // Last cell of a symbol with the deliver flag entering the deinterleaver
+    input  logic                           verdict_read,
+    input  logic        [   SYM_CNT_W-1:0] verdict_count,
 
     input  logic                              tps_pop,
     output logic             [APB_DATA_W-1:0] tps_word,
@@ -65,7 +68,6 @@ module scv_ctrl
 );
 
   localparam int unsigned TIMER_W = 28;
-  localparam int unsigned DELIVERY_SYMBOLS = 4;
 
   // Sequencer state and events
   scv_seq_state_e                 state_q;
@@ -77,7 +79,9 @@ module scv_ctrl
   logic           [         15:0] relocks_q;
   logic signed    [INT_OFS_W-1:0] acq_int_q;
   logic           [          7:0] acq_symbols;
+  logic                           delivered;
   logic                           snapshot;
+  logic                           straddle;
   logic                           frame_q;
   logic                           fill_start;
   logic                           presync_match;
@@ -171,6 +175,7 @@ module scv_ctrl
       .boundary       (boundary),
       .postsync_result(postsync_result),
       .snapshot       (snapshot),
+      .straddle       (straddle),
       .int_search     (int_search),
       .chest_flush    (chest_flush),
       .lock_measure   (lock_measure),
@@ -216,7 +221,12 @@ module scv_ctrl
   end
 
   assign fill_start = frame_q && boundary_tag.flags.restart;
-  assign int_wide   = (attempt_q != '0);
+
+  // Mean CPE of the branches for the entry bounds
+  logic signed [PHASE_W-1:0] cpe_mean;
+  assign cpe_mean = PHASE_W'((32'(signed'(postsync_result.cpe[0]))
+                                   + 32'(signed'(postsync_result.cpe[NUM_BRANCHES-1]))) >>> 1);
+  assign int_wide = (attempt_q != '0);
 
   // Lock and loss detection
   scv_ctrl_lock #(
@@ -240,45 +250,49 @@ module scv_ctrl
   );
 
   // Delivery verdicts
-  logic                 deliver_clear;
-  logic                 deliver_first;
-  logic [SYM_CNT_W-1:0] deliver_first_count;
-  logic                 loops_settled;
-  logic                 window_bad;
+  // The loops' settled flag no longer gates delivery
+  logic deliver_clear;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic loops_settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic window_bad;
   logic [VERDICT_W-1:0] window_bad_index;
 
   assign deliver_clear = search_go || retry_go || !enable;
 
   scv_ctrl_deliver u_deliver (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (deliver_clear),
-      .restart     (fill_start),
-      .frame       (frame_q),
-      .frame_index (boundary_tag.count[VERDICT_W-1:0]),
-      .judge       (lock_measure),
-      .judge_count (postsync_result.count),
-      .judge_good  (lock_good),
-      .judge_jumped(postsync_result.jumped),
-      .settled     (loops_settled),
-      .veto        (window_bad),
-      .veto_index  (window_bad_index),
-      .locked      (locked_q),
-      .first       (deliver_first),
-      .first_count (deliver_first_count),
-      .deliver_ok  (deliver_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (deliver_clear),
+      .restart          (fill_start),
+      .restart_count    (boundary_tag.count),
+      .frame            (frame_q),
+      .frame_index      (boundary_tag.count[VERDICT_W-1:0]),
+      .judge            (lock_measure),
+      .judge_count      (postsync_result.count),
+      .judge_good       (lock_good),
+      .judge_jumped     (postsync_result.jumped),
+      .judge_slope_valid(postsync_result.slope_valid),
+      .judge_slope      (postsync_result.slope),
+      .judge_cpe        (cpe_mean),
+      .judge_straddle   (straddle),
+      .veto             (window_bad),
+      .veto_index       (window_bad_index),
+      .locked           (locked_q),
+      .read             (verdict_read),
+      .read_count       (verdict_count),
+      .delivered        (delivered),
+      .deliver_ok       (deliver_ok)
   );
 
   // Acquisition time
   scv_ctrl_acq_count #(
-      .TIMER_W         (TIMER_W),
-      .DELIVERY_SYMBOLS(DELIVERY_SYMBOLS)
+      .TIMER_W(TIMER_W)
   ) u_acq_count (
       .clk    (clk),
       .rst_n  (rst_n),
       .start  (acq_start),
-      .finish (deliver_first),
-      .age    (boundary_tag.count - deliver_first_count),
+      .finish (delivered),
       .stop   (!enable),
       .period (period_now),
       .symbols(acq_symbols)

@@ -1,21 +1,22 @@
 // Delivery verdicts, one per symbol count modulo NUM_VERDICTS
 //
-// A window clears its verdict when it is framed, and its judgement sets the
-// verdict once the loops have taken that symbol's errors. The deinterleaver
-// reads the verdict of a symbol about four periods after its judgement, so a
-// symbol leaves only if it was judged good with the loops settled and the
-// receiver is locked by then. Chest interpolates the pilots of a symbol from
-// LOOK_AHEAD symbols on either side, so a bad symbol also withdraws the
-// verdicts of the symbols before it and refuses the ones after it. A symbol
-// whose mean CPE jumped refuses only itself, because postsync keeps its pilots
-// out of the store. The window placement vetoes symbols whose window it finds
-// outside the span free of intersymbol interference.
+// A window clears its verdict when it is framed, and the judgement of its
+// postsync result sets it a cycle later. Until a symbol of the fill has passed
+// while locked, a symbol must also bring its own slope and mean CPE inside the
+// entry bounds, and the first window of a fill never passes. A symbol whose
+// pair straddles a preload has no residual of its own, so it is judged on the
+// pair that follows it, one result later. Chest
+// interpolates a symbol's pilots from LOOK_AHEAD symbols on either side, so a
+// failed pilot test also withdraws the verdicts before it and refuses the ones
+// after it. The deinterleaver reads a verdict with the first cell of a symbol
+// and again with its last, and only that second read is final.
 module scv_ctrl_deliver
   import scv_pkg::*;
 #(
-    // Cycles from a judgement until the loops' settled flag covers that symbol
-    parameter int unsigned SETTLE_WAIT = 16,
-    parameter int unsigned LOOK_AHEAD  = 3
+    parameter int unsigned LOOK_AHEAD  = 3,
+    // Entry bounds in 2^-16 turn, exclusive
+    parameter int unsigned ENTRY_SLOPE = 1024,
+    parameter int unsigned ENTRY_CPE   = 1024
 ) (
     input logic clk,
     // rst_n also feeds the assertions' disable iff, which is not a synchronous use
@@ -25,75 +26,115 @@ module scv_ctrl_deliver
 
     input logic                 clear,
     input logic                 restart,
+    input logic [SYM_CNT_W-1:0] restart_count,
     input logic                 frame,
     input logic [VERDICT_W-1:0] frame_index,
-    input logic                 judge,
-    input logic [SYM_CNT_W-1:0] judge_count,
-    input logic                 judge_good,
-    input logic                 judge_jumped,
-    input logic                 settled,
+
+    input logic                        judge,
+    input logic        [SYM_CNT_W-1:0] judge_count,
+    input logic                        judge_good,
+    input logic                        judge_jumped,
+    input logic                        judge_slope_valid,
+    input logic signed [  PHASE_W-1:0] judge_slope,
+    input logic signed [  PHASE_W-1:0] judge_cpe,
+    input logic                        judge_straddle,
+
     input logic                 veto,
     input logic [VERDICT_W-1:0] veto_index,
     input logic                 locked,
 
-    output logic                    first,
-    output logic [   SYM_CNT_W-1:0] first_count,
+    // Last cell of a symbol with the deliver flag entering the deinterleaver
+    input logic                 read,
+    input logic [SYM_CNT_W-1:0] read_count,
+
+    output logic                    delivered,
     output logic [NUM_VERDICTS-1:0] deliver_ok
 );
 
-  localparam int unsigned WAIT_W = $clog2(SETTLE_WAIT + 1);
   localparam int unsigned SPAN_W = $clog2(LOOK_AHEAD + 1);
+  localparam int unsigned JUDGE_W = PHASE_W + 1;
 
   logic [NUM_VERDICTS-1:0] verdict_q;
   logic [NUM_VERDICTS-1:0] veto_q;
-  logic                    pending_q;
-  logic [      WAIT_W-1:0] wait_q;
-  logic [   SYM_CNT_W-1:0] pending_count_q;
-  logic                    pending_good_q;
-  logic                    pending_jumped_q;
-  logic                    any_good_q;
-  logic                    released_q;
+  logic                    entered_q;
   logic [      SPAN_W-1:0] after_bad_q;
+  logic [   SYM_CNT_W-1:0] fill_count_q;
+  logic                    fill_valid_q;
 
-  logic                    write;
-  logic                    good;
-  logic                    bad;
-  logic [   VERDICT_W-1:0] write_index;
+  // Judgement, registered once
+  logic                    pending_q;
+  logic [   SYM_CNT_W-1:0] pending_count_q;
+  logic                    pending_pilots_q;
+  logic                    pending_jumped_q;
+  logic                    pending_entry_q;
+  logic                    pending_first_q;
+  logic                    pending_straddle_q;
 
-  assign write = pending_q && wait_q == '0;
-  assign good = pending_good_q && !pending_jumped_q && settled && after_bad_q == '0;
-  assign bad = !pending_good_q;
+  // Symbol waiting for the residuals of the pair after it
+  logic                    deferred_q;
+  logic [   SYM_CNT_W-1:0] deferred_count_q;
+  logic                    deferred_good_q;
+
+  logic [     JUDGE_W-1:0] slope_abs;
+  logic [     JUDGE_W-1:0] cpe_abs;
+  logic                    entry_ok;
+
+  assign slope_abs = judge_slope[PHASE_W-1] ? JUDGE_W'(-JUDGE_W'(judge_slope))
+                                            : JUDGE_W'(judge_slope);
+  assign cpe_abs = judge_cpe[PHASE_W-1] ? JUDGE_W'(-JUDGE_W'(judge_cpe)) : JUDGE_W'(judge_cpe);
+  assign entry_ok = judge_slope_valid && slope_abs < JUDGE_W'(ENTRY_SLOPE)
+                  && cpe_abs < JUDGE_W'(ENTRY_CPE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q          <= 1'b0;
+      pending_count_q    <= '0;
+      pending_pilots_q   <= 1'b0;
+      pending_jumped_q   <= 1'b0;
+      pending_entry_q    <= 1'b0;
+      pending_first_q    <= 1'b0;
+      pending_straddle_q <= 1'b0;
+    end else begin
+      pending_q          <= judge && !clear;
+      pending_count_q    <= judge_count;
+      pending_pilots_q   <= judge_good;
+      pending_jumped_q   <= judge_jumped;
+      pending_entry_q    <= entry_ok;
+      pending_first_q    <= fill_valid_q && judge_count == fill_count_q;
+      pending_straddle_q <= judge_straddle;
+    end
+  end
+
+  // Verdict of the pending symbol
+  logic                 write;
+  logic                 clean;
+  logic                 good;
+  logic                 bad;
+  logic                 defer;
+  logic                 resolve;
+  logic [VERDICT_W-1:0] write_index;
+
+  assign write = pending_q;
+  assign clean = pending_pilots_q && !pending_jumped_q && !pending_first_q && after_bad_q == '0;
+  assign good = clean && (entered_q || pending_entry_q);
+  assign bad = !pending_pilots_q;
+  assign defer = write && !entered_q && pending_straddle_q;
+  assign resolve = write && deferred_q && deferred_good_q && pending_entry_q
+                && pending_count_q == deferred_count_q + 1'b1;
   assign write_index = pending_count_q[VERDICT_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       verdict_q        <= '0;
       veto_q           <= '0;
-      pending_q        <= 1'b0;
-      wait_q           <= '0;
-      pending_count_q  <= '0;
-      pending_good_q   <= 1'b0;
-      pending_jumped_q <= 1'b0;
-      any_good_q       <= 1'b0;
-      first_count      <= '0;
-      released_q       <= 1'b0;
+      entered_q        <= 1'b0;
       after_bad_q      <= '0;
+      fill_count_q     <= '0;
+      fill_valid_q     <= 1'b0;
+      deferred_q       <= 1'b0;
+      deferred_count_q <= '0;
+      deferred_good_q  <= 1'b0;
     end else begin
-      // Judgement waits for the loops
-      if (pending_q && wait_q != '0) begin
-        wait_q <= wait_q - 1'b1;
-      end
-      if (write) begin
-        pending_q <= 1'b0;
-      end
-      if (judge) begin
-        pending_q        <= 1'b1;
-        wait_q           <= WAIT_W'(SETTLE_WAIT);
-        pending_count_q  <= judge_count;
-        pending_good_q   <= judge_good;
-        pending_jumped_q <= judge_jumped;
-      end
-
       // Map
       if (frame) begin
         verdict_q[frame_index] <= 1'b0;
@@ -102,6 +143,21 @@ module scv_ctrl_deliver
       if (veto) begin
         veto_q[veto_index] <= 1'b1;
       end
+
+      // A straddling symbol passes with the pair after it
+      if (write) begin
+        deferred_q <= 1'b0;
+      end
+      if (defer) begin
+        deferred_q       <= 1'b1;
+        deferred_count_q <= pending_count_q;
+        deferred_good_q  <= clean;
+      end
+      if (resolve) begin
+        verdict_q[deferred_count_q[VERDICT_W-1:0]] <= 1'b1;
+      end
+
+      // A failed pilot test closes the span around it
       if (write && bad) begin
         after_bad_q <= SPAN_W'(LOOK_AHEAD);
         for (int i = 1; i <= LOOK_AHEAD; i++) begin
@@ -111,38 +167,67 @@ module scv_ctrl_deliver
         after_bad_q <= after_bad_q - 1'b1;
       end
       if (write) begin
-        verdict_q[write_index] <= good;
-        if (good && !any_good_q) begin
-          any_good_q  <= 1'b1;
-          first_count <= pending_count_q;
-        end
+        verdict_q[write_index] <= good && !defer;
       end
-      if (any_good_q && locked) begin
-        released_q <= 1'b1;
+
+      // The entry bounds end with the first symbol passed while locked
+      if (((write && good && !defer) || resolve) && locked) begin
+        entered_q <= 1'b1;
       end
 
       if (restart) begin
-        verdict_q  <= '0;
-        any_good_q <= 1'b0;
-        released_q <= 1'b0;
+        verdict_q    <= '0;
+        entered_q    <= 1'b0;
+        after_bad_q  <= '0;
+        fill_count_q <= restart_count;
+        fill_valid_q <= 1'b1;
+        deferred_q   <= 1'b0;
       end
       if (clear) begin
-        verdict_q   <= '0;
-        pending_q   <= 1'b0;
-        any_good_q  <= 1'b0;
-        released_q  <= 1'b0;
-        after_bad_q <= '0;
+        verdict_q    <= '0;
+        entered_q    <= 1'b0;
+        after_bad_q  <= '0;
+        fill_valid_q <= 1'b0;
+        deferred_q   <= 1'b0;
       end
     end
   end
 
-  assign first = any_good_q && locked && !released_q && !clear;
   assign deliver_ok = locked ? (verdict_q & ~veto_q) : '0;
+  assign delivered  = read && deliver_ok[read_count[VERDICT_W-1:0]];
 
 `ifndef SYNTHESIS
+  // Judgements in count order, for the read-order check
+  logic [SYM_CNT_W-1:0] judged_count_q;
+  logic                 judged_valid_q;
+  logic [SYM_CNT_W-1:0] read_lead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      judged_count_q <= '0;
+      judged_valid_q <= 1'b0;
+    end else begin
+      if (write) begin
+        judged_count_q <= pending_count_q;
+        judged_valid_q <= 1'b1;
+      end
+      if (clear || restart) begin
+        judged_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign read_lead = judged_count_q - read_count;
+
   // Assertions
-  a_judge_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) judge |-> !pending_q || write);
+  a_read_after_judgement :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    delivered |-> judged_valid_q && read_lead >= SYM_CNT_W'(LOOK_AHEAD)
+                  && read_lead < SYM_CNT_W'(NUM_VERDICTS / 2));
+
+  a_first_fill_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    delivered |-> !(fill_valid_q && read_count == fill_count_q));
 
   a_frame_not_judge :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -42,6 +42,7 @@ module scv_ctrl_seq
     input scv_postsync_result_t postsync_result,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic snapshot,
+    output logic straddle,
     output logic int_search,
     output logic chest_flush,
 
@@ -86,6 +87,12 @@ module scv_ctrl_seq
   // Smallest slope worth a rate preload, about 30 ppm in 2K and 7 ppm in 8K.
   // Noise alone gives a few hundred LSB at 15 dB, and the loop pulls in less.
   localparam int PRELOAD_MIN = 1024;
+  // The second preload only finishes the first, so it takes half that
+  localparam int PRELOAD_AGAIN_MIN = 512;
+  // Smallest mean CPE worth a frequency preload, about twice its noise at 15 dB
+  localparam int FREQ_MIN = 256;
+  // Results after a preload before the next clean symbol pair
+  localparam int unsigned PRELOAD_GAP = 2;
   // A preload from a slope this large (about 0.6 samples of drift per symbol)
   // restarts the pilot-store fill, because the pilots stored before it sit
   // several samples out of step with the ones after it.
@@ -95,36 +102,47 @@ module scv_ctrl_seq
     return (1 << fft_log2(format_mode)) + guard_len(format_mode, format_guard);
   endfunction
 
+  // One-shot preloads of the fill: the first from the first valid symbol pair,
+  // the second from the first pair framed after the first had landed
+  typedef enum logic [1:0] {
+    PRELOAD_DONE,
+    PRELOAD_FIRST,
+    PRELOAD_AGAIN
+  } preload_stage_e;
+
   // State
-  logic [TIMER_W-1:0] timer_q;
-  logic [TIMER_W-1:0] excursion_q;
-  logic               enable_q;
-  logic               boundary_q;
+  logic           [  TIMER_W-1:0] timer_q;
+  logic           [  TIMER_W-1:0] excursion_q;
+  logic                           enable_q;
+  logic                           boundary_q;
 
-  logic               run_q;
-  logic [  RSI_W-1:0] start_q;
-  logic [        1:0] sp_offset_q;
-  logic               restart_q;
-  logic               deliver_q;
-  logic               hold_out_q;
-  logic               preload_due_q;
-  logic               presync_skip_q;
-  logic               locked_q;
-  logic               lost_before_q;
-  logic               loss_search_q;
+  logic                           run_q;
+  logic           [    RSI_W-1:0] start_q;
+  logic           [          1:0] sp_offset_q;
+  logic                           restart_q;
+  logic                           deliver_q;
+  logic                           hold_out_q;
+  preload_stage_e                 preload_stage_q;
+  logic           [SYM_CNT_W-1:0] preload_count_q;
+  logic                           preload_seen_q;
+  logic                           preload_fresh_q;
+  logic                           presync_skip_q;
+  logic                           locked_q;
+  logic                           lost_before_q;
+  logic                           loss_search_q;
 
-  logic               handover_due_q;
-  logic               handover_wait_q;
-  logic               handover_armed_q;
-  logic               tuner_done_q;
-  logic               flush_q;
+  logic                           handover_due_q;
+  logic                           handover_wait_q;
+  logic                           handover_armed_q;
+  logic                           tuner_done_q;
+  logic                           flush_q;
 
   // Events
-  logic               timeout;
-  logic               excursion_over;
-  logic               acquiring;
-  logic               presync_found;
-  logic               result_valid;
+  logic                           timeout;
+  logic                           excursion_over;
+  logic                           acquiring;
+  logic                           presync_found;
+  logic                           result_valid;
 
   assign timeout = (timer_q >= state_limit);
   assign excursion_over = (excursion_q >= excursion_limit);
@@ -150,6 +168,33 @@ module scv_ctrl_seq
   )) || (postsync_result.slope <= -$signed(
       PHASE_W'(RESTART_MIN)
   ));
+  logic slope_again;
+  assign slope_again = (postsync_result.slope >= $signed(
+      PHASE_W'(PRELOAD_AGAIN_MIN)
+  )) || (postsync_result.slope <= -$signed(
+      PHASE_W'(PRELOAD_AGAIN_MIN)
+  ));
+
+  // Mean CPE of the branches, and the frequency it stands for in carriers.
+  // One turn per symbol is 1/(1 + guard) carrier, taken as 1 - 2^(guard - 5).
+  logic signed [PHASE_W-1:0] cpe_mean;
+  logic signed [PHASE_W-1:0] cpe_carriers;
+  logic                      cpe_large;
+  assign cpe_mean = PHASE_W'((32'(signed'(postsync_result.cpe[0]))
+                             + 32'(signed'(postsync_result.cpe[NUM_BRANCHES-1]))) >>> 1);
+  assign cpe_carriers = cpe_mean - (cpe_mean >>> (3'd5 - 3'(guard)));
+  assign cpe_large = (cpe_mean >= $signed(
+      PHASE_W'(FREQ_MIN)
+  )) || (cpe_mean <= -$signed(
+      PHASE_W'(FREQ_MIN)
+  ));
+
+  // Loop updates wait until the pair of a result was framed after the last preload
+  logic [SYM_CNT_W-1:0] preload_age;
+  logic                 loops_free;
+  assign preload_age = postsync_result.count - preload_count_q;
+  assign loops_free = preload_stage_q == PRELOAD_DONE
+                   && (!preload_seen_q || preload_age >= SYM_CNT_W'(PRELOAD_GAP));
 
   // Decisions of the waiting states
   logic int_found;
@@ -197,7 +242,10 @@ module scv_ctrl_seq
       hold_out_q       <= 1'b0;
       int_offset       <= '0;
       handover_int     <= '0;
-      preload_due_q    <= 1'b0;
+      preload_stage_q  <= PRELOAD_DONE;
+      preload_count_q  <= '0;
+      preload_seen_q   <= 1'b0;
+      preload_fresh_q  <= 1'b0;
       attempt          <= '0;
       attempts         <= '0;
       presync_skip_q   <= 1'b0;
@@ -262,27 +310,47 @@ module scv_ctrl_seq
         end
       end
 
-      // Rate preload deferred from the integer search, taken from the first
-      // valid slope of the fill. Windows framed before it may straddle the
-      // integer step or the tuner step.
-      if (preload_due_q && lock_measure && postsync_result.slope_valid) begin
-        preload_due_q <= 1'b0;
-        preload_req   <= slope_large;
-        preload_slope <= postsync_result.slope;
-        restart_q     <= slope_restart;
+      // Preloads of the fill, rate and frequency together. The first comes
+      // from the first valid pair, so windows framed before it may straddle
+      // the integer step or the tuner step. The second comes from the first
+      // pair framed after the first preload had landed and never restarts
+      // the fill.
+      if (lock_measure) begin
+        preload_fresh_q <= 1'b0;
+      end
+      if (lock_measure && postsync_result.slope_valid) begin
+        if (preload_stage_q == PRELOAD_FIRST) begin
+          preload_fresh_q <= slope_large || cpe_large;
+          preload_stage_q <= PRELOAD_AGAIN;
+          preload_count_q <= postsync_result.count;
+          preload_seen_q  <= 1'b1;
+          preload_req     <= slope_large;
+          preload_slope   <= postsync_result.slope;
+          restart_q       <= slope_restart;
+          coarse_req      <= cpe_large;
+          coarse_frac     <= cpe_carriers;
+        end else if (preload_stage_q == PRELOAD_AGAIN
+                     && preload_age >= SYM_CNT_W'(PRELOAD_GAP)) begin
+          preload_stage_q <= PRELOAD_DONE;
+          preload_count_q <= postsync_result.count;
+          preload_fresh_q <= slope_again || cpe_large;
+          preload_req     <= slope_again;
+          preload_slope   <= postsync_result.slope;
+          coarse_req      <= cpe_large;
+          coarse_frac     <= cpe_carriers;
+        end
       end
 
-      // Loop updates from each judged symbol
-      // A slope across the integer step or the preload is not a timing error
+      // Loop updates from each judged symbol, once the preloads are done
+      // A slope across the integer step or a preload is not a timing error
       if (lock_measure) begin
-        time_req      <= postsync_result.slope_valid && !preload_due_q;
+        time_req      <= postsync_result.slope_valid && loops_free;
         time_tracking <= locked_q;
         time_slope    <= postsync_result.slope;
         // Frequency tracking on the mean CPE of the branches
-        if (postsync_result.slope_valid && !handover_wait_q && !handover_armed_q) begin
+        if (postsync_result.slope_valid && loops_free && !handover_wait_q && !handover_armed_q) begin
           track_req <= 1'b1;
-          track_cpe <= PHASE_W'((32'(signed'(postsync_result.cpe[0]))
-                                   + 32'(signed'(postsync_result.cpe[NUM_BRANCHES-1]))) >>> 1);
+          track_cpe <= cpe_mean;
         end
       end
 
@@ -379,12 +447,25 @@ module scv_ctrl_seq
               handover_tuner <= 1'b0;
               handover_int   <= postsync_result.int_offset;
             end
-            sp_offset_q   <= postsync_result.sp_phase - postsync_result.count[1:0];
-            // A slope across a change of offset is not valid, so the preload
-            // then waits for the first symbol pair read at the new offset
-            preload_req   <= !locked_q && postsync_result.slope_valid && slope_large;
-            preload_due_q <= !locked_q && !postsync_result.slope_valid;
-            preload_slope <= postsync_result.slope;
+            sp_offset_q <= postsync_result.sp_phase - postsync_result.count[1:0];
+            // A slope across a change of offset is not valid, so the first
+            // preload then waits for the first symbol pair read at the new
+            // offset. With tuner AFC it waits for the fill after the settling.
+            preload_seen_q <= 1'b0;
+            if (locked_q) begin
+              preload_stage_q <= PRELOAD_DONE;
+            end else if (postsync_result.slope_valid && !cfg.afc_tuner) begin
+              preload_stage_q <= PRELOAD_AGAIN;
+              preload_count_q <= postsync_result.count;
+              preload_seen_q  <= 1'b1;
+              preload_fresh_q <= slope_large || cpe_large;
+              preload_req     <= slope_large;
+              preload_slope   <= postsync_result.slope;
+              coarse_req      <= cpe_large;
+              coarse_frac     <= cpe_carriers;
+            end else begin
+              preload_stage_q <= PRELOAD_FIRST;
+            end
           end
         end
 
@@ -478,7 +559,9 @@ module scv_ctrl_seq
         time_req         <= 1'b0;
         track_req        <= 1'b0;
         preload_req      <= 1'b0;
-        preload_due_q    <= 1'b0;
+        preload_stage_q  <= PRELOAD_DONE;
+        preload_seen_q   <= 1'b0;
+        preload_fresh_q  <= 1'b0;
         coarse_req       <= 1'b0;
         handover_req     <= 1'b0;
         if (locked_q) begin
@@ -514,7 +597,9 @@ module scv_ctrl_seq
         time_req         <= 1'b0;
         track_req        <= 1'b0;
         preload_req      <= 1'b0;
-        preload_due_q    <= 1'b0;
+        preload_stage_q  <= PRELOAD_DONE;
+        preload_seen_q   <= 1'b0;
+        preload_fresh_q  <= 1'b0;
         coarse_req       <= 1'b0;
         handover_req     <= 1'b0;
         if (enable_q) begin
@@ -549,6 +634,7 @@ module scv_ctrl_seq
   end
 
   assign int_search = (state == SEQ_FFT_START);
+  assign straddle = preload_fresh_q;
   assign locked = locked_q;
   assign chest_flush = flush_q;
 

@@ -481,6 +481,10 @@ module scv_demod
       .busy_modes      (di_busy_modes)
   );
 
+  // The deinterleaver's final read of a delivery verdict
+  logic verdict_read;
+  assign verdict_read = soft_valid && soft_ready && soft_cell.last && soft_cell.tag.flags.deliver;
+
   // Sequencer, loops, TPS
   scv_ctrl u_ctrl (
       .clk             (clk),
@@ -515,6 +519,8 @@ module scv_demod
       .tps_pop         (tps_pop),
       .tps_word        (tps_word),
       .deliver_ok      (deliver_ok),
+      .verdict_read    (verdict_read),
+      .verdict_count   (soft_cell.tag.count),
       .status          (ctrl_status)
   );
 

@@ -37,6 +37,8 @@ interface ctrl_if
   logic signed          [       NCO_W-1:0] derot_freq;
   logic signed          [       NCO_W-1:0] afc_word;
   logic                 [NUM_VERDICTS-1:0] deliver_ok;
+  logic                                    verdict_read;
+  logic                 [   SYM_CNT_W-1:0] verdict_count;
   logic                                    tps_pop;
   logic                 [  APB_DATA_W-1:0] tps_word;
   scv_ctrl_status_t                        status;
@@ -67,6 +69,8 @@ package tb_ctrl_pkg;
     int         sp_phase    = 2;
     int         frac        = 1234;
     int         tuner_delay = 3000;
+    // Slope of the first valid pair of a fill, noise only after it
+    int         first_slope = 2000;
   endclass
 
   typedef struct {
@@ -159,6 +163,7 @@ package tb_ctrl_pkg;
         vif.presync_valid = 1'b0;
         vif.postsync_result.valid = 1'b0;
         vif.tps_cell.valid = 1'b0;
+        vif.verdict_read = 1'b0;
         vif.sample_valid = !w.starve && (w.cycle % CYCLES_PER_ADC == 0);
         track_state();
         tuner();
@@ -190,6 +195,8 @@ package tb_ctrl_pkg;
           + 4 * longint'(period) * CYCLES_PER_RSI + longint'(period) * CYCLES_PER_RSI / 4) begin
         window_t win;
         win = last_queue.pop_front();
+        vif.verdict_read  = 1'b1;
+        vif.verdict_count = SYM_CNT_W'(win.count);
         if (vif.deliver_ok[win.count%NUM_VERDICTS]) begin
           w.delivered.push_back(win.count);
           w.delivered_cycles.push_back(w.cycle);
@@ -334,8 +341,8 @@ package tb_ctrl_pkg;
         // fill, which takes the preload, then only noise; the CPE is small once
         // aligned
         if (win.restart) fill_count = win.count;
-        vif.postsync_result.slope = (fill_count >= 0 && win.count > fill_count + 1) ? 16'sd200
-                                                                                : 16'sd2000;
+        vif.postsync_result.slope = (fill_count >= 0 && win.count > fill_count + 1)
+            ? 16'sd200 : PHASE_W'(w.chan.first_slope);
         vif.postsync_result.cpe[0] = aligned ? 16'sd300 : 16'sd3000;
         vif.postsync_result.cpe[1] = aligned ? 16'sd500 : 16'sd5000;
         prev_int_search = win.int_search;
@@ -535,8 +542,6 @@ package tb_ctrl_pkg;
                                       + (longint'(vif.derot_freq) >>> 1))),
           "FREQ sums NCO, tuner and half the derotator");
       check(vif.status.attempts == '0, "locked on the first attempt");
-      check(vif.status.acq_symbols > 4 && vif.status.acq_symbols < 20, $sformatf(
-            "acquisition took %0d symbols", vif.status.acq_symbols));
       // Timing loop kept the rate loaded
       check(vif.resamp_rate != 32'h8000_0000, "rate preloaded from the slope");
       // Delivery: verdicts only while locked, from the fill on, within 14 symbols
@@ -557,7 +562,54 @@ package tb_ctrl_pkg;
         $display("acquisition: first symbol %0d delivered %.2f symbols after enable",
                  w.delivered[0],
                  real'(w.delivered_cycles[0] - enabled_at) / real'(symbol_cycles()));
+        // The first fill symbol never leaves, and the second carries the slope
+        // of the first valid pair, outside the entry bound
+        check(w.delivered[0] == w.windows[first_restart].count + 2, $sformatf(
+              "first delivered symbol %0d is the third of the fill (%0d)",
+              w.delivered[0],
+              w.windows[first_restart].count
+              ));
+        check(vif.status.acq_symbols == 8'($rtoi(real'(w.delivered_cycles[0] - enabled_at)
+                                              / real'(symbol_cycles()) + 0.5)),
+              $sformatf("ACQ %0d symbols, delivered after %.2f", vif.status.acq_symbols,
+                        real'(w.delivered_cycles[0] - enabled_at) / real'(symbol_cycles())));
       end
+      // Every later symbol of the clean channel leaves
+      foreach (w.delivered[i]) begin
+        if (i > 0) begin
+          check(w.delivered[i] == w.delivered[i-1] + 1, $sformatf(
+                "symbol %0d follows %0d", w.delivered[i], w.delivered[i-1]));
+        end
+      end
+    endtask
+
+    // A first slope past the restart bound restarts the fill once; the second
+    // preload never does, and delivery resumes on the new fill
+    task automatic test_preload_restart();
+      longint waited;
+      int     restarts[$];
+      $display("test: preload restart");
+      restart_dut();
+      w.chan.present = 1;
+      w.chan.first_slope = 9000;
+      vif.enable = 1'b1;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "locked");
+      wait_cycles(12 * symbol_cycles());
+      foreach (w.windows[i]) begin
+        if (w.windows[i].restart) restarts.push_back(i);
+      end
+      check(restarts.size() == 2, $sformatf("%0d restart windows", restarts.size()));
+      check(vif.status.state == SEQ_TRACK && vif.status.locked, "tracking after the restart");
+      check(w.delivered.size() >= 4, $sformatf("%0d symbols delivered", w.delivered.size()));
+      if (restarts.size() == 2 && w.delivered.size() > 0) begin
+        check(w.delivered[0] == w.windows[restarts[1]].count + 2, $sformatf(
+              "first delivered symbol %0d, second fill from %0d",
+              w.delivered[0],
+              w.windows[restarts[1]].count
+              ));
+      end
+      w.chan.first_slope = 2000;
     endtask
 
     task automatic test_search_timeout();
@@ -929,6 +981,7 @@ package tb_ctrl_pkg;
       if (only == "" || only == "resync") test_resync();
       if (only == "" || only == "window_moves") test_window_moves();
       if (only == "" || only == "tuner_settle") test_tuner_settle();
+      if (only == "" || only == "preload_restart") test_preload_restart();
     endtask
   endclass
 endpackage
@@ -987,6 +1040,8 @@ module tb_ctrl;
       .derot_freq      (vif.derot_freq),
       .afc_word        (vif.afc_word),
       .deliver_ok      (vif.deliver_ok),
+      .verdict_read    (vif.verdict_read),
+      .verdict_count   (vif.verdict_count),
       .tps_pop         (vif.tps_pop),
       .tps_word        (vif.tps_word),
       .status          (vif.status)
@@ -1007,6 +1062,8 @@ module tb_ctrl;
     vif.tps_cell = '0;
     vif.chest_result = '0;
     vif.tps_pop = 1'b0;
+    vif.verdict_read = 1'b0;
+    vif.verdict_count = '0;
     wait (rst_n === 1'b1);
     test = new(vif);
     test.run();
