@@ -130,58 +130,128 @@ Acquisition timeline
 ~~~~~~~~~~~~~~~~~~~~
 
 Symbols are counted in periods of the received mode and guard, from the first
-sample after ``CTRL.ENABLE`` is set. For 2K blind acquisition the schedule is
-given below. The last column is what the block reaches with known mode and
-guard, measured with ``make -f dv/tb/Makefile test-sync_int_p128_2k`` (2K,
-guard 1/8, +128 carriers, +20 ppm, seed 1) from its sequencer state trace and
-the first beat of its first valid symbol. Window times come from the state
-changes and the symbol period.
+sample after ``CTRL.ENABLE`` is set. The table gives each step of a 2K blind
+acquisition, the period by whose end the plan has it done, and the median
+period at which the block reached it in three named tests: 2K with known mode
+and guard (``top-sync_int_m128_2k``, guard 1/8, -128 carriers, -20 ppm), 2K
+blind (``top-sync_blind_2k``, the median over its trials) and 8K with known
+mode and guard (``top-sync_8k_200ppm``, guard 1/32, +200 ppm). The measured
+figures come from the state trace of each run and the first beat of its first
+valid symbol. A step the plan does not list has no plan figure.
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - complete by the end of symbol
-     - measured
+     - plan
+     - 2K known
+     - 2K blind
+     - 8K known
    * - AGC settle and correlator line fill
      - 1
-     - 0.38 (AGC), the line fills while the AGC settles
-   * - 2K confirmed over two peak periods, guard, coarse timing, fractional
-       frequency
+     - not measured
+     - not measured
+     - not measured
+   * - guard, coarse timing and fractional frequency found (FFT start)
      - 3
-     - 3.0
-   * - fractional frequency in the NCO, first FFT window
-     - 4
-     - 4.5 (end of that window)
-   * - second FFT symbol, integer offset, pilot phase, rate preload
+     - not measured
+     - not measured
+     - not measured
+   * - second FFT symbol, integer offset and pilot phase (fill state)
      - 5
-     - 5.9
-   * - first symbol in the pilot store and the data delay
+     - not measured
+     - not measured
+     - not measured
+   * - first symbol of the fill framed (track state)
      - 5
-     - 7.5 (end of that window)
+     - not measured
+     - not measured
+     - not measured
    * - lock declared
-     - 
-     - 8.7
-   * - first soft bits delivered
-     - 9
-     - 12.7 (the third pilot-store symbol)
+     -
+     - not measured
+     - not measured
+     - not measured
+   * - first valid soft bits
+     - 10 (blind), at most 10 (known)
+     - not measured
+     - not measured
+     - not measured
 
-The window framed while the integer search runs holds the step of the integer
-offset in the NCO, so the pilot store starts with the window after it, one
-period later than the schedule. Chest releases a symbol three symbols after it
-entered the store, so a symbol reaches the deinterleaver about four periods
-after its window starts. The first symbol of the fill has no valid phase slope
-(its predecessor holds the step), so the loops report settled with the third
-one at the earliest, and the first soft bits leave about six periods after the
-first pilot-store window starts.
+The plan stores the second integer-search symbol as the first symbol of the
+fill. The block cannot, because the scattered-pilot phase of that window is
+known only from its own result, after the framer has tagged it, and because
+the integer offset goes into the r2c NCO at once and its step lands in the
+window being collected. The fill therefore starts with the window after that
+one, about two periods later than the plan. The first symbol of the fill is
+never delivered (it leaves the data delay before an impulse response from a
+complete pilot grid exists), and the second holds the first rate preload in
+its pair, so the first delivered symbol is normally the third of the fill. It
+reaches the deinterleaver during the drain of the sixth, about six periods
+after the first window of the fill started.
 
-The rate preload is taken from the first valid phase slope of the fill. When
-that slope reaches 8192 in magnitude (about 0.6 samples of timing drift per
-symbol, in 8K beyond about 55 ppm), the pilot store restarts with the first
-window framed after the preload, because the pilots stored before it sit
-several samples out of step with the later ones. The verdicts of the earlier
-windows are then withdrawn. In 2K, up to the +-100 ppm of use case 2, the slope
-stays below that bound and no restart happens.
+Every acquisition estimate is measured over the symbols at hand and applied
+at once as a preload, and the loops then only remove what is left:
+
+.. list-table::
+   :header-rows: 1
+
+   * - estimate
+     - measured on
+     - applied to
+     - applied when
+   * - fractional frequency
+     - presync's guard correlation at the peak
+     - r2c NCO
+     - as the guard is found
+   * - integer offset and pilot phase
+     - continual-pilot correlation of the two integer-search symbols
+     - r2c NCO, framer pilot phase (with ``AFC_TUNER`` the whole NCO word
+       moves into ``afc_word``)
+     - as the search finds it
+   * - sampling rate, first preload
+     - pilot phase slope of the first valid symbol pair
+     - resampler rate
+     - magnitude at least 1024
+   * - residual frequency, first preload
+     - mean CPE of the same pair
+     - r2c NCO
+     - magnitude at least 256
+   * - sampling rate, second preload
+     - slope of the first pair framed after the first preload had landed
+     - resampler rate
+     - magnitude at least 512
+   * - residual frequency, second preload
+     - mean CPE of that pair
+     - r2c NCO
+     - magnitude at least 256
+
+The first valid pair is the pair of integer-search symbols when both were read
+at one offset (an integer offset of 0 without ``AFC_TUNER``), and otherwise
+the first two symbols of the fill. The second preload comes from the result
+two symbols after the one the first came from. Slope and mean CPE are in
+units of 2\ :sup:`-16` turn per symbol. The slope converts to the rate word
+as for the timing loop (see "Frequency and timing loops"), and the mean CPE
+converts to carriers by a factor of 1 - 2\ :sup:`g-5`, where g is the guard
+code (0 for 1/32 to 3 for 1/4), which approximates 1/(1 + guard). The timing
+loop and the CPE tracking loop take their first result two symbols after the
+one the second preload came from, so no loop sees a slope or a CPE whose pair
+straddles a preload. When the first rate preload comes from a slope of 8192 or
+more in magnitude (about 0.6 samples of timing drift per symbol, in 8K beyond
+about 55 ppm), the pilot store restarts with the first window framed after the
+preload, because the pilots stored before it sit several samples out of step
+with the later ones. The second preload never restarts the fill. In 2K, up to
+the +-100 ppm of use case 2, the slope stays below 8192 and no restart happens.
+
+``ACQ[7:0]`` measures each acquisition. Ctrl counts processing cycles from its
+start (the enable, or the loss of lock, starvation, gap or re-synchronization
+that sent the sequencer back to search) to the cycle in which the last cell of
+the first symbol it delivers reaches the deinterleaver. It divides the count
+by the symbol period of the mode and guard found, rounding to the nearest
+period, and holds the result until the next acquisition delivers. It reads 0
+until the first one has. The first beat of that symbol leaves soon after its
+last cell is written, so ``ACQ[7:0]`` lies within one period of the time from
+the start to that beat.
 
 Lock is judged on the symbols of the pilot-store fill, from its first window
 on. Results of windows framed before the fill are not judged. Lock is declared
@@ -242,8 +312,9 @@ into ``afc_word`` as soon as the integer offset is found, and the sequencer
 waits in tuner settling (state 8) for ``TUNER_SETTLE`` x 1024 cycles. The
 tuner law is exact, so no second integer search is needed, and the pilot-store
 fill starts with the first window framed after the settling time. No window
-framed before that is delivered, and lock and delivery then follow as without
-``AFC_TUNER``. After lock the digital handover moves only the loop
+framed before that is delivered, and lock, the preloads of the residual rate
+and frequency (into the resampler and the r2c NCO) and delivery then follow as
+without ``AFC_TUNER``, with the entry test for the first delivery. After lock the digital handover moves only the loop
 integrators, so ``afc_word`` steps once per acquisition. Valid soft bits must
 arrive within 14 symbol periods plus ``TUNER_SETTLE`` x 1024 cycles of the
 enable.
@@ -252,38 +323,72 @@ Delivery
 ~~~~~~~~
 
 Every symbol from the first pilot-store window on carries the deliver flag in
-its tag, but it leaves on the soft-bit ports only if all of these hold:
+its tag. Ctrl judges each of them from its postsync result and keeps one
+verdict per symbol count modulo 16. A symbol leaves on the soft-bit ports only
+if its verdict is set and ``STATUS.LOCKED`` is 1 when its first and its last
+cell reach the deinterleaver. A refused symbol is dropped whole and shows only
+as a gap in the symbol counts of ``tuser``, without the drop flag. Every
+delivered symbol is whole.
 
-* its own continual-pilot correlation reached a quarter of the running mean
-  (the guard-peak watch serves loss detection only) and its mean CPE did not
-  jump;
-* the frequency and timing loops report settled when it is judged (the rule
-  is given in "Frequency and timing loops");
-* none of the three symbols before it failed that pilot test, and none of the
-  three after it failed it before its last cell reached the deinterleaver,
-  because chest interpolates its pilots from those symbols;
-* the window placement has not found its window outside the span free of
-  intersymbol interference (see "Window placement");
-* ``STATUS.LOCKED`` is set when its first and its last cell reach the
-  deinterleaver.
+In tracking a symbol is refused only on its own evidence, which is one of:
 
-Ctrl keeps one verdict per symbol count modulo 16. A window clears its verdict
-when it is framed, the judgement of its result sets it 16 cycles later (so that
-the loops' settled state covers that result), and a failed pilot test clears
-the verdicts of the three symbols before it. The deinterleaver reads the verdict
-with the first and again with the last cell of the symbol. A symbol that is
-refused is dropped whole and shows only as a gap in the symbol counts of
-``tuser``, without the drop flag. At the ports this means that no soft bit
-leaves while ``STATUS.LOCKED`` is 0, and that a symbol whose window, or the
-window of one of the three symbols on either side of it, holds no signal is
-never delivered.
+* its continual-pilot correlation is below a quarter of the running mean of
+  the good symbols before it (the pilot test of "Acquisition timeline");
+* its mean CPE jumped (``jumped`` in the postsync result, see "Frequency and
+  timing loops");
+* the window placement found its window outside the span free of intersymbol
+  interference (see "Window placement");
+* one of the three symbols before it or one of the three after it failed the
+  pilot test, because chest interpolates its pilots from those symbols.
 
-Every acquisition starts the rules afresh, including the one after a mode
-change, a resync or a loss. The first symbol of the fill that follows the
-integer search has no valid phase slope, so the first two symbols of that fill
-are refused and the first delivered symbol of the new mode is at the earliest
-the third one that reaches the equalizer. Later ones may be refused while the
-loops have not reported settled. Every delivered symbol is whole.
+The state of the frequency and timing loops plays no part, because chest
+absorbs what the loops leave. Under the fading of use case 1 at least 95 % of
+the symbols after the first delivered one must leave.
+
+The first delivery of a fill has two further rules. A fill starts with every
+acquisition, re-synchronization, retry and tuner handover, and again when a
+large first rate preload restarts the pilot store. The first window of a fill
+is never delivered. Until a symbol has passed the entry test below while
+``STATUS.LOCKED`` is set, every symbol must also pass that test, and from then
+on only the evidence above counts. The entry test takes the symbol's own
+residuals from the pilot pass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - residual
+     - entry bound
+     - about
+   * - pilot phase slope (postsync ``slope``, which must be valid)
+     - magnitude below 1024
+     - 15 ppm in 2K, 4 ppm in 8K
+   * - mean CPE of the two branches, (``cpe[0]`` + ``cpe[1]``) / 2
+     - magnitude below 1024
+     - 0.1 rad per symbol, 0.016 carrier
+
+Both are in units of 2\ :sup:`-16` turn per symbol. A symbol whose pair
+straddles a preload (the first result after a preload of "Acquisition
+timeline") holds part of the correction in its own slope and CPE, so it is
+judged with the residuals of the next symbol instead. For example, with the
+first preload taken from the second symbol of the fill, the third symbol
+passes the entry test when the fourth symbol's slope and CPE are within the
+bounds.
+
+The verdict of a symbol is written one cycle after its postsync result. The
+deinterleaver reads it with the first cell of the symbol, to admit it to the
+output buffer, and again with its last cell, and only the second read is
+final. A symbol leaves chest during the drain of the third symbol after it,
+and postsync reports that symbol's result once its drain has ended. The first
+read therefore leads the judgement of the third symbol after it (by about 0.1
+period in 2K), and the last read follows it. The assertion
+``a_read_after_judgement`` in ``scv_ctrl_deliver`` checks, for every symbol
+that passes its last read, that the judgement of the third symbol after it has
+been written.
+
+At the ports this means that no soft bit leaves while ``STATUS.LOCKED`` is 0,
+that the first symbol count of each fill never appears in ``tuser``, and that
+a symbol whose window, or the window of one of the three symbols on either
+side of it, holds no signal is never delivered.
 
 Sequencer bound
 ~~~~~~~~~~~~~~~
@@ -782,9 +887,10 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
      - ``ACQ``
      - RO
      - 0
-     - [7:0] symbols from enable or loss to the first delivered symbol of the
-       last acquisition, [15:8] failed attempts before the last lock (0 to 3,
-       3 meaning three or more), [31:16] relock count
+     - [7:0] acquisition time of the last acquisition that delivered, in
+       symbol periods of the mode found, rounded to the nearest and saturated
+       at 255 (see "Acquisition timeline"), [15:8] failed attempts before the last lock (0 to
+       3, 3 meaning three or more), [31:16] relock count
    * - 0x030
      - ``MER``
      - RO
