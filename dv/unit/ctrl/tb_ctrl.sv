@@ -71,6 +71,8 @@ package tb_ctrl_pkg;
     int         tuner_delay = 3000;
     // Slope of the first valid pair of a fill, noise only after it
     int         first_slope = 2000;
+    // Slopes of later symbols by their distance from the first of the fill
+    int         fill_slopes[int];
   endclass
 
   typedef struct {
@@ -343,6 +345,9 @@ package tb_ctrl_pkg;
         if (win.restart) fill_count = win.count;
         vif.postsync_result.slope = (fill_count >= 0 && win.count > fill_count + 1)
             ? 16'sd200 : PHASE_W'(w.chan.first_slope);
+        if (fill_count >= 0 && w.chan.fill_slopes.exists(int'(win.count) - fill_count)) begin
+          vif.postsync_result.slope = PHASE_W'(w.chan.fill_slopes[int'(win.count)-fill_count]);
+        end
         vif.postsync_result.cpe[0] = aligned ? 16'sd300 : 16'sd3000;
         vif.postsync_result.cpe[1] = aligned ? 16'sd500 : 16'sd5000;
         prev_int_search = win.int_search;
@@ -610,6 +615,45 @@ package tb_ctrl_pkg;
               ));
       end
       w.chan.first_slope = 2000;
+    endtask
+
+    // Entry bounds hold until the first symbol passes, and a symbol whose
+    // pair straddles a preload is judged on the next pair. In tracking a
+    // large slope alone refuses nothing.
+    task automatic test_entry_rule();
+      longint waited;
+      int     fill;
+      bit     excursion_left;
+      $display("test: entry rule");
+      restart_dut();
+      w.chan.present = 1;
+      w.chan.fill_slopes[2] = 1500;
+      w.chan.fill_slopes[3] = 1500;
+      w.chan.fill_slopes[4] = 300;
+      w.chan.fill_slopes[5] = 300;
+      w.chan.fill_slopes[7] = 4000;
+      vif.enable = 1'b1;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "locked");
+      wait_cycles(12 * symbol_cycles());
+      fill = -1;
+      foreach (w.windows[i]) begin
+        if (w.windows[i].restart && fill < 0) fill = w.windows[i].count;
+      end
+      check(fill >= 0, "fill started");
+      check(w.delivered.size() > 0, "symbols delivered");
+      if (fill >= 0 && w.delivered.size() > 0) begin
+        // The second preload comes from the fourth symbol of the fill, so the
+        // fifth is judged with the sixth
+        check(w.delivered[0] == fill + 4, $sformatf(
+              "first delivered symbol %0d, fill from %0d", w.delivered[0], fill));
+        excursion_left = 0;
+        foreach (w.delivered[i]) begin
+          if (w.delivered[i] == fill + 7) excursion_left = 1;
+        end
+        check(excursion_left, "a large slope in tracking refuses nothing");
+      end
+      w.chan.fill_slopes.delete();
     endtask
 
     task automatic test_search_timeout();
@@ -982,6 +1026,7 @@ package tb_ctrl_pkg;
       if (only == "" || only == "window_moves") test_window_moves();
       if (only == "" || only == "tuner_settle") test_tuner_settle();
       if (only == "" || only == "preload_restart") test_preload_restart();
+      if (only == "" || only == "entry_rule") test_entry_rule();
     endtask
   endclass
 endpackage
