@@ -4,8 +4,8 @@
 // postsync result sets it a cycle later. Until a symbol of the fill has passed
 // while locked, a symbol must also bring its own slope and mean CPE inside the
 // entry bounds, and the first window of a fill never passes. A symbol whose
-// pair straddles a preload has no residual of its own, so it is judged on the
-// pair that follows it, one result later. Chest
+// pair straddles a preload has no residual of its own and fails that test.
+// Chest
 // interpolates a symbol's pilots from LOOK_AHEAD symbols on either side, so a
 // failed pilot test also withdraws the verdicts before it and refuses the ones
 // after it. The deinterleaver reads a verdict with the first cell of a symbol
@@ -70,10 +70,6 @@ module scv_ctrl_deliver
   logic                    pending_first_q;
   logic                    pending_straddle_q;
 
-  // Symbol waiting for the residuals of the pair after it
-  logic                    deferred_q;
-  logic [   SYM_CNT_W-1:0] deferred_count_q;
-  logic                    deferred_good_q;
 
   logic [     JUDGE_W-1:0] slope_abs;
   logic [     JUDGE_W-1:0] cpe_abs;
@@ -110,30 +106,22 @@ module scv_ctrl_deliver
   logic                 clean;
   logic                 good;
   logic                 bad;
-  logic                 defer;
-  logic                 resolve;
   logic [VERDICT_W-1:0] write_index;
 
   assign write = pending_q;
   assign clean = pending_pilots_q && !pending_jumped_q && !pending_first_q && after_bad_q == '0;
-  assign good = clean && (entered_q || pending_entry_q);
+  assign good = clean && (entered_q || (pending_entry_q && !pending_straddle_q));
   assign bad = !pending_pilots_q;
-  assign defer = write && !entered_q && pending_straddle_q;
-  assign resolve = write && deferred_q && deferred_good_q && pending_entry_q
-                && pending_count_q == deferred_count_q + 1'b1;
   assign write_index = pending_count_q[VERDICT_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verdict_q        <= '0;
-      veto_q           <= '0;
-      entered_q        <= 1'b0;
-      after_bad_q      <= '0;
-      fill_count_q     <= '0;
-      fill_valid_q     <= 1'b0;
-      deferred_q       <= 1'b0;
-      deferred_count_q <= '0;
-      deferred_good_q  <= 1'b0;
+      verdict_q    <= '0;
+      veto_q       <= '0;
+      entered_q    <= 1'b0;
+      after_bad_q  <= '0;
+      fill_count_q <= '0;
+      fill_valid_q <= 1'b0;
     end else begin
       // Map
       if (frame) begin
@@ -142,19 +130,6 @@ module scv_ctrl_deliver
       end
       if (veto) begin
         veto_q[veto_index] <= 1'b1;
-      end
-
-      // A straddling symbol passes with the pair after it
-      if (write) begin
-        deferred_q <= 1'b0;
-      end
-      if (defer) begin
-        deferred_q       <= 1'b1;
-        deferred_count_q <= pending_count_q;
-        deferred_good_q  <= clean;
-      end
-      if (resolve) begin
-        verdict_q[deferred_count_q[VERDICT_W-1:0]] <= 1'b1;
       end
 
       // A failed pilot test closes the span around it
@@ -167,11 +142,11 @@ module scv_ctrl_deliver
         after_bad_q <= after_bad_q - 1'b1;
       end
       if (write) begin
-        verdict_q[write_index] <= good && !defer;
+        verdict_q[write_index] <= good;
       end
 
       // The entry bounds end with the first symbol passed while locked
-      if (((write && good && !defer) || resolve) && locked) begin
+      if (write && good && locked) begin
         entered_q <= 1'b1;
       end
 
@@ -181,14 +156,12 @@ module scv_ctrl_deliver
         after_bad_q  <= '0;
         fill_count_q <= restart_count;
         fill_valid_q <= 1'b1;
-        deferred_q   <= 1'b0;
       end
       if (clear) begin
         verdict_q    <= '0;
         entered_q    <= 1'b0;
         after_bad_q  <= '0;
         fill_valid_q <= 1'b0;
-        deferred_q   <= 1'b0;
       end
     end
   end

@@ -77,6 +77,7 @@ module scv_ctrl_limits
       SEQ_AGC:       state_limit = AGC_LIMIT;
       SEQ_SEARCH:    state_limit = SEARCH_LIMIT;
       SEQ_FFT_START: state_limit = PERIOD_FFT[format_index];
+      SEQ_INT_FREQ:  state_limit = PERIOD_RESULT[format_index];
       SEQ_FILL:      state_limit = PERIOD_FILL[format_index];
       SEQ_RETRY:     state_limit = RETRY_LIMIT;
       SEQ_SETTLE:    state_limit = settle_limit;

@@ -93,9 +93,9 @@ module scv_ctrl_seq
   localparam int FREQ_MIN = 256;
   // Results after a preload before the next clean symbol pair
   localparam int unsigned PRELOAD_GAP = 2;
-  // A preload from a slope this large (about 0.6 samples of drift per symbol)
-  // restarts the pilot-store fill, because the pilots stored before it sit
-  // several samples out of step with the ones after it.
+  // A first preload taken inside the fill from a slope this large (about 0.6
+  // samples of drift per symbol) restarts the fill, because the pilots stored
+  // before it sit several samples out of step with the ones after it.
   localparam int RESTART_MIN = 8192;
 
   function automatic int unsigned period_samples(scv_mode_e format_mode, scv_guard_e format_guard);
@@ -126,6 +126,7 @@ module scv_ctrl_seq
   logic           [SYM_CNT_W-1:0] preload_count_q;
   logic                           preload_seen_q;
   logic                           preload_fresh_q;
+  logic                           confirm_q;
   logic                           presync_skip_q;
   logic                           locked_q;
   logic                           lost_before_q;
@@ -158,15 +159,15 @@ module scv_ctrl_seq
   // Slope magnitude against the preload and restart thresholds
   logic slope_large;
   logic slope_restart;
-  assign slope_large = (postsync_result.slope >= $signed(
-      PHASE_W'(PRELOAD_MIN)
-  )) || (postsync_result.slope <= -$signed(
-      PHASE_W'(PRELOAD_MIN)
-  ));
   assign slope_restart = (postsync_result.slope >= $signed(
       PHASE_W'(RESTART_MIN)
   )) || (postsync_result.slope <= -$signed(
       PHASE_W'(RESTART_MIN)
+  ));
+  assign slope_large = (postsync_result.slope >= $signed(
+      PHASE_W'(PRELOAD_MIN)
+  )) || (postsync_result.slope <= -$signed(
+      PHASE_W'(PRELOAD_MIN)
   ));
   logic slope_again;
   assign slope_again = (postsync_result.slope >= $signed(
@@ -197,6 +198,7 @@ module scv_ctrl_seq
                    && (!preload_seen_q || preload_age >= SYM_CNT_W'(PRELOAD_GAP));
 
   // Decisions of the waiting states
+  logic confirmed;
   logic int_found;
   logic fill_done;
   logic fail_fft;
@@ -207,6 +209,8 @@ module scv_ctrl_seq
   always_comb begin
     int_found = (state == SEQ_FFT_START) && result_valid && postsync_result.int_valid
               && postsync_result.sp_valid;
+    confirmed = result_valid && postsync_result.int_valid && postsync_result.slope_valid
+              && (postsync_result.int_offset == int_offset) && !locked_q;
     fill_done = (state == SEQ_FILL) && snapshot && restart_q;
     fail_fft = (state == SEQ_FFT_START) && (timeout || excursion_over) && !int_found;
     fail_fill = (state == SEQ_FILL) && (timeout || excursion_over) && !fill_done;
@@ -246,6 +250,7 @@ module scv_ctrl_seq
       preload_count_q  <= '0;
       preload_seen_q   <= 1'b0;
       preload_fresh_q  <= 1'b0;
+      confirm_q        <= 1'b0;
       attempt          <= '0;
       attempts         <= '0;
       presync_skip_q   <= 1'b0;
@@ -311,10 +316,9 @@ module scv_ctrl_seq
       end
 
       // Preloads of the fill, rate and frequency together. The first comes
-      // from the first valid pair, so windows framed before it may straddle
-      // the integer step or the tuner step. The second comes from the first
-      // pair framed after the first preload had landed and never restarts
-      // the fill.
+      // from the fill only in 8K or when the confirming search gave none. The
+      // second comes from the first pair framed after the first preload had
+      // landed and never restarts the fill.
       if (lock_measure) begin
         preload_fresh_q <= 1'b0;
       end
@@ -426,32 +430,16 @@ module scv_ctrl_seq
 
         SEQ_FFT_START: begin
           if (int_found) begin
-            state <= SEQ_INT_FREQ;
-            timer_q <= '0;
-            int_offset <= postsync_result.int_offset;
-            // The integer offset goes into the NCO at once. Its step lands in
-            // the window being collected, which is held out anyway, so the
-            // pilot-store fill starts on clean samples. With tuner AFC the
-            // whole correction moves into afc_word instead, and the fill waits
-            // until the tuner has settled.
-            if (cfg.afc_tuner && !tuner_done_q) begin
-              state          <= SEQ_SETTLE;
-              handover_req   <= 1'b1;
-              handover_full  <= 1'b1;
-              handover_tuner <= 1'b1;
-              handover_int   <= postsync_result.int_offset;
-              tuner_done_q   <= 1'b1;
-            end else if (postsync_result.int_offset != '0) begin
-              handover_req   <= 1'b1;
-              handover_full  <= 1'b0;
-              handover_tuner <= 1'b0;
-              handover_int   <= postsync_result.int_offset;
-            end
-            sp_offset_q <= postsync_result.sp_phase - postsync_result.count[1:0];
-            // A slope across a change of offset is not valid, so the first
-            // preload then waits for the first symbol pair read at the new
-            // offset. With tuner AFC it waits for the fill after the settling.
+            state          <= SEQ_INT_FREQ;
+            timer_q        <= '0;
+            int_offset     <= postsync_result.int_offset;
+            sp_offset_q    <= postsync_result.sp_phase - postsync_result.count[1:0];
             preload_seen_q <= 1'b0;
+            // A slope across a change of offset is not valid. With an offset
+            // of 0 the search pair gives the first preload at once. Otherwise
+            // in 2K the next window is searched again at the same NCO, and its
+            // pair with this one gives it. In 8K that window would take the
+            // acquisition past its bound of four 8K symbols at guard 1/4.
             if (locked_q) begin
               preload_stage_q <= PRELOAD_DONE;
             end else if (postsync_result.slope_valid && !cfg.afc_tuner) begin
@@ -465,17 +453,57 @@ module scv_ctrl_seq
               coarse_frac     <= cpe_carriers;
             end else begin
               preload_stage_q <= PRELOAD_FIRST;
+              confirm_q       <= (mode == MODE_2K);
             end
           end
         end
 
+        // The integer offset goes into the NCO once the confirming window has
+        // been read, together with the first preload from its pair. Its step
+        // lands in the window being collected, which is held out, so the fill
+        // starts on clean samples with the rate already loaded. With tuner AFC
+        // the whole correction moves into afc_word instead, and the fill waits
+        // until the tuner has settled. Without a confirmation the offset of
+        // the first search is taken, and the first preload comes from the fill.
         SEQ_INT_FREQ: begin
-          state          <= SEQ_FILL;
-          timer_q        <= '0;
-          restart_q      <= 1'b1;
-          deliver_q      <= 1'b1;
-          hold_out_q     <= 1'b0;
-          handover_due_q <= 1'b1;
+          if (!confirm_q || result_valid || timeout) begin
+            state          <= SEQ_FILL;
+            timer_q        <= '0;
+            restart_q      <= 1'b1;
+            deliver_q      <= 1'b1;
+            hold_out_q     <= 1'b0;
+            handover_due_q <= 1'b1;
+            confirm_q      <= 1'b0;
+          end
+          if (confirm_q && (result_valid || timeout)) begin
+            if (confirmed) begin
+              preload_stage_q <= PRELOAD_AGAIN;
+              preload_count_q <= postsync_result.count;
+              preload_seen_q  <= 1'b1;
+              preload_fresh_q <= slope_large || cpe_large;
+              preload_req     <= slope_large;
+              preload_slope   <= postsync_result.slope;
+              coarse_req      <= cpe_large;
+              coarse_frac     <= cpe_carriers;
+            end
+            if (cfg.afc_tuner && !tuner_done_q) begin
+              state          <= SEQ_SETTLE;
+              restart_q      <= 1'b0;
+              deliver_q      <= 1'b0;
+              hold_out_q     <= 1'b1;
+              handover_due_q <= 1'b0;
+              handover_req   <= 1'b1;
+              handover_full  <= 1'b1;
+              handover_tuner <= 1'b1;
+              handover_int   <= int_offset;
+              tuner_done_q   <= 1'b1;
+            end else if (int_offset != '0) begin
+              handover_req   <= 1'b1;
+              handover_full  <= 1'b0;
+              handover_tuner <= 1'b0;
+              handover_int   <= int_offset;
+            end
+          end
         end
 
         SEQ_FILL: begin
@@ -535,6 +563,7 @@ module scv_ctrl_seq
         handover_due_q   <= 1'b0;
         handover_wait_q  <= 1'b0;
         handover_armed_q <= 1'b0;
+        confirm_q        <= 1'b0;
         flush_q          <= 1'b1;
       end
 
@@ -553,6 +582,7 @@ module scv_ctrl_seq
         handover_wait_q  <= 1'b0;
         handover_armed_q <= 1'b0;
         tuner_done_q     <= 1'b0;
+        confirm_q        <= 1'b0;
         flush_q          <= 1'b1;
         clear_acq        <= 1'b1;
         freq_req         <= 1'b0;
@@ -593,6 +623,7 @@ module scv_ctrl_seq
         handover_wait_q  <= 1'b0;
         handover_armed_q <= 1'b0;
         tuner_done_q     <= 1'b0;
+        confirm_q        <= 1'b0;
         freq_req         <= 1'b0;
         time_req         <= 1'b0;
         track_req        <= 1'b0;
@@ -633,7 +664,7 @@ module scv_ctrl_seq
     framer_cmd.flags.transient = hold_out_q;
   end
 
-  assign int_search = (state == SEQ_FFT_START);
+  assign int_search = (state == SEQ_FFT_START) || (state == SEQ_INT_FREQ && confirm_q);
   assign straddle = preload_fresh_q;
   assign locked = locked_q;
   assign chest_flush = flush_q;

@@ -73,6 +73,8 @@ package tb_ctrl_pkg;
     int         first_slope = 2000;
     // Slopes of later symbols by their distance from the first of the fill
     int         fill_slopes[int];
+    // The search of the window after the one that found the offset fails
+    bit         confirm_fails = 0;
   endclass
 
   typedef struct {
@@ -141,7 +143,12 @@ package tb_ctrl_pkg;
     longint snap_start = 0;
     int search_hits = 0;
     bit prev_int_search = 0;
+    bit prev_int_valid = 0;
+    int prev_applied = 0;
+    longint prev_start = 0;
     int unsigned prev_count = 0;
+    // First cycle at which the resampler rate left the nominal word
+    longint preload_cycle = -1;
     window_t work[$];
     longint work_due[$];
     longint answer_due[$];
@@ -169,7 +176,13 @@ package tb_ctrl_pkg;
         vif.sample_valid = !w.starve && (w.cycle % CYCLES_PER_ADC == 0);
         track_state();
         tuner();
-        if (!vif.enable) fill_count = -1;
+        if (!vif.enable) begin
+          fill_count = -1;
+          preload_cycle = -1;
+        end
+        if (vif.enable && preload_cycle < 0 && vif.resamp_rate != 32'h8000_0000) begin
+          preload_cycle = w.cycle;
+        end
         if (w.cycle % CYCLES_PER_RSI == 0) begin
           w.rsi++;
           presync();
@@ -315,6 +328,7 @@ package tb_ctrl_pkg;
       if (answer_due.size() > 0 && w.cycle >= answer_due[0]) begin
         window_t win;
         int residual;
+        int applied;
         bit aligned;
         bit in_range;
         win = w.pending.pop_front();
@@ -328,7 +342,7 @@ package tb_ctrl_pkg;
         vif.postsync_result.count = SYM_CNT_W'(win.count);
         vif.postsync_result.int_valid = win.int_search && prev_int_search
                                       && (prev_count + 1 == win.count) && w.chan.present
-                                      && in_range;
+                                      && in_range && !(w.chan.confirm_fails && prev_int_valid);
         vif.postsync_result.int_offset = INT_OFS_W'(vif.postsync_result.int_valid ? residual
                                                                                  : win.int_offset);
         vif.postsync_result.int_metric = 24'd9000;
@@ -336,14 +350,13 @@ package tb_ctrl_pkg;
         vif.postsync_result.sp_phase = 2'((win.count + w.chan.sp_phase) % 4);
         vif.postsync_result.cp_metric = aligned ? 24'd4000 : 24'd100;
         if (!aligned) w.bad_counts[win.count] = 1;
-        // A slope across a change of offset or a restart is not valid
-        vif.postsync_result.slope_valid = !win.restart && !(vif.postsync_result.int_valid
-                                                            && residual != win.int_offset);
-        // The slope carries the clock offset up to the first valid slope of the
-        // fill, which takes the preload, then only noise; the CPE is small once
-        // aligned
+        // A slope across a change of the applied offset or a restart is not
+        // valid. The slope carries the clock offset until both windows of the
+        // pair started after the rate left the nominal word, then only noise.
+        applied = vif.postsync_result.int_valid ? residual : win.int_offset;
+        vif.postsync_result.slope_valid = !win.restart && (applied == prev_applied);
         if (win.restart) fill_count = win.count;
-        vif.postsync_result.slope = (fill_count >= 0 && win.count > fill_count + 1)
+        vif.postsync_result.slope = (preload_cycle >= 0 && prev_start > preload_cycle)
             ? 16'sd200 : PHASE_W'(w.chan.first_slope);
         if (fill_count >= 0 && w.chan.fill_slopes.exists(int'(win.count) - fill_count)) begin
           vif.postsync_result.slope = PHASE_W'(w.chan.fill_slopes[int'(win.count)-fill_count]);
@@ -351,6 +364,9 @@ package tb_ctrl_pkg;
         vif.postsync_result.cpe[0] = aligned ? 16'sd300 : 16'sd3000;
         vif.postsync_result.cpe[1] = aligned ? 16'sd500 : 16'sd5000;
         prev_int_search = win.int_search;
+        prev_int_valid = vif.postsync_result.int_valid;
+        prev_applied = applied;
+        prev_start = win.start_cycle;
         prev_count = win.count;
         if (aligned) begin
           vif.tps_cell.valid = 1'b1;
@@ -384,6 +400,17 @@ package tb_ctrl_pkg;
         errors++;
         $display("FAIL [%0d] %s", w.cycle, what);
       end
+    endfunction
+
+    // State trace since the last restart, for failing checks
+    function automatic void print_states();
+      string line;
+      line = "";
+      foreach (w.states[i]) begin
+        line = {line, $sformatf(" %0d@%.1f", w.states[i],
+                                real'(w.state_cycles[i]) / real'(symbol_cycles()))};
+      end
+      $display("states:%s", line);
     endfunction
 
     task automatic wait_cycles(longint n);
@@ -567,10 +594,10 @@ package tb_ctrl_pkg;
         $display("acquisition: first symbol %0d delivered %.2f symbols after enable",
                  w.delivered[0],
                  real'(w.delivered_cycles[0] - enabled_at) / real'(symbol_cycles()));
-        // The first fill symbol never leaves, and the second carries the slope
-        // of the first valid pair, outside the entry bound
-        check(w.delivered[0] == w.windows[first_restart].count + 2, $sformatf(
-              "first delivered symbol %0d is the third of the fill (%0d)",
+        // The rate is preloaded before the fill, so the second symbol of the
+        // fill is the first to leave
+        check(w.delivered[0] == w.windows[first_restart].count + 1, $sformatf(
+              "first delivered symbol %0d is the second of the fill (%0d)",
               w.delivered[0],
               w.windows[first_restart].count
               ));
@@ -588,19 +615,22 @@ package tb_ctrl_pkg;
       end
     endtask
 
-    // A first slope past the restart bound restarts the fill once; the second
-    // preload never does, and delivery resumes on the new fill
-    task automatic test_preload_restart();
+    // Without a confirming search the first preload comes from the fill, and
+    // a slope past the restart bound restarts it once; the second preload
+    // never does, and delivery resumes on the new fill
+    task automatic test_preload_fallback();
       longint waited;
       int     restarts[$];
-      $display("test: preload restart");
+      $display("test: preload fallback");
       restart_dut();
       w.chan.present = 1;
+      w.chan.confirm_fails = 1;
       w.chan.first_slope = 9000;
       vif.enable = 1'b1;
       wait_locked(40 * symbol_cycles(), waited);
       check(waited >= 0, "locked");
       wait_cycles(12 * symbol_cycles());
+      check(w.residual_offset() == 0, "offset of the first search in the NCO");
       foreach (w.windows[i]) begin
         if (w.windows[i].restart) restarts.push_back(i);
       end
@@ -608,12 +638,13 @@ package tb_ctrl_pkg;
       check(vif.status.state == SEQ_TRACK && vif.status.locked, "tracking after the restart");
       check(w.delivered.size() >= 4, $sformatf("%0d symbols delivered", w.delivered.size()));
       if (restarts.size() == 2 && w.delivered.size() > 0) begin
-        check(w.delivered[0] == w.windows[restarts[1]].count + 2, $sformatf(
+        check(w.delivered[0] == w.windows[restarts[1]].count + 1, $sformatf(
               "first delivered symbol %0d, second fill from %0d",
               w.delivered[0],
               w.windows[restarts[1]].count
               ));
       end
+      w.chan.confirm_fails = 0;
       w.chan.first_slope = 2000;
     endtask
 
@@ -627,11 +658,10 @@ package tb_ctrl_pkg;
       $display("test: entry rule");
       restart_dut();
       w.chan.present = 1;
-      w.chan.fill_slopes[2] = 1500;
-      w.chan.fill_slopes[3] = 1500;
-      w.chan.fill_slopes[4] = 300;
-      w.chan.fill_slopes[5] = 300;
-      w.chan.fill_slopes[7] = 4000;
+      w.chan.fill_slopes[1] = 1500;
+      w.chan.fill_slopes[2] = 300;
+      w.chan.fill_slopes[3] = 300;
+      w.chan.fill_slopes[6] = 4000;
       vif.enable = 1'b1;
       wait_locked(40 * symbol_cycles(), waited);
       check(waited >= 0, "locked");
@@ -643,13 +673,13 @@ package tb_ctrl_pkg;
       check(fill >= 0, "fill started");
       check(w.delivered.size() > 0, "symbols delivered");
       if (fill >= 0 && w.delivered.size() > 0) begin
-        // The second preload comes from the fourth symbol of the fill, so the
-        // fifth is judged with the sixth
-        check(w.delivered[0] == fill + 4, $sformatf(
+        // The second symbol of the fill misses the bound and gives the
+        // second preload, which the third straddles
+        check(w.delivered[0] == fill + 3, $sformatf(
               "first delivered symbol %0d, fill from %0d", w.delivered[0], fill));
         excursion_left = 0;
         foreach (w.delivered[i]) begin
-          if (w.delivered[i] == fill + 7) excursion_left = 1;
+          if (w.delivered[i] == fill + 6) excursion_left = 1;
         end
         check(excursion_left, "a large slope in tracking refuses nothing");
       end
@@ -764,6 +794,7 @@ package tb_ctrl_pkg;
       vif.cfg.blind = 1'b1;
       wait_locked(40 * symbol_cycles(), waited);
       check(waited >= 0, "relocked in 8K");
+      if (waited < 0) print_states();
       check(vif.status.mode == MODE_8K && vif.status.guard == GUARD_1_8, "8K guard 1/8 in use");
       check(vif.status.relocks == relocks + 1, "relock counted");
       check(vif.status.int_offset == INT_OFS_W'(-20), "8K offset found");
@@ -912,7 +943,9 @@ package tb_ctrl_pkg;
       step = int'(vif.afc_word);
       check(longint'(step) / nco_per_carrier(MODE_2K) == 64, $sformatf(
             "tuner word step %0d holds 64 carriers", step));
-      check(vif.nco_freq == '0, "NCO cleared after the tuner handover");
+      check(longint'(vif.nco_freq) < nco_per_carrier(MODE_2K) / 8
+              && longint'(vif.nco_freq) > -nco_per_carrier(MODE_2K) / 8, $sformatf(
+            "NCO %0d holds only the residual after the tuner handover", vif.nco_freq));
       wait_state(SEQ_FILL, 4 * 4096 + 100, waited);
       check(waited >= 0 && w.cycle - settle_start >= 4 * 1024, $sformatf(
             "settled for %0d cycles before the fill", w.cycle - settle_start));
@@ -1025,7 +1058,7 @@ package tb_ctrl_pkg;
       if (only == "" || only == "resync") test_resync();
       if (only == "" || only == "window_moves") test_window_moves();
       if (only == "" || only == "tuner_settle") test_tuner_settle();
-      if (only == "" || only == "preload_restart") test_preload_restart();
+      if (only == "" || only == "preload_fallback") test_preload_fallback();
       if (only == "" || only == "entry_rule") test_entry_rule();
     endtask
   endclass
