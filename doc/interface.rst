@@ -180,15 +180,31 @@ valid symbol. A step the plan does not list has no plan figure.
 
 The plan stores the second integer-search symbol as the first symbol of the
 fill. The block cannot, because the scattered-pilot phase of that window is
-known only from its own result, after the framer has tagged it, and because
-the integer offset goes into the r2c NCO at once and its step lands in the
-window being collected. The fill therefore starts with the window after that
-one, about two periods later than the plan. The first symbol of the fill is
-never delivered (it leaves the data delay before an impulse response from a
-complete pilot grid exists), and the second holds the first rate preload in
-its pair, so the first delivered symbol is normally the third of the fill. It
-reaches the deinterleaver during the drain of the sixth, about six periods
-after the first window of the fill started.
+known only from its own result, after the framer has tagged it. In 2K with a
+non-zero integer offset the window after it is searched once more at the same
+NCO (the sequencer stays in the integer-offset state 5 for it). This
+confirming window, read at the found offset like the one before it, gives the
+first valid symbol pair and so the first rate and frequency preload. The
+integer offset and the preloads then go into the r2c NCO and the resampler
+together, and their steps land in the window being collected, which is held
+out. The fill starts with the window after that one, with the rate already
+loaded, and its second symbol is the first that can be delivered. The
+confirming window must find the same offset with a valid slope. Otherwise, or
+when its result has not come within two symbol periods, the offset of the
+first search is applied and the first preload comes from the fill.
+
+In 8K the confirming window would take the acquisition past the bound of four
+8K symbols at guard 1/4 (see "Sequencer bound"), so the integer offset goes
+into the NCO as soon as it is found and the fill starts with the window after
+the one that holds its step. The first preload then comes from the first two
+symbols of the fill, and the third symbol, whose pair straddles that preload,
+fails the entry test. The first delivered symbol is then at the earliest the
+fourth of the fill.
+
+The first symbol of a fill is never delivered, because it leaves the data
+delay before an impulse response from a complete pilot grid exists. A symbol
+reaches the deinterleaver during the drain of the third symbol after it, about
+four periods after its window started.
 
 Every acquisition estimate is measured over the symbols at hand and applied
 at once as a preload, and the loops then only remove what is left:
@@ -210,7 +226,7 @@ at once as a preload, and the loops then only remove what is left:
        moves into ``afc_word``)
      - as the search finds it
    * - sampling rate, first preload
-     - pilot phase slope of the first valid symbol pair
+     - pilot phase slope of the first valid symbol pair (see below)
      - resampler rate
      - magnitude at least 1024
    * - residual frequency, first preload
@@ -227,21 +243,22 @@ at once as a preload, and the loops then only remove what is left:
      - magnitude at least 256
 
 The first valid pair is the pair of integer-search symbols when both were read
-at one offset (an integer offset of 0 without ``AFC_TUNER``), and otherwise
-the first two symbols of the fill. The second preload comes from the result
-two symbols after the one the first came from. Slope and mean CPE are in
+at one offset (an integer offset of 0 without ``AFC_TUNER``), in 2K otherwise
+the last search window and the confirming one, and in 8K or without a
+confirmation the first two symbols of the fill. The second preload comes from
+the result two symbols after the one the first came from. Slope and mean CPE are in
 units of 2\ :sup:`-16` turn per symbol. The slope converts to the rate word
 as for the timing loop (see "Frequency and timing loops"), and the mean CPE
 converts to carriers by a factor of 1 - 2\ :sup:`g-5`, where g is the guard
 code (0 for 1/32 to 3 for 1/4), which approximates 1/(1 + guard). The timing
 loop and the CPE tracking loop take their first result two symbols after the
 one the second preload came from, so no loop sees a slope or a CPE whose pair
-straddles a preload. When the first rate preload comes from a slope of 8192 or
-more in magnitude (about 0.6 samples of timing drift per symbol, in 8K beyond
-about 55 ppm), the pilot store restarts with the first window framed after the
-preload, because the pilots stored before it sit several samples out of step
-with the later ones. The second preload never restarts the fill. In 2K, up to
-the +-100 ppm of use case 2, the slope stays below 8192 and no restart happens.
+straddles a preload. When a first rate preload taken inside the fill comes from
+a slope of 8192 or more in magnitude (about 0.6 samples of timing drift per
+symbol, in 8K beyond about 55 ppm), the pilot store restarts with the first
+window framed after the preload, because the pilots stored before it sit
+several samples out of step with the later ones. The second preload never
+restarts the fill.
 
 ``ACQ[7:0]`` measures each acquisition. Ctrl counts processing cycles from its
 start (the enable, or the loss of lock, starvation, gap or re-synchronization
@@ -308,7 +325,8 @@ of the returning mode after the first sample of the returning signal, plus the
 loss detection window of ``CFG_LOCK.LOSS`` symbols.
 
 With ``AFC_TUNER`` set, the integer offset and the acquisition integrator move
-into ``afc_word`` as soon as the integer offset is found, and the sequencer
+into ``afc_word`` as soon as the integer offset is taken (in 2K after the
+confirming window), and the sequencer
 waits in tuner settling (state 8) for ``TUNER_SETTLE`` x 1024 cycles. The
 tuner law is exact, so no second integer search is needed, and the pilot-store
 fill starts with the first window framed after the settling time. No window
@@ -368,11 +386,12 @@ residuals from the pilot pass:
 
 Both are in units of 2\ :sup:`-16` turn per symbol. A symbol whose pair
 straddles a preload (the first result after a preload of "Acquisition
-timeline") holds part of the correction in its own slope and CPE, so it is
-judged with the residuals of the next symbol instead. For example, with the
-first preload taken from the second symbol of the fill, the third symbol
-passes the entry test when the fourth symbol's slope and CPE are within the
-bounds.
+timeline") holds part of the correction in its own slope and CPE and part of
+the step in its window, so it fails the entry test. For example, in 2K the
+second symbol of the fill passes when its slope and CPE are within the
+bounds. If it misses them, its pair gives the second preload, the third
+symbol straddles that preload and fails, and the fourth is judged on its own
+pair.
 
 The verdict of a symbol is written one cycle after its postsync result. The
 deinterleaver reads it with the first cell of the symbol, to admit it to the
