@@ -190,6 +190,31 @@ module scv_ctrl_seq
       PHASE_W'(FREQ_MIN)
   ));
 
+  // The confirming pair is read at a carrier shift that the NCO does not hold
+  // yet, and such a shift of k carriers turns the pilots by k Ng / N every
+  // symbol, which is no frequency error. We take it off each branch before
+  // the mean, so a value near half a turn does not average to nothing.
+  logic signed [     PHASE_W-1:0]              shift_phase;
+  logic signed [NUM_BRANCHES-1:0][PHASE_W-1:0] cpe_unshifted;
+  logic signed [     PHASE_W-1:0]              confirm_cpe;
+  logic signed [     PHASE_W-1:0]              confirm_carriers;
+  logic                                        confirm_large;
+
+  assign shift_phase = PHASE_W'(32'(signed'(int_offset)) <<< (5'd11 + 5'(guard)));
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      cpe_unshifted[b] = postsync_result.cpe[b] - shift_phase;
+    end
+  end
+  assign confirm_cpe = PHASE_W'((32'(signed'(cpe_unshifted[0]))
+                                + 32'(signed'(cpe_unshifted[NUM_BRANCHES-1]))) >>> 1);
+  assign confirm_carriers = confirm_cpe - (confirm_cpe >>> (3'd5 - 3'(guard)));
+  assign confirm_large = (confirm_cpe >= $signed(
+      PHASE_W'(FREQ_MIN)
+  )) || (confirm_cpe <= -$signed(
+      PHASE_W'(FREQ_MIN)
+  ));
+
   // Loop updates wait until the pair of a result was framed after the last preload
   logic [SYM_CNT_W-1:0] preload_age;
   logic                 loops_free;
@@ -305,8 +330,9 @@ module scv_ctrl_seq
         restart_q <= 1'b0;
       end
 
-      // Acquisition frequency loop on the guard correlation
-      if (presync_match && !locked_q && (acquiring || state == SEQ_TRACK)) begin
+      // Acquisition frequency loop on the guard correlation. It stops with the
+      // first frequency preload, which would otherwise be taken twice.
+      if (presync_match && !locked_q && !preload_seen_q && (acquiring || state == SEQ_TRACK)) begin
         if (presync_skip_q) begin
           presync_skip_q <= 1'b0;
         end else begin
@@ -480,11 +506,11 @@ module scv_ctrl_seq
               preload_stage_q <= PRELOAD_AGAIN;
               preload_count_q <= postsync_result.count;
               preload_seen_q  <= 1'b1;
-              preload_fresh_q <= slope_large || cpe_large;
+              preload_fresh_q <= slope_large || confirm_large;
               preload_req     <= slope_large;
               preload_slope   <= postsync_result.slope;
-              coarse_req      <= cpe_large;
-              coarse_frac     <= cpe_carriers;
+              coarse_req      <= confirm_large;
+              coarse_frac     <= confirm_carriers;
             end
             if (cfg.afc_tuner && !tuner_done_q) begin
               state          <= SEQ_SETTLE;
