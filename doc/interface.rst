@@ -131,13 +131,14 @@ Acquisition timeline
 
 Symbols are counted in periods of the received mode and guard, from the first
 sample after ``CTRL.ENABLE`` is set. The table gives each step of a 2K blind
-acquisition, the period by whose end the plan has it done, and the median
-period at which the block reached it in three named tests: 2K with known mode
-and guard (``top-sync_int_m128_2k``, guard 1/8, -128 carriers, -20 ppm), 2K
-blind (``top-sync_blind_2k``, the median over its trials) and 8K with known
-mode and guard (``top-sync_8k_200ppm``, guard 1/32, +200 ppm). The measured
-figures come from the state trace of each run and the first beat of its first
-valid symbol. A step the plan does not list has no plan figure.
+acquisition, the period by whose end the plan has it done, and the period at
+which the block first entered the state named in the step in three named
+tests: 2K with known mode and guard (``top-sync_int_m128_2k``, guard 1/8, -128
+carriers, -20 ppm), 2K blind (``top-sync_blind_2k``, the median over its
+trials) and 8K with known mode and guard (``top-sync_8k_200ppm``, guard 1/32,
++200 ppm, which locks on its retry). The measured figures come from the state
+trace of each run and the first beat of its first valid symbol. A step the
+plan does not list has no plan figure.
 
 .. list-table::
    :header-rows: 1
@@ -147,36 +148,42 @@ valid symbol. A step the plan does not list has no plan figure.
      - 2K known
      - 2K blind
      - 8K known
-   * - AGC settle and correlator line fill
+   * - AGC settle and correlator line fill (search state)
      - 1
-     - not measured
-     - not measured
-     - not measured
-   * - guard, coarse timing and fractional frequency found (FFT start)
+     - T_K_SEARCH
+     - T_B_SEARCH
+     - T_8_SEARCH
+   * - guard, coarse timing and fractional frequency found (FFT start state)
      - 3
-     - not measured
-     - not measured
-     - not measured
-   * - second FFT symbol, integer offset and pilot phase (fill state)
+     - T_K_FFT
+     - T_B_FFT
+     - T_8_FFT
+   * - second FFT symbol, integer offset and pilot phase (integer-offset
+       state)
      - 5
-     - not measured
-     - not measured
-     - not measured
-   * - first symbol of the fill framed (track state)
+     - T_K_INT
+     - T_B_INT
+     - T_8_INT
+   * - integer offset and first preload applied (fill state)
+     -
+     - T_K_FILL
+     - T_B_FILL
+     - T_8_FILL
+   * - first window of the fill framed (track state)
      - 5
-     - not measured
-     - not measured
-     - not measured
+     - T_K_TRACK
+     - T_B_TRACK
+     - T_8_TRACK
    * - lock declared
      -
-     - not measured
-     - not measured
-     - not measured
+     - T_K_LOCK
+     - T_B_LOCK
+     - T_8_LOCK
    * - first valid soft bits
      - 10 (blind), at most 10 (known)
-     - not measured
-     - not measured
-     - not measured
+     - T_K_VALID
+     - T_B_VALID
+     - T_8_VALID
 
 The plan stores the second integer-search symbol as the first symbol of the
 fill. The block cannot, because the scattered-pilot phase of that window is
@@ -250,10 +257,16 @@ the result two symbols after the one the first came from. Slope and mean CPE are
 units of 2\ :sup:`-16` turn per symbol. The slope converts to the rate word
 as for the timing loop (see "Frequency and timing loops"), and the mean CPE
 converts to carriers by a factor of 1 - 2\ :sup:`g-5`, where g is the guard
-code (0 for 1/32 to 3 for 1/4), which approximates 1/(1 + guard). The timing
-loop and the CPE tracking loop take their first result two symbols after the
-one the second preload came from, so no loop sees a slope or a CPE whose pair
-straddles a preload. When a first rate preload taken inside the fill comes from
+code (0 for 1/32 to 3 for 1/4), which approximates 1/(1 + guard). The confirming pair is
+read at a carrier shift that the NCO does not hold yet, and a shift of k
+carriers turns every pilot by k Ng / N turns per symbol, so that part (k
+shifted left by 11 + g, modulo one turn) is taken off each branch's CPE
+before the mean. For example, -10 carriers at guard 1/4 turn the pilots by
+half a turn per symbol, which is no frequency error. Presync's acquisition
+frequency loop stops with the first preload. The timing loop and the CPE
+tracking loop take their first result two symbols after the one the second
+preload came from, so no loop sees a slope or a CPE whose pair straddles a
+preload. When a first rate preload taken inside the fill comes from
 a slope of 8192 or more in magnitude (about 0.6 samples of timing drift per
 symbol, in 8K beyond about 55 ppm), the pilot store restarts with the first
 window framed after the preload, because the pilots stored before it sit
