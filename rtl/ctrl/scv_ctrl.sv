@@ -82,6 +82,7 @@ module scv_ctrl
   logic                           delivered;
   logic                           snapshot;
   logic                           straddle;
+  logic                           straddle_again;
   logic                           frame_q;
   logic                           fill_start;
   logic                           presync_match;
@@ -176,6 +177,7 @@ module scv_ctrl
       .postsync_result(postsync_result),
       .snapshot       (snapshot),
       .straddle       (straddle),
+      .straddle_again (straddle_again),
       .int_search     (int_search),
       .chest_flush    (chest_flush),
       .lock_measure   (lock_measure),
@@ -276,6 +278,7 @@ module scv_ctrl
       .judge_slope      (postsync_result.slope),
       .judge_cpe        (cpe_mean),
       .judge_straddle   (straddle),
+      .judge_again      (straddle_again),
       .veto             (window_bad),
       .veto_index       (window_bad_index),
       .locked           (locked_q),

@@ -4,8 +4,9 @@
 // postsync result sets it a cycle later. Until a symbol of the fill has passed
 // while locked, a symbol must also bring its own slope and mean CPE inside the
 // entry bounds, and the first window of a fill never passes. A symbol whose
-// pair straddles a preload has no residual of its own and fails that test.
-// Chest
+// pair straddles a preload has no residual of its own. It fails that test
+// after the first preload and is judged on the next pair, one result later,
+// after the second, which only finishes the first. Chest
 // interpolates a symbol's pilots from LOOK_AHEAD symbols on either side, so a
 // failed pilot test also withdraws the verdicts before it and refuses the ones
 // after it. The deinterleaver reads a verdict with the first cell of a symbol
@@ -38,6 +39,7 @@ module scv_ctrl_deliver
     input logic signed [  PHASE_W-1:0] judge_slope,
     input logic signed [  PHASE_W-1:0] judge_cpe,
     input logic                        judge_straddle,
+    input logic                        judge_again,
 
     input logic                 veto,
     input logic [VERDICT_W-1:0] veto_index,
@@ -69,6 +71,12 @@ module scv_ctrl_deliver
   logic                    pending_entry_q;
   logic                    pending_first_q;
   logic                    pending_straddle_q;
+  logic                    pending_again_q;
+
+  // Symbol waiting for the residuals of the pair after it
+  logic                    deferred_q;
+  logic [   SYM_CNT_W-1:0] deferred_count_q;
+  logic                    deferred_clean_q;
 
 
   logic [     JUDGE_W-1:0] slope_abs;
@@ -90,6 +98,7 @@ module scv_ctrl_deliver
       pending_entry_q    <= 1'b0;
       pending_first_q    <= 1'b0;
       pending_straddle_q <= 1'b0;
+      pending_again_q    <= 1'b0;
     end else begin
       pending_q          <= judge && !clear;
       pending_count_q    <= judge_count;
@@ -98,6 +107,7 @@ module scv_ctrl_deliver
       pending_entry_q    <= entry_ok;
       pending_first_q    <= fill_valid_q && judge_count == fill_count_q;
       pending_straddle_q <= judge_straddle;
+      pending_again_q    <= judge_again;
     end
   end
 
@@ -106,22 +116,30 @@ module scv_ctrl_deliver
   logic                 clean;
   logic                 good;
   logic                 bad;
+  logic                 defer;
+  logic                 resolve;
   logic [VERDICT_W-1:0] write_index;
 
   assign write = pending_q;
   assign clean = pending_pilots_q && !pending_jumped_q && !pending_first_q && after_bad_q == '0;
   assign good = clean && (entered_q || (pending_entry_q && !pending_straddle_q));
   assign bad = !pending_pilots_q;
+  assign defer = write && !entered_q && pending_straddle_q && pending_again_q;
+  assign resolve = write && deferred_q && deferred_clean_q && pending_entry_q
+                && !pending_straddle_q && pending_count_q == deferred_count_q + 1'b1;
   assign write_index = pending_count_q[VERDICT_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verdict_q    <= '0;
-      veto_q       <= '0;
-      entered_q    <= 1'b0;
-      after_bad_q  <= '0;
-      fill_count_q <= '0;
-      fill_valid_q <= 1'b0;
+      verdict_q        <= '0;
+      veto_q           <= '0;
+      entered_q        <= 1'b0;
+      after_bad_q      <= '0;
+      fill_count_q     <= '0;
+      fill_valid_q     <= 1'b0;
+      deferred_q       <= 1'b0;
+      deferred_count_q <= '0;
+      deferred_clean_q <= 1'b0;
     end else begin
       // Map
       if (frame) begin
@@ -130,6 +148,19 @@ module scv_ctrl_deliver
       end
       if (veto) begin
         veto_q[veto_index] <= 1'b1;
+      end
+
+      // A symbol straddling the second preload passes with the pair after it
+      if (write) begin
+        deferred_q <= 1'b0;
+      end
+      if (defer) begin
+        deferred_q       <= 1'b1;
+        deferred_count_q <= pending_count_q;
+        deferred_clean_q <= clean;
+      end
+      if (resolve) begin
+        verdict_q[deferred_count_q[VERDICT_W-1:0]] <= 1'b1;
       end
 
       // A failed pilot test closes the span around it
@@ -146,7 +177,7 @@ module scv_ctrl_deliver
       end
 
       // The entry bounds end with the first symbol passed while locked
-      if (write && good && locked) begin
+      if (((write && good) || resolve) && locked) begin
         entered_q <= 1'b1;
       end
 
@@ -156,12 +187,14 @@ module scv_ctrl_deliver
         after_bad_q  <= '0;
         fill_count_q <= restart_count;
         fill_valid_q <= 1'b1;
+        deferred_q   <= 1'b0;
       end
       if (clear) begin
         verdict_q    <= '0;
         entered_q    <= 1'b0;
         after_bad_q  <= '0;
         fill_valid_q <= 1'b0;
+        deferred_q   <= 1'b0;
       end
     end
   end

@@ -43,6 +43,7 @@ module scv_ctrl_seq
     /* verilator lint_on UNUSEDSIGNAL */
     output logic snapshot,
     output logic straddle,
+    output logic straddle_again,
     output logic int_search,
     output logic chest_flush,
 
@@ -126,6 +127,7 @@ module scv_ctrl_seq
   logic           [SYM_CNT_W-1:0] preload_count_q;
   logic                           preload_seen_q;
   logic                           preload_fresh_q;
+  logic                           preload_again_q;
   logic                           confirm_q;
   logic                           presync_skip_q;
   logic                           locked_q;
@@ -275,6 +277,7 @@ module scv_ctrl_seq
       preload_count_q  <= '0;
       preload_seen_q   <= 1'b0;
       preload_fresh_q  <= 1'b0;
+      preload_again_q  <= 1'b0;
       confirm_q        <= 1'b0;
       attempt          <= '0;
       attempts         <= '0;
@@ -351,6 +354,7 @@ module scv_ctrl_seq
       if (lock_measure && postsync_result.slope_valid) begin
         if (preload_stage_q == PRELOAD_FIRST) begin
           preload_fresh_q <= slope_large || cpe_large;
+          preload_again_q <= 1'b0;
           preload_stage_q <= PRELOAD_AGAIN;
           preload_count_q <= postsync_result.count;
           preload_seen_q  <= 1'b1;
@@ -364,6 +368,7 @@ module scv_ctrl_seq
           preload_stage_q <= PRELOAD_DONE;
           preload_count_q <= postsync_result.count;
           preload_fresh_q <= slope_again || cpe_large;
+          preload_again_q <= 1'b1;
           preload_req     <= slope_again;
           preload_slope   <= postsync_result.slope;
           coarse_req      <= cpe_large;
@@ -473,6 +478,7 @@ module scv_ctrl_seq
               preload_count_q <= postsync_result.count;
               preload_seen_q  <= 1'b1;
               preload_fresh_q <= slope_large || cpe_large;
+              preload_again_q <= 1'b0;
               preload_req     <= slope_large;
               preload_slope   <= postsync_result.slope;
               coarse_req      <= cpe_large;
@@ -507,6 +513,7 @@ module scv_ctrl_seq
               preload_count_q <= postsync_result.count;
               preload_seen_q  <= 1'b1;
               preload_fresh_q <= slope_large || confirm_large;
+              preload_again_q <= 1'b0;
               preload_req     <= slope_large;
               preload_slope   <= postsync_result.slope;
               coarse_req      <= confirm_large;
@@ -692,6 +699,7 @@ module scv_ctrl_seq
 
   assign int_search = (state == SEQ_FFT_START) || (state == SEQ_INT_FREQ && confirm_q);
   assign straddle = preload_fresh_q;
+  assign straddle_again = preload_again_q;
   assign locked = locked_q;
   assign chest_flush = flush_q;
 

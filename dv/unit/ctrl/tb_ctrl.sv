@@ -649,8 +649,8 @@ package tb_ctrl_pkg;
     endtask
 
     // Entry bounds hold until the first symbol passes, and a symbol whose
-    // pair straddles a preload is judged on the next pair. In tracking a
-    // large slope alone refuses nothing.
+    // pair straddles the second preload is judged on the next pair. In
+    // tracking a large slope alone refuses nothing.
     task automatic test_entry_rule();
       longint waited;
       int     fill;
@@ -674,8 +674,8 @@ package tb_ctrl_pkg;
       check(w.delivered.size() > 0, "symbols delivered");
       if (fill >= 0 && w.delivered.size() > 0) begin
         // The second symbol of the fill misses the bound and gives the
-        // second preload, which the third straddles
-        check(w.delivered[0] == fill + 3, $sformatf(
+        // second preload. The third straddles it and passes with the fourth.
+        check(w.delivered[0] == fill + 2, $sformatf(
               "first delivered symbol %0d, fill from %0d", w.delivered[0], fill));
         excursion_left = 0;
         foreach (w.delivered[i]) begin
