@@ -206,7 +206,8 @@ into the NCO as soon as it is found and the fill starts with the window after
 the one that holds its step. The first preload then comes from the first two
 symbols of the fill, and the third symbol, whose pair straddles that preload,
 fails the entry test. The first delivered symbol is then at the earliest the
-fourth of the fill.
+fourth of the fill. A first preload from a slope of 8192 or more restarts the
+fill (see below), and the count starts again with the new fill.
 
 The first symbol of a fill is never delivered, because it leaves the data
 delay before an impulse response from a complete pilot grid exists. A symbol
@@ -399,12 +400,14 @@ residuals from the pilot pass:
 
 Both are in units of 2\ :sup:`-16` turn per symbol. A symbol whose pair
 straddles a preload (the first result after a preload of "Acquisition
-timeline") holds part of the correction in its own slope and CPE and part of
-the step in its window, so it fails the entry test. For example, in 2K the
-second symbol of the fill passes when its slope and CPE are within the
-bounds. If it misses them, its pair gives the second preload, the third
-symbol straddles that preload and fails, and the fourth is judged on its own
-pair.
+timeline") holds part of the correction in its own slope and CPE. After the
+first preload it fails the entry test, because the pilots stored before that
+preload sit out of step with its own. After the second preload, which only
+finishes the first, it is judged with the slope and CPE of the next symbol
+instead, one result later. For example, in 2K the second symbol of the fill
+passes when its own slope and CPE are within the bounds. If it misses them,
+its pair gives the second preload, and the third symbol passes when the
+fourth symbol's slope and CPE are within the bounds.
 
 The verdict of a symbol is written one cycle after its postsync result. The
 deinterleaver reads it with the first cell of the symbol, to admit it to the
