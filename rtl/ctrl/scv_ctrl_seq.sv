@@ -226,6 +226,7 @@ module scv_ctrl_seq
 
   // Decisions of the waiting states
   logic confirmed;
+  logic int_confirm;
   logic int_found;
   logic fill_done;
   logic fail_fft;
@@ -238,6 +239,7 @@ module scv_ctrl_seq
               && postsync_result.sp_valid;
     confirmed = result_valid && postsync_result.int_valid && postsync_result.slope_valid
               && (postsync_result.int_offset == int_offset) && !locked_q;
+    int_confirm = !locked_q && mode == MODE_2K && !(postsync_result.slope_valid && !cfg.afc_tuner);
     fill_done = (state == SEQ_FILL) && snapshot && restart_q;
     fail_fft = (state == SEQ_FFT_START) && (timeout || excursion_over) && !int_found;
     fail_fill = (state == SEQ_FILL) && (timeout || excursion_over) && !fill_done;
@@ -485,7 +487,24 @@ module scv_ctrl_seq
               coarse_frac     <= cpe_carriers;
             end else begin
               preload_stage_q <= PRELOAD_FIRST;
-              confirm_q       <= (mode == MODE_2K);
+              confirm_q       <= int_confirm;
+            end
+            // Without a confirming window the offset goes into the NCO, or
+            // with tuner AFC into afc_word, at once
+            if (!int_confirm) begin
+              if (cfg.afc_tuner && !tuner_done_q) begin
+                state          <= SEQ_SETTLE;
+                handover_req   <= 1'b1;
+                handover_full  <= 1'b1;
+                handover_tuner <= 1'b1;
+                handover_int   <= postsync_result.int_offset;
+                tuner_done_q   <= 1'b1;
+              end else if (postsync_result.int_offset != '0) begin
+                handover_req   <= 1'b1;
+                handover_full  <= 1'b0;
+                handover_tuner <= 1'b0;
+                handover_int   <= postsync_result.int_offset;
+              end
             end
           end
         end

@@ -798,6 +798,10 @@ package tb_ctrl_pkg;
       check(vif.status.mode == MODE_8K && vif.status.guard == GUARD_1_8, "8K guard 1/8 in use");
       check(vif.status.relocks == relocks + 1, "relock counted");
       check(vif.status.int_offset == INT_OFS_W'(-20), "8K offset found");
+      // The stub's presync never sees its own correction, so the acquisition
+      // loop may leave a carrier of its own in the NCO
+      check(w.residual_offset() >= -1 && w.residual_offset() <= 1, $sformatf(
+            "NCO holds the 8K offset, residual %0d", w.residual_offset()));
       w.chan.mode = MODE_2K;
       w.chan.guard = GUARD_1_32;
       w.chan.int_offset = 37;
