@@ -150,40 +150,40 @@ plan does not list has no plan figure.
      - 8K known
    * - AGC settle and correlator line fill (search state)
      - 1
-     - T_K_SEARCH
-     - T_B_SEARCH
-     - T_8_SEARCH
+     - 0.4
+     - 0.5
+     - 0.1
    * - guard, coarse timing and fractional frequency found (FFT start state)
      - 3
-     - T_K_FFT
-     - T_B_FFT
-     - T_8_FFT
+     - 3.0
+     - 3.3
+     - 8.6 (after a retry)
    * - second FFT symbol, integer offset and pilot phase (integer-offset
        state)
      - 5
-     - T_K_INT
-     - T_B_INT
-     - T_8_INT
+     - 5.8
+     - 6.2
+     - 11.6
    * - integer offset and first preload applied (fill state)
      -
-     - T_K_FILL
-     - T_B_FILL
-     - T_8_FILL
+     - 6.8
+     - 7.2
+     - 11.6
    * - first window of the fill framed (track state)
      - 5
-     - T_K_TRACK
-     - T_B_TRACK
-     - T_8_TRACK
+     - 7.5
+     - 7.8
+     - 12.2
    * - lock declared
      -
-     - T_K_LOCK
-     - T_B_LOCK
-     - T_8_LOCK
+     - 9.6
+     - 9.9
+     - 14.3
    * - first valid soft bits
      - 10 (blind), at most 10 (known)
-     - T_K_VALID
-     - T_B_VALID
-     - T_8_VALID
+     - 12.5
+     - 12.9
+     - 21.4
 
 The plan stores the second integer-search symbol as the first symbol of the
 fill. The block cannot, because the scattered-pilot phase of that window is
