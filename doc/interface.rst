@@ -168,7 +168,7 @@ plan does not list has no plan figure.
      -
      - 6.8
      - 7.2
-     - 11.6
+     - 11.6 (offset only)
    * - first window of the fill framed (track state)
      - 5
      - 7.5
