@@ -42,6 +42,8 @@ module scv_ctrl_seq
     input scv_postsync_result_t postsync_result,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic snapshot,
+    output logic straddle,
+    output logic straddle_again,
     output logic int_search,
     output logic chest_flush,
 
@@ -86,45 +88,64 @@ module scv_ctrl_seq
   // Smallest slope worth a rate preload, about 30 ppm in 2K and 7 ppm in 8K.
   // Noise alone gives a few hundred LSB at 15 dB, and the loop pulls in less.
   localparam int PRELOAD_MIN = 1024;
-  // A preload from a slope this large (about 0.6 samples of drift per symbol)
-  // restarts the pilot-store fill, because the pilots stored before it sit
-  // several samples out of step with the ones after it.
+  // The second preload only finishes the first, so it takes half that
+  localparam int PRELOAD_AGAIN_MIN = 512;
+  // Smallest mean CPE worth a frequency preload, about twice its noise at 15 dB
+  localparam int FREQ_MIN = 256;
+  // Results after a preload before the next clean symbol pair
+  localparam int unsigned PRELOAD_GAP = 2;
+  // A first preload taken inside the fill from a slope this large (about 0.6
+  // samples of drift per symbol) restarts the fill, because the pilots stored
+  // before it sit several samples out of step with the ones after it.
   localparam int RESTART_MIN = 8192;
 
   function automatic int unsigned period_samples(scv_mode_e format_mode, scv_guard_e format_guard);
     return (1 << fft_log2(format_mode)) + guard_len(format_mode, format_guard);
   endfunction
 
+  // One-shot preloads of the fill: the first from the first valid symbol pair,
+  // the second from the first pair framed after the first had landed
+  typedef enum logic [1:0] {
+    PRELOAD_DONE,
+    PRELOAD_FIRST,
+    PRELOAD_AGAIN
+  } preload_stage_e;
+
   // State
-  logic [TIMER_W-1:0] timer_q;
-  logic [TIMER_W-1:0] excursion_q;
-  logic               enable_q;
-  logic               boundary_q;
+  logic           [  TIMER_W-1:0] timer_q;
+  logic           [  TIMER_W-1:0] excursion_q;
+  logic                           enable_q;
+  logic                           boundary_q;
 
-  logic               run_q;
-  logic [  RSI_W-1:0] start_q;
-  logic [        1:0] sp_offset_q;
-  logic               restart_q;
-  logic               deliver_q;
-  logic               hold_out_q;
-  logic               preload_due_q;
-  logic               presync_skip_q;
-  logic               locked_q;
-  logic               lost_before_q;
-  logic               loss_search_q;
+  logic                           run_q;
+  logic           [    RSI_W-1:0] start_q;
+  logic           [          1:0] sp_offset_q;
+  logic                           restart_q;
+  logic                           deliver_q;
+  logic                           hold_out_q;
+  preload_stage_e                 preload_stage_q;
+  logic           [SYM_CNT_W-1:0] preload_count_q;
+  logic                           preload_seen_q;
+  logic                           preload_fresh_q;
+  logic                           preload_again_q;
+  logic                           confirm_q;
+  logic                           presync_skip_q;
+  logic                           locked_q;
+  logic                           lost_before_q;
+  logic                           loss_search_q;
 
-  logic               handover_due_q;
-  logic               handover_wait_q;
-  logic               handover_armed_q;
-  logic               tuner_done_q;
-  logic               flush_q;
+  logic                           handover_due_q;
+  logic                           handover_wait_q;
+  logic                           handover_armed_q;
+  logic                           tuner_done_q;
+  logic                           flush_q;
 
   // Events
-  logic               timeout;
-  logic               excursion_over;
-  logic               acquiring;
-  logic               presync_found;
-  logic               result_valid;
+  logic                           timeout;
+  logic                           excursion_over;
+  logic                           acquiring;
+  logic                           presync_found;
+  logic                           result_valid;
 
   assign timeout = (timer_q >= state_limit);
   assign excursion_over = (excursion_q >= excursion_limit);
@@ -140,18 +161,72 @@ module scv_ctrl_seq
   // Slope magnitude against the preload and restart thresholds
   logic slope_large;
   logic slope_restart;
-  assign slope_large = (postsync_result.slope >= $signed(
-      PHASE_W'(PRELOAD_MIN)
-  )) || (postsync_result.slope <= -$signed(
-      PHASE_W'(PRELOAD_MIN)
-  ));
   assign slope_restart = (postsync_result.slope >= $signed(
       PHASE_W'(RESTART_MIN)
   )) || (postsync_result.slope <= -$signed(
       PHASE_W'(RESTART_MIN)
   ));
+  assign slope_large = (postsync_result.slope >= $signed(
+      PHASE_W'(PRELOAD_MIN)
+  )) || (postsync_result.slope <= -$signed(
+      PHASE_W'(PRELOAD_MIN)
+  ));
+  logic slope_again;
+  assign slope_again = (postsync_result.slope >= $signed(
+      PHASE_W'(PRELOAD_AGAIN_MIN)
+  )) || (postsync_result.slope <= -$signed(
+      PHASE_W'(PRELOAD_AGAIN_MIN)
+  ));
+
+  // Mean CPE of the branches, and the frequency it stands for in carriers.
+  // One turn per symbol is 1/(1 + guard) carrier, taken as 1 - 2^(guard - 5).
+  logic signed [PHASE_W-1:0] cpe_mean;
+  logic signed [PHASE_W-1:0] cpe_carriers;
+  logic                      cpe_large;
+  assign cpe_mean = PHASE_W'((32'(signed'(postsync_result.cpe[0]))
+                             + 32'(signed'(postsync_result.cpe[NUM_BRANCHES-1]))) >>> 1);
+  assign cpe_carriers = cpe_mean - (cpe_mean >>> (3'd5 - 3'(guard)));
+  assign cpe_large = (cpe_mean >= $signed(
+      PHASE_W'(FREQ_MIN)
+  )) || (cpe_mean <= -$signed(
+      PHASE_W'(FREQ_MIN)
+  ));
+
+  // The confirming pair is read at a carrier shift that the NCO does not hold
+  // yet, and such a shift of k carriers turns the pilots by k Ng / N every
+  // symbol, which is no frequency error. We take it off each branch before
+  // the mean, so a value near half a turn does not average to nothing.
+  logic signed [     PHASE_W-1:0]              shift_phase;
+  logic signed [NUM_BRANCHES-1:0][PHASE_W-1:0] cpe_unshifted;
+  logic signed [     PHASE_W-1:0]              confirm_cpe;
+  logic signed [     PHASE_W-1:0]              confirm_carriers;
+  logic                                        confirm_large;
+
+  assign shift_phase = PHASE_W'(32'(signed'(int_offset)) <<< (5'd11 + 5'(guard)));
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      cpe_unshifted[b] = postsync_result.cpe[b] - shift_phase;
+    end
+  end
+  assign confirm_cpe = PHASE_W'((32'(signed'(cpe_unshifted[0]))
+                                + 32'(signed'(cpe_unshifted[NUM_BRANCHES-1]))) >>> 1);
+  assign confirm_carriers = confirm_cpe - (confirm_cpe >>> (3'd5 - 3'(guard)));
+  assign confirm_large = (confirm_cpe >= $signed(
+      PHASE_W'(FREQ_MIN)
+  )) || (confirm_cpe <= -$signed(
+      PHASE_W'(FREQ_MIN)
+  ));
+
+  // Loop updates wait until the pair of a result was framed after the last preload
+  logic [SYM_CNT_W-1:0] preload_age;
+  logic                 loops_free;
+  assign preload_age = postsync_result.count - preload_count_q;
+  assign loops_free = preload_stage_q == PRELOAD_DONE
+                   && (!preload_seen_q || preload_age >= SYM_CNT_W'(PRELOAD_GAP));
 
   // Decisions of the waiting states
+  logic confirmed;
+  logic int_confirm;
   logic int_found;
   logic fill_done;
   logic fail_fft;
@@ -162,6 +237,9 @@ module scv_ctrl_seq
   always_comb begin
     int_found = (state == SEQ_FFT_START) && result_valid && postsync_result.int_valid
               && postsync_result.sp_valid;
+    confirmed = result_valid && postsync_result.int_valid && postsync_result.slope_valid
+              && (postsync_result.int_offset == int_offset) && !locked_q;
+    int_confirm = !locked_q && mode == MODE_2K && !(postsync_result.slope_valid && !cfg.afc_tuner);
     fill_done = (state == SEQ_FILL) && snapshot && restart_q;
     fail_fft = (state == SEQ_FFT_START) && (timeout || excursion_over) && !int_found;
     fail_fill = (state == SEQ_FILL) && (timeout || excursion_over) && !fill_done;
@@ -197,7 +275,12 @@ module scv_ctrl_seq
       hold_out_q       <= 1'b0;
       int_offset       <= '0;
       handover_int     <= '0;
-      preload_due_q    <= 1'b0;
+      preload_stage_q  <= PRELOAD_DONE;
+      preload_count_q  <= '0;
+      preload_seen_q   <= 1'b0;
+      preload_fresh_q  <= 1'b0;
+      preload_again_q  <= 1'b0;
+      confirm_q        <= 1'b0;
       attempt          <= '0;
       attempts         <= '0;
       presync_skip_q   <= 1'b0;
@@ -252,8 +335,9 @@ module scv_ctrl_seq
         restart_q <= 1'b0;
       end
 
-      // Acquisition frequency loop on the guard correlation
-      if (presync_match && !locked_q && (acquiring || state == SEQ_TRACK)) begin
+      // Acquisition frequency loop on the guard correlation. It stops with the
+      // first frequency preload, which would otherwise be taken twice.
+      if (presync_match && !locked_q && !preload_seen_q && (acquiring || state == SEQ_TRACK)) begin
         if (presync_skip_q) begin
           presync_skip_q <= 1'b0;
         end else begin
@@ -262,27 +346,48 @@ module scv_ctrl_seq
         end
       end
 
-      // Rate preload deferred from the integer search, taken from the first
-      // valid slope of the fill. Windows framed before it may straddle the
-      // integer step or the tuner step.
-      if (preload_due_q && lock_measure && postsync_result.slope_valid) begin
-        preload_due_q <= 1'b0;
-        preload_req   <= slope_large;
-        preload_slope <= postsync_result.slope;
-        restart_q     <= slope_restart;
+      // Preloads of the fill, rate and frequency together. The first comes
+      // from the fill only in 8K or when the confirming search gave none. The
+      // second comes from the first pair framed after the first preload had
+      // landed and never restarts the fill.
+      if (lock_measure) begin
+        preload_fresh_q <= 1'b0;
+      end
+      if (lock_measure && postsync_result.slope_valid) begin
+        if (preload_stage_q == PRELOAD_FIRST) begin
+          preload_fresh_q <= slope_large || cpe_large;
+          preload_again_q <= 1'b0;
+          preload_stage_q <= PRELOAD_AGAIN;
+          preload_count_q <= postsync_result.count;
+          preload_seen_q  <= 1'b1;
+          preload_req     <= slope_large;
+          preload_slope   <= postsync_result.slope;
+          restart_q       <= slope_restart;
+          coarse_req      <= cpe_large;
+          coarse_frac     <= cpe_carriers;
+        end else if (preload_stage_q == PRELOAD_AGAIN
+                     && preload_age >= SYM_CNT_W'(PRELOAD_GAP)) begin
+          preload_stage_q <= PRELOAD_DONE;
+          preload_count_q <= postsync_result.count;
+          preload_fresh_q <= slope_again || cpe_large;
+          preload_again_q <= 1'b1;
+          preload_req     <= slope_again;
+          preload_slope   <= postsync_result.slope;
+          coarse_req      <= cpe_large;
+          coarse_frac     <= cpe_carriers;
+        end
       end
 
-      // Loop updates from each judged symbol
-      // A slope across the integer step or the preload is not a timing error
+      // Loop updates from each judged symbol, once the preloads are done
+      // A slope across the integer step or a preload is not a timing error
       if (lock_measure) begin
-        time_req      <= postsync_result.slope_valid && !preload_due_q;
+        time_req      <= postsync_result.slope_valid && loops_free;
         time_tracking <= locked_q;
         time_slope    <= postsync_result.slope;
         // Frequency tracking on the mean CPE of the branches
-        if (postsync_result.slope_valid && !handover_wait_q && !handover_armed_q) begin
+        if (postsync_result.slope_valid && loops_free && !handover_wait_q && !handover_armed_q) begin
           track_req <= 1'b1;
-          track_cpe <= PHASE_W'((32'(signed'(postsync_result.cpe[0]))
-                                   + 32'(signed'(postsync_result.cpe[NUM_BRANCHES-1]))) >>> 1);
+          track_cpe <= cpe_mean;
         end
       end
 
@@ -358,43 +463,99 @@ module scv_ctrl_seq
 
         SEQ_FFT_START: begin
           if (int_found) begin
-            state <= SEQ_INT_FREQ;
-            timer_q <= '0;
-            int_offset <= postsync_result.int_offset;
-            // The integer offset goes into the NCO at once. Its step lands in
-            // the window being collected, which is held out anyway, so the
-            // pilot-store fill starts on clean samples. With tuner AFC the
-            // whole correction moves into afc_word instead, and the fill waits
-            // until the tuner has settled.
-            if (cfg.afc_tuner && !tuner_done_q) begin
-              state          <= SEQ_SETTLE;
-              handover_req   <= 1'b1;
-              handover_full  <= 1'b1;
-              handover_tuner <= 1'b1;
-              handover_int   <= postsync_result.int_offset;
-              tuner_done_q   <= 1'b1;
-            end else if (postsync_result.int_offset != '0) begin
-              handover_req   <= 1'b1;
-              handover_full  <= 1'b0;
-              handover_tuner <= 1'b0;
-              handover_int   <= postsync_result.int_offset;
+            state          <= SEQ_INT_FREQ;
+            timer_q        <= '0;
+            int_offset     <= postsync_result.int_offset;
+            sp_offset_q    <= postsync_result.sp_phase - postsync_result.count[1:0];
+            preload_seen_q <= 1'b0;
+            // A slope across a change of offset is not valid. With an offset
+            // of 0 the search pair gives the first preload at once. Otherwise
+            // in 2K the next window is searched again at the same NCO, and its
+            // pair with this one gives it. In 8K that window would take the
+            // acquisition past its bound of four 8K symbols at guard 1/4.
+            if (locked_q) begin
+              preload_stage_q <= PRELOAD_DONE;
+            end else if (postsync_result.slope_valid && !cfg.afc_tuner) begin
+              preload_stage_q <= PRELOAD_AGAIN;
+              preload_count_q <= postsync_result.count;
+              preload_seen_q  <= 1'b1;
+              preload_fresh_q <= slope_large || cpe_large;
+              preload_again_q <= 1'b0;
+              preload_req     <= slope_large;
+              preload_slope   <= postsync_result.slope;
+              coarse_req      <= cpe_large;
+              coarse_frac     <= cpe_carriers;
+            end else begin
+              preload_stage_q <= PRELOAD_FIRST;
+              confirm_q       <= int_confirm;
             end
-            sp_offset_q   <= postsync_result.sp_phase - postsync_result.count[1:0];
-            // A slope across a change of offset is not valid, so the preload
-            // then waits for the first symbol pair read at the new offset
-            preload_req   <= !locked_q && postsync_result.slope_valid && slope_large;
-            preload_due_q <= !locked_q && !postsync_result.slope_valid;
-            preload_slope <= postsync_result.slope;
+            // Without a confirming window the offset goes into the NCO, or
+            // with tuner AFC into afc_word, at once
+            if (!int_confirm) begin
+              if (cfg.afc_tuner && !tuner_done_q) begin
+                state          <= SEQ_SETTLE;
+                handover_req   <= 1'b1;
+                handover_full  <= 1'b1;
+                handover_tuner <= 1'b1;
+                handover_int   <= postsync_result.int_offset;
+                tuner_done_q   <= 1'b1;
+              end else if (postsync_result.int_offset != '0) begin
+                handover_req   <= 1'b1;
+                handover_full  <= 1'b0;
+                handover_tuner <= 1'b0;
+                handover_int   <= postsync_result.int_offset;
+              end
+            end
           end
         end
 
+        // The integer offset goes into the NCO once the confirming window has
+        // been read, together with the first preload from its pair. Its step
+        // lands in the window being collected, which is held out, so the fill
+        // starts on clean samples with the rate already loaded. With tuner AFC
+        // the whole correction moves into afc_word instead, and the fill waits
+        // until the tuner has settled. Without a confirmation the offset of
+        // the first search is taken, and the first preload comes from the fill.
         SEQ_INT_FREQ: begin
-          state          <= SEQ_FILL;
-          timer_q        <= '0;
-          restart_q      <= 1'b1;
-          deliver_q      <= 1'b1;
-          hold_out_q     <= 1'b0;
-          handover_due_q <= 1'b1;
+          if (!confirm_q || result_valid || timeout) begin
+            state          <= SEQ_FILL;
+            timer_q        <= '0;
+            restart_q      <= 1'b1;
+            deliver_q      <= 1'b1;
+            hold_out_q     <= 1'b0;
+            handover_due_q <= 1'b1;
+            confirm_q      <= 1'b0;
+          end
+          if (confirm_q && (result_valid || timeout)) begin
+            if (confirmed) begin
+              preload_stage_q <= PRELOAD_AGAIN;
+              preload_count_q <= postsync_result.count;
+              preload_seen_q  <= 1'b1;
+              preload_fresh_q <= slope_large || confirm_large;
+              preload_again_q <= 1'b0;
+              preload_req     <= slope_large;
+              preload_slope   <= postsync_result.slope;
+              coarse_req      <= confirm_large;
+              coarse_frac     <= confirm_carriers;
+            end
+            if (cfg.afc_tuner && !tuner_done_q) begin
+              state          <= SEQ_SETTLE;
+              restart_q      <= 1'b0;
+              deliver_q      <= 1'b0;
+              hold_out_q     <= 1'b1;
+              handover_due_q <= 1'b0;
+              handover_req   <= 1'b1;
+              handover_full  <= 1'b1;
+              handover_tuner <= 1'b1;
+              handover_int   <= int_offset;
+              tuner_done_q   <= 1'b1;
+            end else if (int_offset != '0) begin
+              handover_req   <= 1'b1;
+              handover_full  <= 1'b0;
+              handover_tuner <= 1'b0;
+              handover_int   <= int_offset;
+            end
+          end
         end
 
         SEQ_FILL: begin
@@ -454,6 +615,7 @@ module scv_ctrl_seq
         handover_due_q   <= 1'b0;
         handover_wait_q  <= 1'b0;
         handover_armed_q <= 1'b0;
+        confirm_q        <= 1'b0;
         flush_q          <= 1'b1;
       end
 
@@ -472,13 +634,16 @@ module scv_ctrl_seq
         handover_wait_q  <= 1'b0;
         handover_armed_q <= 1'b0;
         tuner_done_q     <= 1'b0;
+        confirm_q        <= 1'b0;
         flush_q          <= 1'b1;
         clear_acq        <= 1'b1;
         freq_req         <= 1'b0;
         time_req         <= 1'b0;
         track_req        <= 1'b0;
         preload_req      <= 1'b0;
-        preload_due_q    <= 1'b0;
+        preload_stage_q  <= PRELOAD_DONE;
+        preload_seen_q   <= 1'b0;
+        preload_fresh_q  <= 1'b0;
         coarse_req       <= 1'b0;
         handover_req     <= 1'b0;
         if (locked_q) begin
@@ -510,11 +675,14 @@ module scv_ctrl_seq
         handover_wait_q  <= 1'b0;
         handover_armed_q <= 1'b0;
         tuner_done_q     <= 1'b0;
+        confirm_q        <= 1'b0;
         freq_req         <= 1'b0;
         time_req         <= 1'b0;
         track_req        <= 1'b0;
         preload_req      <= 1'b0;
-        preload_due_q    <= 1'b0;
+        preload_stage_q  <= PRELOAD_DONE;
+        preload_seen_q   <= 1'b0;
+        preload_fresh_q  <= 1'b0;
         coarse_req       <= 1'b0;
         handover_req     <= 1'b0;
         if (enable_q) begin
@@ -548,7 +716,9 @@ module scv_ctrl_seq
     framer_cmd.flags.transient = hold_out_q;
   end
 
-  assign int_search = (state == SEQ_FFT_START);
+  assign int_search = (state == SEQ_FFT_START) || (state == SEQ_INT_FREQ && confirm_q);
+  assign straddle = preload_fresh_q;
+  assign straddle_again = preload_again_q;
   assign locked = locked_q;
   assign chest_flush = flush_q;
 

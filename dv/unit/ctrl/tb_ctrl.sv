@@ -37,6 +37,8 @@ interface ctrl_if
   logic signed          [       NCO_W-1:0] derot_freq;
   logic signed          [       NCO_W-1:0] afc_word;
   logic                 [NUM_VERDICTS-1:0] deliver_ok;
+  logic                                    verdict_read;
+  logic                 [   SYM_CNT_W-1:0] verdict_count;
   logic                                    tps_pop;
   logic                 [  APB_DATA_W-1:0] tps_word;
   scv_ctrl_status_t                        status;
@@ -67,6 +69,12 @@ package tb_ctrl_pkg;
     int         sp_phase    = 2;
     int         frac        = 1234;
     int         tuner_delay = 3000;
+    // Slope of the first valid pair of a fill, noise only after it
+    int         first_slope = 2000;
+    // Slopes of later symbols by their distance from the first of the fill
+    int         fill_slopes[int];
+    // The search of the window after the one that found the offset fails
+    bit         confirm_fails = 0;
   endclass
 
   typedef struct {
@@ -138,7 +146,12 @@ package tb_ctrl_pkg;
     longint snap_start = 0;
     int search_hits = 0;
     bit prev_int_search = 0;
+    bit prev_int_valid = 0;
+    int prev_applied = 0;
+    longint prev_start = 0;
     int unsigned prev_count = 0;
+    // First cycle at which the resampler rate left the nominal word
+    longint preload_cycle = -1;
     window_t work[$];
     longint work_due[$];
     longint answer_due[$];
@@ -162,10 +175,17 @@ package tb_ctrl_pkg;
         vif.presync_valid = 1'b0;
         vif.postsync_result.valid = 1'b0;
         vif.tps_cell.valid = 1'b0;
+        vif.verdict_read = 1'b0;
         vif.sample_valid = !w.starve && (w.cycle % CYCLES_PER_ADC == 0);
         track_state();
         tuner();
-        if (!vif.enable) fill_count = -1;
+        if (!vif.enable) begin
+          fill_count = -1;
+          preload_cycle = -1;
+        end
+        if (vif.enable && preload_cycle < 0 && vif.resamp_rate != 32'h8000_0000) begin
+          preload_cycle = w.cycle;
+        end
         if (w.cycle % CYCLES_PER_RSI == 0) begin
           w.rsi++;
           presync();
@@ -193,6 +213,8 @@ package tb_ctrl_pkg;
           + 4 * longint'(period) * CYCLES_PER_RSI + longint'(period) * CYCLES_PER_RSI / 4) begin
         window_t win;
         win = last_queue.pop_front();
+        vif.verdict_read  = 1'b1;
+        vif.verdict_count = SYM_CNT_W'(win.count);
         if (vif.deliver_ok[win.count%NUM_VERDICTS]) begin
           w.delivered.push_back(win.count);
           w.delivered_cycles.push_back(w.cycle);
@@ -309,6 +331,7 @@ package tb_ctrl_pkg;
       if (answer_due.size() > 0 && w.cycle >= answer_due[0]) begin
         window_t win;
         int residual;
+        int applied;
         bit aligned;
         bit in_range;
         win = w.pending.pop_front();
@@ -322,7 +345,7 @@ package tb_ctrl_pkg;
         vif.postsync_result.count = SYM_CNT_W'(win.count);
         vif.postsync_result.int_valid = win.int_search && prev_int_search
                                       && (prev_count + 1 == win.count) && w.chan.present
-                                      && in_range;
+                                      && in_range && !(w.chan.confirm_fails && prev_int_valid);
         vif.postsync_result.int_offset = INT_OFS_W'(vif.postsync_result.int_valid ? residual
                                                                                  : win.int_offset);
         vif.postsync_result.int_metric = 24'd9000;
@@ -330,20 +353,25 @@ package tb_ctrl_pkg;
         vif.postsync_result.sp_phase = 2'((win.count + w.chan.sp_phase) % 4);
         vif.postsync_result.cp_metric = aligned ? 24'd4000 : 24'd100;
         if (!aligned) w.bad_counts[win.count] = 1;
-        // A slope across a change of offset or a restart is not valid
-        vif.postsync_result.slope_valid = !win.restart && !(vif.postsync_result.int_valid
-                                                            && residual != win.int_offset);
-        // The slope carries the clock offset up to the first valid slope of the
-        // fill, which takes the preload, then only noise; the CPE is small once
-        // aligned
+        // A slope across a change of the applied offset or a restart is not
+        // valid. The slope carries the clock offset until both windows of the
+        // pair started after the rate left the nominal word, then only noise.
+        applied = vif.postsync_result.int_valid ? residual : win.int_offset;
+        vif.postsync_result.slope_valid = !win.restart && (applied == prev_applied);
         if (win.restart) fill_count = win.count;
-        vif.postsync_result.slope = (fill_count >= 0 && win.count > fill_count + 1) ? 16'sd200
-                                                                                : 16'sd2000;
+        vif.postsync_result.slope = (preload_cycle >= 0 && prev_start > preload_cycle)
+            ? 16'sd200 : PHASE_W'(w.chan.first_slope);
+        if (fill_count >= 0 && w.chan.fill_slopes.exists(int'(win.count) - fill_count)) begin
+          vif.postsync_result.slope = PHASE_W'(w.chan.fill_slopes[int'(win.count)-fill_count]);
+        end
         w.result_count = win.count;
         w.result_slope = vif.postsync_result.slope_valid ? int'(vif.postsync_result.slope) : 0;
         vif.postsync_result.cpe[0] = aligned ? 16'sd300 : 16'sd3000;
         vif.postsync_result.cpe[1] = aligned ? 16'sd500 : 16'sd5000;
         prev_int_search = win.int_search;
+        prev_int_valid = vif.postsync_result.int_valid;
+        prev_applied = applied;
+        prev_start = win.start_cycle;
         prev_count = win.count;
         if (aligned) begin
           vif.tps_cell.valid = 1'b1;
@@ -377,6 +405,17 @@ package tb_ctrl_pkg;
         errors++;
         $display("FAIL [%0d] %s", w.cycle, what);
       end
+    endfunction
+
+    // State trace since the last restart, for failing checks
+    function automatic void print_states();
+      string line;
+      line = "";
+      foreach (w.states[i]) begin
+        line = {line, $sformatf(" %0d@%.1f", w.states[i],
+                                real'(w.state_cycles[i]) / real'(symbol_cycles()))};
+      end
+      $display("states:%s", line);
     endfunction
 
     task automatic wait_cycles(longint n);
@@ -571,8 +610,6 @@ package tb_ctrl_pkg;
                                       + (longint'(vif.derot_freq) >>> 1))),
           "FREQ sums NCO, tuner and half the derotator");
       check(vif.status.attempts == '0, "locked on the first attempt");
-      check(vif.status.acq_symbols > 4 && vif.status.acq_symbols < 20, $sformatf(
-            "acquisition took %0d symbols", vif.status.acq_symbols));
       // Timing loop kept the rate loaded
       check(vif.resamp_rate != 32'h8000_0000, "rate preloaded from the slope");
       // Delivery: verdicts only while locked, from the fill on, within 14 symbols
@@ -593,7 +630,96 @@ package tb_ctrl_pkg;
         $display("acquisition: first symbol %0d delivered %.2f symbols after enable",
                  w.delivered[0],
                  real'(w.delivered_cycles[0] - enabled_at) / real'(symbol_cycles()));
+        // The rate is preloaded before the fill, so the second symbol of the
+        // fill is the first to leave
+        check(w.delivered[0] == w.windows[first_restart].count + 1, $sformatf(
+              "first delivered symbol %0d is the second of the fill (%0d)",
+              w.delivered[0],
+              w.windows[first_restart].count
+              ));
+        check(vif.status.acq_symbols == 8'($rtoi(real'(w.delivered_cycles[0] - enabled_at)
+                                              / real'(symbol_cycles()) + 0.5)),
+              $sformatf("ACQ %0d symbols, delivered after %.2f", vif.status.acq_symbols,
+                        real'(w.delivered_cycles[0] - enabled_at) / real'(symbol_cycles())));
       end
+      // Every later symbol of the clean channel leaves
+      foreach (w.delivered[i]) begin
+        if (i > 0) begin
+          check(w.delivered[i] == w.delivered[i-1] + 1, $sformatf(
+                "symbol %0d follows %0d", w.delivered[i], w.delivered[i-1]));
+        end
+      end
+    endtask
+
+    // Without a confirming search the first preload comes from the fill, and
+    // a slope past the restart bound restarts it once; the second preload
+    // never does, and delivery resumes on the new fill
+    task automatic test_preload_fallback();
+      longint waited;
+      int     restarts[$];
+      $display("test: preload fallback");
+      restart_dut();
+      w.chan.present = 1;
+      w.chan.confirm_fails = 1;
+      w.chan.first_slope = 9000;
+      vif.enable = 1'b1;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "locked");
+      wait_cycles(12 * symbol_cycles());
+      check(w.residual_offset() == 0, "offset of the first search in the NCO");
+      foreach (w.windows[i]) begin
+        if (w.windows[i].restart) restarts.push_back(i);
+      end
+      check(restarts.size() == 2, $sformatf("%0d restart windows", restarts.size()));
+      check(vif.status.state == SEQ_TRACK && vif.status.locked, "tracking after the restart");
+      check(w.delivered.size() >= 4, $sformatf("%0d symbols delivered", w.delivered.size()));
+      if (restarts.size() == 2 && w.delivered.size() > 0) begin
+        check(w.delivered[0] == w.windows[restarts[1]].count + 1, $sformatf(
+              "first delivered symbol %0d, second fill from %0d",
+              w.delivered[0],
+              w.windows[restarts[1]].count
+              ));
+      end
+      w.chan.confirm_fails = 0;
+      w.chan.first_slope = 2000;
+    endtask
+
+    // Entry bounds hold until the first symbol passes, and a symbol whose
+    // pair straddles the second preload is judged on the next pair. In
+    // tracking a large slope alone refuses nothing.
+    task automatic test_entry_rule();
+      longint waited;
+      int     fill;
+      bit     excursion_left;
+      $display("test: entry rule");
+      restart_dut();
+      w.chan.present = 1;
+      w.chan.fill_slopes[1] = 1500;
+      w.chan.fill_slopes[2] = 300;
+      w.chan.fill_slopes[3] = 300;
+      w.chan.fill_slopes[6] = 4000;
+      vif.enable = 1'b1;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "locked");
+      wait_cycles(12 * symbol_cycles());
+      fill = -1;
+      foreach (w.windows[i]) begin
+        if (w.windows[i].restart && fill < 0) fill = w.windows[i].count;
+      end
+      check(fill >= 0, "fill started");
+      check(w.delivered.size() > 0, "symbols delivered");
+      if (fill >= 0 && w.delivered.size() > 0) begin
+        // The second symbol of the fill misses the bound and gives the
+        // second preload. The third straddles it and passes with the fourth.
+        check(w.delivered[0] == fill + 2, $sformatf(
+              "first delivered symbol %0d, fill from %0d", w.delivered[0], fill));
+        excursion_left = 0;
+        foreach (w.delivered[i]) begin
+          if (w.delivered[i] == fill + 6) excursion_left = 1;
+        end
+        check(excursion_left, "a large slope in tracking refuses nothing");
+      end
+      w.chan.fill_slopes.delete();
     endtask
 
     task automatic test_search_timeout();
@@ -704,9 +830,14 @@ package tb_ctrl_pkg;
       vif.cfg.blind = 1'b1;
       wait_locked(40 * symbol_cycles(), waited);
       check(waited >= 0, "relocked in 8K");
+      if (waited < 0) print_states();
       check(vif.status.mode == MODE_8K && vif.status.guard == GUARD_1_8, "8K guard 1/8 in use");
       check(vif.status.relocks == relocks + 1, "relock counted");
       check(vif.status.int_offset == INT_OFS_W'(-20), "8K offset found");
+      // The stub's presync never sees its own correction, so the acquisition
+      // loop may leave a carrier of its own in the NCO
+      check(w.residual_offset() >= -1 && w.residual_offset() <= 1, $sformatf(
+            "NCO holds the 8K offset, residual %0d", w.residual_offset()));
       w.chan.mode = MODE_2K;
       w.chan.guard = GUARD_1_32;
       w.chan.int_offset = 37;
@@ -852,7 +983,9 @@ package tb_ctrl_pkg;
       step = int'(vif.afc_word);
       check(longint'(step) / nco_per_carrier(MODE_2K) == 64, $sformatf(
             "tuner word step %0d holds 64 carriers", step));
-      check(vif.nco_freq == '0, "NCO cleared after the tuner handover");
+      check(longint'(vif.nco_freq) < nco_per_carrier(MODE_2K) / 8
+              && longint'(vif.nco_freq) > -nco_per_carrier(MODE_2K) / 8, $sformatf(
+            "NCO %0d holds only the residual after the tuner handover", vif.nco_freq));
       wait_state(SEQ_FILL, 4 * 4096 + 100, waited);
       check(waited >= 0 && w.cycle - settle_start >= 4 * 1024, $sformatf(
             "settled for %0d cycles before the fill", w.cycle - settle_start));
@@ -965,6 +1098,8 @@ package tb_ctrl_pkg;
       if (only == "" || only == "resync") test_resync();
       if (only == "" || only == "window_moves") test_window_moves();
       if (only == "" || only == "tuner_settle") test_tuner_settle();
+      if (only == "" || only == "preload_fallback") test_preload_fallback();
+      if (only == "" || only == "entry_rule") test_entry_rule();
     endtask
   endclass
 endpackage
@@ -1023,6 +1158,8 @@ module tb_ctrl;
       .derot_freq      (vif.derot_freq),
       .afc_word        (vif.afc_word),
       .deliver_ok      (vif.deliver_ok),
+      .verdict_read    (vif.verdict_read),
+      .verdict_count   (vif.verdict_count),
       .tps_pop         (vif.tps_pop),
       .tps_word        (vif.tps_word),
       .status          (vif.status)
@@ -1043,6 +1180,8 @@ module tb_ctrl;
     vif.tps_cell = '0;
     vif.chest_result = '0;
     vif.tps_pop = 1'b0;
+    vif.verdict_read = 1'b0;
+    vif.verdict_count = '0;
     wait (rst_n === 1'b1);
     test = new(vif);
     test.run();
