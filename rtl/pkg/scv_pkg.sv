@@ -353,7 +353,7 @@ package scv_pkg;
     logic signed [PHASE_W-1:0] frac_freq;  // carrier spacings, full scale +-0.5
     logic [METRIC_W-1:0] metric;
     logic [RSI_W-1:0] plateau_edge;  // leading edge of the guard-correlation plateau
-    logic [RSI_W-1:0] plateau_end;   // trailing edge
+    logic [RSI_W-1:0] plateau_trail;  // trailing edge
   } scv_presync_result_t;
 
   typedef struct packed {

@@ -98,6 +98,7 @@ module scv_presync
     logic                found;
     logic [RSI_W-1:0]    start;
     logic [RSI_W-1:0]    edge_start;
+    logic [RSI_W-1:0]    trail_start;
     logic [METRIC_W-1:0] metric;
   } pending_result_t;
 
@@ -334,6 +335,7 @@ module scv_presync
   logic        [ NUM_HYPOTHESES-1:0][   RSI_W-1:0] peak_reference;
   logic signed [ NUM_HYPOTHESES-1:0][OFFSET_W-1:0] peak_offset;
   logic signed [ NUM_HYPOTHESES-1:0][OFFSET_W-1:0] edge_offset;
+  logic signed [ NUM_HYPOTHESES-1:0][OFFSET_W-1:0] trail_offset;
   logic signed [ NUM_HYPOTHESES-1:0][     SUM_W:0] peak_re;
   logic signed [ NUM_HYPOTHESES-1:0][     SUM_W:0] peak_im;
   logic        [ NUM_HYPOTHESES-1:0]               mul_valid;
@@ -353,6 +355,7 @@ module scv_presync
     logic        [                  TRACK_W:0] magnitude;
     logic signed [$clog2(4 * (LAG + GUARD)):0] peak_offset_h;
     logic signed [$clog2(4 * (LAG + GUARD)):0] edge_offset_h;
+    logic signed [$clog2(4 * (LAG + GUARD)):0] trail_offset_h;
 
     // Each tracker works at the width its guard can reach, and its results
     // are widened again here
@@ -362,6 +365,7 @@ module scv_presync
     assign mul_magnitude[h] = MUL_A_W'(magnitude);
     assign peak_offset[h]   = OFFSET_W'(peak_offset_h);
     assign edge_offset[h]   = OFFSET_W'(edge_offset_h);
+    assign trail_offset[h]  = OFFSET_W'(trail_offset_h);
 
     scv_presync_peak #(
         .LAG    (LAG),
@@ -371,27 +375,29 @@ module scv_presync
         .SLOTS  (NUM_HYPOTHESES),
         .COUNT_W(COUNT_W)
     ) u_peak (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .restart        (restart),
-        .wide           (cmd.wide),
-        .in_valid       (stage[PIPE]),
-        .in_index       (tracker_index),
-        .in_sum_re      (sum_re[h][TRACK_W-1:0]),
-        .in_sum_im      (sum_im[h][TRACK_W-1:0]),
-        .in_sums_ready  (fill >= FILL_W'(LAG + GUARD)),
-        .out_valid      (peak_valid[h]),
-        .out_confirmed  (peak_confirmed[h]),
-        .out_metric     (metric),
-        .out_reference  (peak_reference[h]),
-        .out_peak_offset(peak_offset_h),
-        .out_edge_offset(edge_offset_h),
-        .out_peak_re    (correlation_re),
-        .out_peak_im    (correlation_im),
-        .mul_valid      (mul_valid[h]),
-        .mul_magnitude  (magnitude),
-        .mul_count      (mul_count[h]),
-        .mul_product    (mul_product[TRACK_W+COUNT_W:0])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .restart         (restart),
+        .wide            (cmd.wide),
+        .plateau_rule    (!cmd.blind),
+        .in_valid        (stage[PIPE]),
+        .in_index        (tracker_index),
+        .in_sum_re       (sum_re[h][TRACK_W-1:0]),
+        .in_sum_im       (sum_im[h][TRACK_W-1:0]),
+        .in_sums_ready   (fill >= FILL_W'(LAG + GUARD)),
+        .out_valid       (peak_valid[h]),
+        .out_confirmed   (peak_confirmed[h]),
+        .out_metric      (metric),
+        .out_reference   (peak_reference[h]),
+        .out_peak_offset (peak_offset_h),
+        .out_edge_offset (edge_offset_h),
+        .out_trail_offset(trail_offset_h),
+        .out_peak_re     (correlation_re),
+        .out_peak_im     (correlation_im),
+        .mul_valid       (mul_valid[h]),
+        .mul_magnitude   (magnitude),
+        .mul_count       (mul_count[h]),
+        .mul_product     (mul_product[TRACK_W+COUNT_W:0])
     );
   end
 
@@ -535,13 +541,14 @@ module scv_presync
       end
 
       if (cordic_start) begin
-        pending[select] <= 1'b0;
-        held.mode       <= scv_mode_e'(select[HYP_W-1]);
-        held.guard      <= scv_guard_e'(select[1:0]);
-        held.found      <= pending_found[select];
-        held.start      <= peak_reference[select] + RSI_W'(signed'(peak_offset[select]));
-        held.edge_start <= peak_reference[select] + RSI_W'(signed'(edge_offset[select]));
-        held.metric     <= METRIC_W'(peak_metric[select]);
+        pending[select]  <= 1'b0;
+        held.mode        <= scv_mode_e'(select[HYP_W-1]);
+        held.guard       <= scv_guard_e'(select[1:0]);
+        held.found       <= pending_found[select];
+        held.start       <= peak_reference[select] + RSI_W'(signed'(peak_offset[select]));
+        held.edge_start  <= peak_reference[select] + RSI_W'(signed'(edge_offset[select]));
+        held.trail_start <= peak_reference[select] + RSI_W'(signed'(trail_offset[select]));
+        held.metric      <= METRIC_W'(peak_metric[select]);
       end
 
       if (cordic_done) begin
@@ -552,8 +559,14 @@ module scv_presync
         result.start <= held.start - RSI_W'((held.mode == MODE_8K) ? LAG_8K - 1 : LAG_2K - 1);
         result.frac_freq <= cordic_angle;
         result.metric <= held.metric;
-        result.plateau_edge <= held.edge_start
-            - RSI_W'((held.mode == MODE_8K) ? LAG_8K - 1 : LAG_2K - 1);
+        // Both edges follow confirmed windows only, because chest places
+        // its interval by them during tracking
+        if (held.found) begin
+          result.plateau_edge <= held.edge_start
+              - RSI_W'((held.mode == MODE_8K) ? LAG_8K - 1 : LAG_2K - 1);
+          result.plateau_trail <= held.trail_start
+              - RSI_W'((held.mode == MODE_8K) ? LAG_8K - 1 : LAG_2K - 1);
+        end
         if (cmd.search && held.found) begin
           track_hypothesis <= {held.mode, held.guard};
         end

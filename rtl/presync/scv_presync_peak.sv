@@ -3,13 +3,18 @@
 // The running correlation sum is examined in windows of one symbol period.
 // Each window keeps its largest magnitude and two runs of samples around it,
 // measured against the previous window's peak: the run above 3/4 gives the
-// plateau edge, and the centre of the run above 1/2 gives a position that,
+// plateau's leading and trailing edges, and the centre of the run above 1/2 gives a position that,
 // unlike the maximum, does not wander across the flat top that a wrong guard
 // length produces. A peak is significant when it is more than twice the
 // window mean and 4.5 times the mean of the quiet samples (those below half
 // the running maximum), and confirmed when its run centre also repeats one
 // period after the last significant one, so only the right guard repeats at
 // its own period. On a retry (wide) the repeat may be off by twice as much.
+// The first significant window after a restart has no thresholds yet, so its
+// centre is only its maximum. With the mode and guard known (plateau_rule) and
+// a run above 1/2 more than 1.25 guards wide, the next window confirms when its
+// run holds that maximum, because the maximum of two equal paths far apart
+// wanders over the whole plateau.
 // Position and correlation are averaged over the last two windows when both
 // were significant. After a significant peak the next window is shifted so
 // that the peak falls in its middle. The trackers share one multiplier, each
@@ -32,6 +37,7 @@ module scv_presync_peak
     input  logic                    rst_n,
     input  logic                    restart,
     input  logic                    wide,
+    input  logic                    plateau_rule,
     input  logic                    in_valid,
     // Held by the caller from in_valid until the next sample's in_valid
     input  logic        [RSI_W-1:0] in_index,
@@ -44,6 +50,7 @@ module scv_presync_peak
     output logic        [RSI_W-1:0] out_reference,
     output logic signed [IDX_W-1:0] out_peak_offset,
     output logic signed [IDX_W-1:0] out_edge_offset,
+    output logic signed [IDX_W-1:0] out_trail_offset,
     output logic signed [  SUM_W:0] out_peak_re,
     output logic signed [  SUM_W:0] out_peak_im,
 
@@ -146,6 +153,8 @@ module scv_presync_peak
   logic        [ IDX_W-1:0] upper_start;
   logic        [ IDX_W-1:0] lower_start;
   logic        [ IDX_W-1:0] edge_index;
+  logic        [ IDX_W-1:0] trail_index;
+  logic                     in_upper_run;
   logic        [ IDX_W-1:0] lower_first;
   logic        [ IDX_W-1:0] lower_last_index;
   logic                     in_lower_run;
@@ -156,6 +165,7 @@ module scv_presync_peak
   logic        [ RSI_W-1:0] window_reference;
   logic        [ IDX_W-1:0] window_index;
   logic        [ IDX_W-1:0] window_edge;
+  logic        [ IDX_W-1:0] window_trail;
   logic        [ IDX_W-1:0] window_first;
   logic        [ IDX_W-1:0] window_last;
   logic        [MEAN_W-1:0] window_sum;
@@ -180,6 +190,7 @@ module scv_presync_peak
   logic        [ IDX_W-1:0] upper_start_now;
   logic        [ IDX_W-1:0] lower_start_now;
   logic        [ IDX_W-1:0] edge_now;
+  logic        [ IDX_W-1:0] trail_now;
   logic        [ IDX_W-1:0] first_now;
   logic        [ IDX_W-1:0] last_now;
 
@@ -192,6 +203,7 @@ module scv_presync_peak
   assign upper_start_now = (upper && !upper_last) ? index_low : upper_start;
   assign lower_start_now = (lower && !lower_last) ? index_low : lower_start;
   assign edge_now        = upper ? upper_start_now : index_low;
+  assign trail_now       = (new_peak || (in_upper_run && upper)) ? index_low : trail_index;
   assign first_now       = lower ? lower_start_now : index_low;
   assign last_now        = (new_peak || (in_lower_run && lower)) ? index_low : lower_last_index;
 
@@ -200,6 +212,7 @@ module scv_presync_peak
   logic        [ IDX_W-1:0] peak_low;
   logic signed [ IDX_W-1:0] peak_offset;
   logic signed [ IDX_W-1:0] edge_offset;
+  logic signed [ IDX_W-1:0] trail_offset;
   logic        [MEAN_W-1:0] peak_weight;
   logic        [MEAN_W-1:0] mean_weight;
   logic        [MEAN_W-1:0] quiet_weight;
@@ -210,6 +223,9 @@ module scv_presync_peak
   logic signed [ IDX_W-1:0] index_delta;
   logic                     significant;
   logic                     center_repeats;
+  logic                     coarse_history;
+  logic                     center_inside;
+  logic                     wide_run;
   logic                     index_near;
 
   logic signed [ IDX_W-1:0] repeat_low;
@@ -258,13 +274,14 @@ module scv_presync_peak
     end
   end
 
-  assign out_reference   = window_reference;
-  assign out_peak_offset = peak_offset;
-  assign out_edge_offset = edge_offset;
+  assign out_reference    = window_reference;
+  assign out_peak_offset  = peak_offset;
+  assign out_edge_offset  = edge_offset;
+  assign out_trail_offset = trail_offset;
 
-  assign mul_valid       = evaluate[1];
-  assign mul_magnitude   = window_mag;
-  assign mul_count       = COUNT_W'(window_quiet_count);
+  assign mul_valid        = evaluate[1];
+  assign mul_magnitude    = window_mag;
+  assign mul_count        = COUNT_W'(window_quiet_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,6 +304,8 @@ module scv_presync_peak
       upper_start        <= '0;
       lower_start        <= '0;
       edge_index         <= '0;
+      trail_index        <= '0;
+      in_upper_run       <= 1'b0;
       lower_first        <= '0;
       lower_last_index   <= '0;
       in_lower_run       <= 1'b0;
@@ -294,6 +313,7 @@ module scv_presync_peak
       window_position    <= '0;
       window_index       <= '0;
       window_edge        <= '0;
+      window_trail       <= '0;
       window_first       <= '0;
       window_last        <= '0;
       window_sum         <= '0;
@@ -305,6 +325,9 @@ module scv_presync_peak
       last_significant   <= 1'b0;
       recentred          <= 1'b0;
       expected_center    <= '0;
+      coarse_history     <= 1'b0;
+      center_inside      <= 1'b0;
+      wide_run           <= 1'b0;
       expected_index     <= '0;
       last_re            <= '0;
       last_im            <= '0;
@@ -325,6 +348,7 @@ module scv_presync_peak
       peak_low           <= '0;
       peak_offset        <= '0;
       edge_offset        <= '0;
+      trail_offset       <= '0;
       out_peak_re        <= '0;
       out_peak_im        <= '0;
     end else begin
@@ -343,6 +367,7 @@ module scv_presync_peak
         upper_last       <= 1'b0;
         lower_last       <= 1'b0;
         in_lower_run     <= 1'b0;
+        in_upper_run     <= 1'b0;
         last_significant <= 1'b0;
         recentred        <= 1'b0;
         evaluate         <= '0;
@@ -365,10 +390,17 @@ module scv_presync_peak
           edge_index    <= edge_now;
           lower_first   <= first_now;
           in_lower_run  <= 1'b1;
-        end else if (!(in_lower_run && lower)) begin
-          in_lower_run <= 1'b0;
+          in_upper_run  <= 1'b1;
+        end else begin
+          if (!(in_lower_run && lower)) begin
+            in_lower_run <= 1'b0;
+          end
+          if (!(in_upper_run && upper)) begin
+            in_upper_run <= 1'b0;
+          end
         end
         lower_last_index <= last_now;
+        trail_index      <= trail_now;
 
         if (window_end) begin
           window_mag         <= new_peak ? mag_c : peak_mag;
@@ -376,6 +408,7 @@ module scv_presync_peak
           window_index       <= new_peak ? index_low : peak_index;
           window_reference   <= in_index;
           window_edge        <= new_peak ? edge_now : edge_index;
+          window_trail       <= trail_now;
           window_first       <= new_peak ? first_now : lower_first;
           window_last        <= last_now;
           window_sum         <= mag_sum + MEAN_W'(mag_c);
@@ -386,6 +419,7 @@ module scv_presync_peak
           window_im          <= new_peak ? sum_im_a : peak_im;
           peak_mag           <= '0;
           in_lower_run       <= 1'b0;
+          in_upper_run       <= 1'b0;
           mag_sum            <= '0;
           quiet_sum          <= '0;
           quiet_count        <= '0;
@@ -420,7 +454,10 @@ module scv_presync_peak
       // Evaluation 3: distances from the last centre and the last maximum
       if (evaluate[3]) begin
         center_delta <= signed'(center - expected_center);
-        index_delta  <= signed'(window_index - expected_index);
+        index_delta <= signed'(window_index - expected_index);
+        center_inside <= (signed'(expected_center - window_first) >= TOLERANCE_LOW)
+            && (signed'(window_last - expected_center) >= TOLERANCE_LOW);
+        wide_run <= (half_width > IDX_W'(GUARD / 2 + GUARD / 8));
       end
 
       // Evaluation 4: confirm, keep history, centre the next window
@@ -429,7 +466,8 @@ module scv_presync_peak
       // its centre is biased. We neither confirm from that window nor keep it
       // as history, and the next full window is compared with the one before.
       if (evaluate[4] && !restart) begin
-        out_confirmed <= significant && last_significant && center_repeats && !recentred;
+        out_confirmed <= significant && last_significant && !recentred
+            && (center_repeats || (plateau_rule && coarse_history && wide_run && center_inside));
         out_metric <= window_mag;
         peak_low <= (significant && last_significant && index_near && !recentred)
             ? window_index - IDX_W'(index_delta >>> 1) : window_index;
@@ -438,6 +476,7 @@ module scv_presync_peak
           expected_index  <= expected_index + IDX_W'(PERIOD);
         end else begin
           last_significant <= significant;
+          coarse_history   <= !last_significant;
           expected_center  <= center + IDX_W'(PERIOD);
           expected_index   <= window_index + IDX_W'(PERIOD);
           last_re          <= window_re;
@@ -467,8 +506,9 @@ module scv_presync_peak
       // Evaluations 5 and 6: offsets from the window's last sample, which
       // the caller adds to the reference for the result it takes
       if (evaluate[5]) begin
-        peak_offset <= signed'(peak_low - window_reference[IDX_W-1:0]);
-        edge_offset <= signed'(window_edge - window_reference[IDX_W-1:0]);
+        peak_offset  <= signed'(peak_low - window_reference[IDX_W-1:0]);
+        edge_offset  <= signed'(window_edge - window_reference[IDX_W-1:0]);
+        trail_offset <= signed'(window_trail - window_reference[IDX_W-1:0]);
       end
       if (evaluate[6] && !restart) begin
         reported <= 1'b1;

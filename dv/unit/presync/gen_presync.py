@@ -31,6 +31,9 @@ CASES = [
     # more than the first attempt's tolerance every period, and only the
     # retry's wider window confirms it
     ("2k_g1_spacing_retry", 0, 0, 0, 15.0, 0.07, 0, False, False, 11, 0, 0, False, 0, True, 2, 15),
+    # Use case 1 paths with the mode and guard known: the maximum wanders over
+    # the plateau, and the search must still confirm within four periods
+    ("8k_g4_echo80_config", 1, 3, 0, 20.0, 0.23, 1638, False, False, 5, 0, 0, False, 0, True, 0),
 ]
 # The timing step is inserted after this many symbols, once tracking has begun
 STEP_SYMBOL = 6
@@ -124,7 +127,9 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
     # clock offset of 100 ppm slides the guard copy by 0.9 samples against
     # its original, which leaves about a third of the correlation.
     slow_8k = mode == 1 and ppm != 0
-    deadline = lead + (5 if echo or impulses else 4) * period
+    # With the mode and guard known, two paths at least half a guard apart
+    # confirm within four periods like a single path
+    deadline = lead + (5 if (echo and (blind or echo < guard_len // 2)) or impulses else 4) * period
     retry_at = lead + ATTEMPT_PERIODS * period if retry == 2 else -1
     if retry == 2:
         deadline = retry_at + SEARCH_SAMPLES

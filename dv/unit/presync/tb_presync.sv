@@ -166,6 +166,7 @@ module tb_presync;
     function void check(scv_presync_result_t r, int samples, bit searching);
       int start_offset;
       int edge_offset;
+      int trail_offset;
       int frac_error;
       int frac_value;
       if (!r.found) begin
@@ -197,6 +198,7 @@ module tb_presync;
       end
       start_offset = offset_in_period(longint'(r.start));
       edge_offset  = offset_in_period(longint'(r.plateau_edge));
+      trail_offset = offset_in_period(longint'(r.plateau_trail));
       frac_error   = int'(16'(r.frac_freq - 16'(expected.frac)));
       if (frac_error >= 32768) begin
         frac_error -= 65536;
@@ -206,9 +208,9 @@ module tb_presync;
         frac_value -= 65536;
       end
       $display(
-          "  %s: %s mode %0d guard %0d start %0d edge %0d frac %0d (err %0d) metric %0d at sample %0d",
+          "  %s: %s mode %0d guard %0d start %0d edge %0d trail %0d frac %0d (err %0d) metric %0d at sample %0d",
           expected.name, searching ? "search" : "track", r.mode, r.guard, start_offset,
-          edge_offset, frac_value, frac_error, r.metric, samples);
+          edge_offset, trail_offset, frac_value, frac_error, r.metric, samples);
       if (int'(r.mode) != expected.mode || int'(r.guard) != expected.guard) begin
         $display("ERROR: %s: mode %0d guard %0d, expected %0d %0d", expected.name, r.mode, r.guard,
                  expected.mode, expected.guard);
@@ -221,6 +223,15 @@ module tb_presync;
       if (edge_offset < -expected.edge_low || edge_offset > EDGE_LATE
           || edge_offset > start_offset) begin
         $display("ERROR: %s: plateau edge off by %0d samples", expected.name, edge_offset);
+        errors++;
+      end
+      // The trailing edge mirrors the leading one about the path span: at or
+      // after the start, and late by no more than the last path plus the
+      // leading edge's own allowance
+      if (trail_offset < start_offset - expected.start_low
+          || trail_offset > expected.start_high + expected.edge_low) begin
+        $display("ERROR: %s: plateau trailing edge off by %0d samples", expected.name,
+                 trail_offset);
         errors++;
       end
       if (frac_error > FRAC_TOLERANCE || frac_error < -FRAC_TOLERANCE) begin
