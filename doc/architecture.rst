@@ -141,7 +141,8 @@ length. In blind mode the 2K hypotheses are decided
 first, from peaks that repeat at the 2K period, so a 2K signal never waits for
 the 8K line to fill. The angle of the branch-combined correlation gives the
 fractional frequency, and during tracking presync keeps reporting the leading
-edge of the correlation plateau, which marks the first path.
+and trailing edges of the correlation plateau, whose middle tells chest where
+the path span lies.
 
 FFT and symbol schedule
 -----------------------
@@ -246,17 +247,19 @@ have moved since acquisition do not alias.
 
 The CIR is formed from the temporally interpolated grid of one branch, before
 frequency interpolation, so every delay up to Tu/3 stays visible whichever set
-is active. Because the grid repeats the CIR every N/3 samples, chest reads
-delays in an interval of N/3 that starts N/12 before the first path and
-reaches N/4 after it. The first path is the plateau edge that presync reports.
-The edge belongs to a symbol some periods after the one whose grid is
-transformed, so chest subtracts the symbol's window-start index and brings the
-difference into one symbol period by whole periods while the grid is captured,
-then adds the window offset to land in the reference frame. At guard 1/4 the
-late part of the interval is exactly the guard, and at shorter guards it is
-longer, so an echo beyond the guard reads as a late path and not as a
-pre-echo. From the averaged power-delay profile it derives the first path, the
-delay spread and an absolute window target, which ctrl approaches one bounded
+is active. The power of each response is averaged into a circular profile of
+N/3 samples in the reference frame, which the ramp keeps still across window
+moves, and the average restarts only with a new pilot-store fill, a flush or
+a mode change. Because the grid repeats the CIR every N/3 samples, two paths d
+apart look like two paths N/3 - d apart. Chest forms two placements of the
+N/3 interval, after the two largest gaps between paths, and keeps the one
+whose span centre lies nearer the middle of presync's plateau. The plateau
+belongs to a symbol some periods after the one whose grid is transformed, so
+chest subtracts the symbol's window-start index, brings the difference into
+one symbol period by whole periods while the grid is captured, then adds the
+window offset to land in the reference frame. From the chosen interval it
+derives the first path, the delay spread and an absolute window target, which
+moves only by more than N/512 samples and which ctrl approaches one bounded
 step per symbol.
 
 ``scv_refill`` sits between chest and eq and repairs symbols whose window held

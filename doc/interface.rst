@@ -202,7 +202,17 @@ carriers and a wider timing window. In the wider window the guard correlator
 confirms a peak whose position repeats one symbol period later within guard/4 +
 4 samples, where a first attempt needs guard/8 + 2 (for example 20 instead of
 10 samples at 2K, guard 1/32). The retry window stays on until the receiver is
-locked. ``ACQ[15:8]`` reads the failed attempts before the last lock, from 0
+locked.
+
+With the mode and guard known, two strong paths far apart give the
+correlation a flat top, on which the peak wanders by up to their distance from
+one period to the next. The first significant window of a search has no
+half-level run of its own yet, so its peak counts as repeated when it lies
+inside the next window's run above half the peak, provided that run is wider
+than 1.25 guards. That holds for two equal paths more than about a quarter of
+a guard apart. Use case 1's paths, 1638 samples apart at 8K guard 1/4, are
+then confirmed within four periods like a single path. A blind search keeps
+the tighter rule, because a wrong guard length also gives a flat top. ``ACQ[15:8]`` reads the failed attempts before the last lock, from 0
 (locked on the first attempt) to 3 (three or more). A search timeout, an
 integer search without result, a fill timeout and bad symbols before lock
 count as failed attempts, except the timeout of the first search after a loss
@@ -298,18 +308,42 @@ Window placement
 ~~~~~~~~~~~~~~~~
 
 After each symbol chest transforms the temporally interpolated pilot grid of
-one branch (branches alternate) into an impulse response of N/3 samples and
-averages its power over symbols. Because the grid repeats the response every
-N/3 samples, delays are read in an interval of that length, from N/12 before
-the first path to N/4 after it (-171 to +512 samples in 2K). The first path
-comes from the leading edge of the guard-correlation plateau that presync
-reports. When that edge cannot be related to the symbol's window (no edge yet,
-or one more than a few symbol periods away), the window start takes its place.
-A path later than N/4 or earlier than N/12 is read one period off, as an early
-or a late path. The interval moves only when the edge moves by more than N/64
-samples, and then the average starts again. A path counts when its averaged
-power is at least 1/32 of the strongest (-15 dB). The spread is the distance
-from the first to the last counted path.
+one branch (branches alternate) into an impulse response and averages its
+power into a profile of N/3 samples in bins of 2/3 sample. Bin b holds the
+delay 2b/3 samples in the frame set at acquisition, modulo N/3, because
+postsync's ramp has already taken every committed window move out of the
+pilots, so a window move needs no restart of the average. Each new response
+enters with weight 1/4, a time constant of about four symbols. The average
+starts again with the first response of every pilot-store fill (tag flag
+``restart``), after a flush and on a change of mode, and a symbol flagged
+``transient`` is left out of it. A bin counts as a path when its averaged
+power is at least 1/32 of the strongest bin (-15 dB) and at least 16 times the
+profile's mean. The second rule reads the profile against its own noise floor,
+so noise that blanked instants leave on every pilot raises the floor without
+counting as paths and widening the interpolator.
+
+Because the grid repeats the response every N/3 samples, two paths d apart
+read the same as two paths N/3 - d apart. Chest therefore forms two
+placements of the N/3 interval, each starting at the path that follows one of
+the two largest gaps between counted paths, and takes the one whose span
+centre lies nearer the middle of presync's plateau (halfway between its
+leading and trailing edges), compared modulo N/3 in the acquisition frame.
+The plateau middle is used because the noise moves both edges outward by
+similar amounts, whereas the leading edge alone lies 130 to 300 samples ahead
+of the first path at 2K guard 1/4 and 20 dB. For example, two equal paths at 0
+and 409.6 samples in 2K leave gaps of 409.6 and 273 samples, and the two
+placements put the span centre at 204.8 and at 546 samples. A plateau middle
+near 205 picks the first, which reads the paths 409.6 samples apart. In use
+case 1 (8K, paths 1638 samples apart on a circle of 2731) the centres differ
+by N/6 = 1365 samples. The largest gap alone reads every span up to N/6
+right, so a second gap shorter than a quarter of the largest gives no
+placement, and neither does a gap of zero bins, which lies inside one path. Chest relates the plateau middle to the captured symbol
+by its window-start index, brings the difference into one symbol period by
+whole periods and adds the window offset. When this fails (no confirmed
+presync result yet, a plateau wider than half a symbol period, or one too many
+periods away) the interval follows the largest gap and is unwrapped around
+the middle of the current guard. The spread is the distance from the first to
+the last path of the chosen interval.
 
 Before frequency interpolation chest turns the grid so that the middle of the
 counted paths sits at delay zero, and turns the estimates back afterwards.
@@ -333,11 +367,20 @@ within 0.3 dB of the model's MER computed for the
 block's own window positions, the same rule as for every other channel.
 
 The first window after acquisition starts on the leading edge of presync's
-plateau, where the correlation first reaches 3/4 of its peak. The edge lies
+plateau, where the correlation first reaches 3/4 of its peak. The trailing
+edge is where it last stays above 3/4 after the peak, and presync reports both
+edges (``plateau_edge`` and ``plateau_trail`` of its result) from every
+confirmed window, during acquisition and tracking alike. The edge lies
 about G/4 before a single path and (2G - D)/8 before the first of two equal
 paths D apart, so the first window is free of intersymbol interference for
 every post-echo up to about 0.86 G and for pre-echoes. A first path that is
 much weaker than a later one (a faded path) can leave the edge late.
+
+Chest reports a new target only when it differs from the one reported last
+by more than N/512 samples (4 in 2K, 16 in 8K), so a target that the averaged
+profile moves by less stays where it was. The first result after the average
+starts again is reported as it is. A profile without any counted path gives
+no result.
 
 The target is given in the frame set at acquisition. Postsync's ramp cancels
 every window move that ctrl has committed, so the target does not move with

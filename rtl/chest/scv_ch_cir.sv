@@ -1,11 +1,11 @@
 // Channel impulse response and window placement. The temporally interpolated
 // grid of one branch is written to the FFT aux buffer, transformed back, and
-// its power is averaged into a power-delay profile. A scan of the profile
-// gives the first path, the delay spread and the window target. Delays are
-// read from an interval that starts N/12 before the first path, which
-// presync's plateau edge marks, and reaches N/4 after it, so every echo up to
-// N/4 late, which covers the guard at every guard length, is taken as a
-// post-echo.
+// its power is averaged into a circular power-delay profile of N/3 samples in
+// the acquisition frame. A first scan finds the two largest gaps between
+// significant bins, and we place the N/3 interval after whichever of the two
+// puts the path span's centre nearer the middle of presync's guard-correlation
+// plateau. A second scan from that interval's start gives the first path, the
+// delay spread and the window target.
 module scv_ch_cir
   import scv_pkg::*;
 #(
@@ -18,6 +18,7 @@ module scv_ch_cir
     input logic                     rst_n,
     input logic [2:0][SPREAD_W-1:0] spread_thr,
     input logic                     abort,
+    input logic                     restart,
 
     input logic                          capture_start,
     input scv_mode_e                     capture_mode,
@@ -25,7 +26,8 @@ module scv_ch_cir
     input logic          [    BIN_W-1:0] capture_count,
     input logic signed   [WIN_OFS_W-1:0] capture_offset,
     input logic          [    RSI_W-1:0] capture_index,
-    input logic          [    RSI_W-1:0] capture_edge,
+    input logic          [    RSI_W-1:0] plateau_lead,
+    input logic          [    RSI_W-1:0] plateau_trail,
     input logic                          grid_valid,
     input scv_chan_val_t                 grid_h,
 
@@ -46,20 +48,30 @@ module scv_ch_cir
 );
 
   localparam int unsigned PDP_W = 16;
+  localparam int unsigned SUM_W = PDP_W + BIN_W;
   localparam int unsigned GRID_FIFO = 16;
   // A path counts from 1/32 of the strongest (-15 dB), so a -10 dB pre-echo
   // is kept even when it falls between two bins of the grid transform
   localparam int unsigned THRESHOLD_SHIFT = 5;
+  // For the spread a path must also stand 12 dB above the mean of the bins
+  // under that level, so noise that blanked instants leave on every pilot
+  // raises the floor and does not widen the interpolator. The mean divides by
+  // the power of two at or below the bin count, so it reads up to 3 dB high.
+  localparam int unsigned FLOOR_SHIFT = 4;
   // 2/3 in Q16: one grid bin of the CIR is N/(3M) = 2/3 sample
   localparam logic [16:0] TWO_THIRDS = 17'd43691;
+  localparam int unsigned PERIOD_W = MAX_FFT_LOG2 + 2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CIR_IDLE,
     CIR_CAPTURE,
     CIR_ZERO,
     CIR_START,
     CIR_WAIT,
     CIR_READ,
+    CIR_FLOOR,
+    CIR_GAPS,
+    CIR_PICK,
     CIR_SCAN,
     CIR_RESULT
   } cir_state_e;
@@ -67,6 +79,7 @@ module scv_ch_cir
   cir_state_e                              state;
   logic          [                    3:0] log2_size;
   logic          [              BIN_W-1:0] size;
+  logic          [              BIN_W-1:0] mask;
   logic          [              BIN_W-1:0] grid_count;
   logic          [              BIN_W-1:0] window_bins;
   logic          [              BIN_W-1:0] index;
@@ -74,6 +87,8 @@ module scv_ch_cir
   logic          [              BIN_W-1:0] returned;
   scv_mode_e                               pdp_mode;
   logic                                    pdp_fresh;
+  logic                                    fresh_pending;
+  logic                                    target_fresh;
 
   // Grid values waiting for the aux port
   logic                                    grid_pop;
@@ -106,7 +121,10 @@ module scv_ch_cir
   // is dropped and the next output symbol is tried instead
   assign capture_lost = capturing && grid_valid && (32'(grid_fill) == GRID_FIFO);
 
-  // Aux requests: writes while capturing and zero-filling, reads after the transform
+  // Aux requests: writes while capturing and zero-filling, reads in bin
+  // order after the transform. Bin b is the delay 2b/3 samples in the
+  // acquisition frame, modulo N/3, because the ramp has already taken every
+  // committed window move out of the pilots.
   logic           req_valid_q;
   aux_req_t       req_q;
   logic     [1:0] req_gap;
@@ -115,22 +133,6 @@ module scv_ch_cir
   assign aux_req_valid = req_valid_q;
   assign aux_req       = req_q;
   assign grid_pop      = (state == CIR_CAPTURE) && !grid_empty && !req_valid_q;
-
-  // The interval covers delays from -M/4 to +3M/4 bins (-N/12 to +N/4
-  // samples), and PDP index i is delay i - pre_bins. At guard 1/4 the part
-  // after the window start is exactly the guard. At shorter guards we keep the
-  // extra span after the start too, so an echo longer than the guard reads as
-  // a late path and not as a pre-echo 600 samples early. The interval follows
-  // the symbol's own window offset, so it moves with the window and a path
-  // that drifts far from the acquisition frame stays inside it. Results are
-  // then shifted back into that frame.
-  logic [BIN_W-1:0] interval_start;
-  logic [BIN_W-1:0] pre_bins;
-  logic signed [WIN_OFS_W-1:0] cir_offset;
-  logic signed [WIN_OFS_W-1:0] pdp_offset;
-  logic [BIN_W-1:0] offset_bins;
-  assign pre_bins       = size >> 2;
-  assign interval_start = offset_bins - pre_bins;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,67 +167,86 @@ module scv_ch_cir
         req_valid_q <= 1'b1;
         req_q       <= '0;
         req_q.write <= 1'b0;
-        req_q.addr  <= CARRIER_W'((interval_start + issued) & (size - 1'b1));
+        req_q.addr  <= CARRIER_W'(issued);
       end
     end
   end
 
-  // Anchor of the interval in the reference frame. The plateau edge marks
-  // the first path, but for a symbol some periods later than this one, so we
-  // bring it into this symbol's period by steps of one period while the grid
-  // is captured. An edge that does not come into range leaves the anchor on
-  // the window start. The anchor moves only by more than N/64, so the average
-  // survives the jitter of the edge.
-  localparam int unsigned PERIOD_W = MAX_FFT_LOG2 + 2;
-
-  logic signed [    RSI_W-1:0] edge_delta;
-  logic        [ PERIOD_W-1:0] period;
-  logic                        edge_high;
-  logic                        edge_low;
-  logic                        edge_ok;
-  logic                        reduce_turn;
-  logic signed [WIN_OFS_W-1:0] offset_q;
-  logic signed [WIN_OFS_W-1:0] anchor_q;
-  logic signed [WIN_OFS_W-1:0] anchor_diff_q;
-  logic                        anchor_moved;
+  // Plateau middle. The edges change only with a presync result, so the
+  // middle is formed over two registered steps.
+  logic [RSI_W-1:0] plateau_span_q;
+  logic [RSI_W-1:0] plateau_lead_q;
+  logic [RSI_W-1:0] plateau_middle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      edge_delta    <= '0;
-      period        <= '0;
-      edge_high     <= 1'b0;
-      edge_low      <= 1'b0;
-      edge_ok       <= 1'b0;
-      reduce_turn   <= 1'b0;
-      offset_q      <= '0;
-      anchor_q      <= '0;
-      anchor_diff_q <= '0;
+      plateau_span_q   <= '0;
+      plateau_lead_q   <= '0;
+      plateau_middle_q <= '0;
+    end else begin
+      plateau_span_q   <= plateau_trail - plateau_lead;
+      plateau_lead_q   <= plateau_lead;
+      plateau_middle_q <= plateau_lead_q + (plateau_span_q >> 1);
+    end
+  end
+
+  // The plateau middle belongs to a symbol some periods away from this one,
+  // so we bring it into this symbol's period by steps of one period while
+  // the grid is captured, and take it to the acquisition frame with the
+  // symbol's window offset. A plateau wider than half a period, or one that
+  // does not come into range, is not used, and then the interval follows the
+  // largest gap alone, unwrapped around the middle of the current guard.
+  logic signed [    RSI_W-1:0] middle_delta;
+  logic        [ PERIOD_W-1:0] period;
+  logic                        span_ok;
+  logic                        middle_high;
+  logic                        middle_low;
+  logic                        middle_ok;
+  logic                        reduce_turn;
+  logic signed [WIN_OFS_W-1:0] offset_q;
+  logic        [WIN_OFS_W-1:0] half_guard;
+  logic signed [WIN_OFS_W-1:0] middle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      middle_delta <= '0;
+      period       <= '0;
+      span_ok      <= 1'b0;
+      middle_high  <= 1'b0;
+      middle_low   <= 1'b0;
+      middle_ok    <= 1'b0;
+      reduce_turn  <= 1'b0;
+      offset_q     <= '0;
+      half_guard   <= '0;
+      middle_q     <= '0;
     end else if (state == CIR_IDLE) begin
-      edge_delta <= capture_edge - capture_index;
+      middle_delta <= plateau_middle_q - capture_index;
       period <= PERIOD_W'((1 << fft_log2(capture_mode)) + guard_len(capture_mode, capture_guard));
+      span_ok <= (plateau_span_q < RSI_W'(((1 << fft_log2(
+          capture_mode
+      )) + guard_len(
+          capture_mode, capture_guard
+      )) / 2));
+      half_guard <= WIN_OFS_W'(guard_len(capture_mode, capture_guard) / 2);
       offset_q <= capture_offset;
-      edge_ok <= 1'b0;
+      middle_ok <= 1'b0;
       reduce_turn <= 1'b0;
     end else if (state == CIR_CAPTURE) begin
       reduce_turn <= !reduce_turn;
       if (!reduce_turn) begin
-        edge_high <= (edge_delta >= signed'(RSI_W'(period >> 1)));
-        edge_low  <= (edge_delta < -signed'(RSI_W'(period >> 1)));
+        middle_high <= (middle_delta >= signed'(RSI_W'(period >> 1)));
+        middle_low  <= (middle_delta < -signed'(RSI_W'(period >> 1)));
       end else begin
-        edge_ok <= !edge_high && !edge_low;
-        if (edge_high) begin
-          edge_delta <= edge_delta - signed'(RSI_W'(period));
-        end else if (edge_low) begin
-          edge_delta <= edge_delta + signed'(RSI_W'(period));
+        middle_ok <= span_ok && !middle_high && !middle_low;
+        if (middle_high) begin
+          middle_delta <= middle_delta - signed'(RSI_W'(period));
+        end else if (middle_low) begin
+          middle_delta <= middle_delta + signed'(RSI_W'(period));
         end
       end
-      anchor_q      <= edge_ok ? WIN_OFS_W'(edge_delta) + offset_q : offset_q;
-      anchor_diff_q <= anchor_q - pdp_offset;
+      middle_q <= middle_ok ? WIN_OFS_W'(middle_delta) + offset_q : offset_q + signed'(half_guard);
     end
   end
-
-  assign anchor_moved = pdp_fresh || (anchor_diff_q > signed'(WIN_OFS_W'(size >> 5)))
-                      || (anchor_diff_q < -signed'(WIN_OFS_W'(size >> 5)));
 
   // Power of each CIR sample, averaged into the profile
   logic               power_valid;
@@ -275,14 +296,24 @@ module scv_ch_cir
     end
   end
 
-  // Profile and scan
+  // Profile and scans
   logic             write_done;
   logic [PDP_W-1:0] write_value;
   logic [PDP_W-1:0] pdp_max;
+  logic [SUM_W-1:0] quiet_sum;
+  logic [BIN_W-1:0] quiet_count;
+  logic [      3:0] quiet_log2;
+  logic [PDP_W-1:0] floor_level;
+  logic [PDP_W-1:0] threshold;
+  logic             second_pass;
+  logic [BIN_W-1:0] scan_base;
   logic             scan_read;
   logic             scan_lag_read;
   logic [BIN_W-1:0] scan_index;
   logic             scan_idle;
+  logic             value_valid;
+  logic [PDP_W-1:0] value;
+  logic [BIN_W-1:0] value_index;
   logic             found;
   logic [BIN_W-1:0] first_bin;
   logic [BIN_W-1:0] last_bin;
@@ -301,37 +332,165 @@ module scv_ch_cir
       .power_index  ($clog2(PDP_DEPTH)'(power_index)),
       .write_done   (write_done),
       .write_value  (write_value),
-      .scan_clear   (state == CIR_READ),
+      .scan_clear   ((state == CIR_READ) || (state == CIR_PICK)),
       .scan_read    (scan_read),
       .scan_lag_read(scan_lag_read),
+      .scan_base    (scan_base),
+      .scan_mask    (mask),
       .scan_index   (scan_index),
       .window_bins  (window_bins),
-      .threshold    (pdp_max >> THRESHOLD_SHIFT),
+      .threshold    (threshold),
       .scan_idle    (scan_idle),
+      .value_valid  (value_valid),
+      .value        (value),
+      .value_index  (value_index),
       .found        (found),
       .first_bin    (first_bin),
       .last_bin     (last_bin),
       .best_end     (best_end)
   );
 
-  // Bins of the interval to samples relative to the reference origin
+  // Gaps between significant bins, with the bin that follows each. The two
+  // largest are kept, and the gap across the wrap is fed in after the scan.
+  logic             any_path;
+  logic [BIN_W-1:0] first_path;
+  logic [BIN_W-1:0] last_path;
+  logic             gap_valid;
+  logic [BIN_W-1:0] gap_length;
+  logic [BIN_W-1:0] gap_next;
+  logic [BIN_W-1:0] gap1_length;
+  logic [BIN_W-1:0] gap1_next;
+  logic [BIN_W-1:0] gap2_length;
+  logic [BIN_W-1:0] gap2_next;
+  logic             gap_clear;
+  logic             gap_wrap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_sum   <= '0;
+      quiet_count <= '0;
+      any_path    <= 1'b0;
+      first_path  <= '0;
+      last_path   <= '0;
+      gap_valid   <= 1'b0;
+      gap_length  <= '0;
+      gap_next    <= '0;
+      gap1_length <= '0;
+      gap1_next   <= '0;
+      gap2_length <= '0;
+      gap2_next   <= '0;
+    end else if (gap_clear) begin
+      quiet_sum   <= '0;
+      quiet_count <= '0;
+      any_path    <= 1'b0;
+      gap_valid   <= 1'b0;
+      gap1_length <= '0;
+      gap1_next   <= '0;
+      gap2_length <= '0;
+      gap2_next   <= '0;
+    end else begin
+      gap_valid <= 1'b0;
+
+      // Gap before each significant bin
+      if (gap_wrap) begin
+        gap_valid  <= any_path;
+        gap_length <= first_path + size - last_path - 1'b1;
+        gap_next   <= first_path;
+      end else if (value_valid && !second_pass && (value < threshold)) begin
+        quiet_sum   <= quiet_sum + SUM_W'(value);
+        quiet_count <= quiet_count + 1'b1;
+      end else if (value_valid && !second_pass) begin
+        if (!any_path) begin
+          first_path <= value_index;
+        end
+        any_path   <= 1'b1;
+        last_path  <= value_index;
+        gap_valid  <= any_path;
+        gap_length <= value_index - last_path - 1'b1;
+        gap_next   <= value_index;
+      end
+
+      // Two largest gaps
+      if (gap_valid) begin
+        if (gap_length >= gap1_length) begin
+          gap1_length <= gap_length;
+          gap1_next   <= gap_next;
+          gap2_length <= gap1_length;
+          gap2_next   <= gap1_next;
+        end else if (gap_length > gap2_length) begin
+          gap2_length <= gap_length;
+          gap2_next   <= gap_next;
+        end
+      end
+    end
+  end
+
+  // Candidate placements. A candidate's span runs from the bin after its gap
+  // to the bin before it, and its centre is compared with the plateau middle
+  // on the circle. The largest gap alone reads every span up to N/6 right, so
+  // a second gap under a quarter of the largest gives no candidate, and
+  // neither does one of zero bins, which lies inside a path.
+  function automatic logic signed [BIN_W:0] fold(logic [BIN_W-1:0] distance,
+                                                 logic [BIN_W-1:0] size_now);
+    logic [BIN_W-1:0] wrapped;
+    wrapped = distance & (size_now - 1'b1);
+    return (wrapped >= (size_now >> 1)) ? (BIN_W + 1)'(wrapped) - (BIN_W + 1)'(size_now)
+                                        : (BIN_W + 1)'(wrapped);
+  endfunction
+
+  function automatic logic [3:0] leading_one(logic [BIN_W-1:0] count);
+    logic [3:0] position;
+    position = '0;
+    for (int i = 0; i < BIN_W; i++) begin
+      if (count[i]) begin
+        position = 4'(i);
+      end
+    end
+    return position;
+  endfunction
+
+  function automatic logic [BIN_W:0] magnitude(logic signed [BIN_W:0] number);
+    return number[BIN_W] ? -number : number;
+  endfunction
+
+  logic        [      2:0] pick_step;
+  logic        [BIN_W-1:0] middle_bins;
+  logic        [BIN_W-1:0] span1;
+  logic        [BIN_W-1:0] span2;
+  logic signed [  BIN_W:0] miss1;
+  logic signed [  BIN_W:0] miss2;
+  logic                    take_second;
+  logic signed [  BIN_W:0] start_shift;
+
+  // Bins of the interval to samples
   function automatic logic signed [WIN_OFS_W-1:0] to_samples(logic signed [BIN_W:0] count);
     logic signed [BIN_W+17:0] product;
     product = (BIN_W + 18)'(count) * $signed({1'b0, TWO_THIRDS});
     return WIN_OFS_W'(product >>> 16);
   endfunction
 
-  logic        [         1:0] result_step;
-  logic signed [     BIN_W:0] target_bins;
-  logic        [   BIN_W-1:0] spread_bins;
-  logic        [SPREAD_W-1:0] spread_samples;
-  logic        [SPREAD_W+1:0] spread_scaled;
+  logic signed [WIN_OFS_W-1:0] base_samples;
+  logic        [          1:0] result_step;
+  logic signed [      BIN_W:0] target_bins;
+  logic        [    BIN_W-1:0] spread_bins;
+  logic        [ SPREAD_W-1:0] spread_samples;
+  logic        [ SPREAD_W+1:0] spread_scaled;
+  logic signed [      BIN_W:0] centre_bins;
+  logic signed [WIN_OFS_W-1:0] target_new;
+  logic signed [WIN_OFS_W-1:0] target_held;
+  logic signed [WIN_OFS_W-1:0] target_move;
+  logic        [WIN_OFS_W-1:0] hysteresis;
 
   // The thresholds count samples of the 8K mode, so a 2K spread counts four
   // times before the compare and one register set serves both modes
   assign spread_scaled = (pdp_mode == MODE_8K) ? (SPREAD_W + 2)'(spread_samples)
                                                : (SPREAD_W + 2)'(spread_samples) << 2;
-  logic signed [BIN_W:0] centre_bins;
+
+  // N/512 samples: 4 in 2K, 16 in 8K
+  assign hysteresis = WIN_OFS_W'(size >> 8);
+
+  assign gap_clear = (state == CIR_READ);
+  assign gap_wrap = (state == CIR_PICK) && (pick_step == 3'd0);
 
   // Sequencing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,6 +498,7 @@ module scv_ch_cir
       state           <= CIR_IDLE;
       log2_size       <= '0;
       size            <= '0;
+      mask            <= '0;
       grid_count      <= '0;
       window_bins     <= '0;
       index           <= '0;
@@ -349,24 +509,40 @@ module scv_ch_cir
       cir_start       <= '0;
       pdp_mode        <= MODE_2K;
       pdp_fresh       <= 1'b1;
-      pdp_offset      <= '0;
+      fresh_pending   <= 1'b0;
+      target_fresh    <= 1'b1;
       pdp_exp         <= '0;
       align_left      <= 1'b0;
       align_amount    <= '0;
-      cir_offset      <= '0;
-      offset_bins     <= '0;
       pdp_max         <= '0;
+      quiet_log2      <= '0;
+      floor_level     <= '0;
+      threshold       <= '0;
+      second_pass     <= 1'b0;
+      scan_base       <= '0;
       scan_read       <= 1'b0;
       scan_lag_read   <= 1'b0;
       scan_index      <= '0;
       scan_done       <= 1'b0;
+      pick_step       <= '0;
+      middle_bins     <= '0;
+      span1           <= '0;
+      span2           <= '0;
+      miss1           <= '0;
+      miss2           <= '0;
+      take_second     <= 1'b0;
+      start_shift     <= '0;
+      base_samples    <= '0;
       result_step     <= '0;
       target_bins     <= '0;
       spread_bins     <= '0;
       spread_samples  <= '0;
+      centre_bins     <= '0;
+      target_new      <= '0;
+      target_held     <= '0;
+      target_move     <= '0;
       result          <= '0;
       auto_set        <= 2'd3;
-      centre_bins     <= '0;
       centre          <= '0;
     end else if (abort) begin
       centre          <= '0;
@@ -375,24 +551,33 @@ module scv_ch_cir
       scan_read       <= 1'b0;
       scan_lag_read   <= 1'b0;
       result.valid    <= 1'b0;
+      fresh_pending   <= 1'b1;
     end else begin
       result.valid  <= 1'b0;
       scan_read     <= 1'b0;
       scan_lag_read <= 1'b0;
       read_turn     <= !read_turn;
 
+      // A restart of the pilot-store fill restarts the average with the
+      // next captured grid, whatever transform is in flight
+      if (restart) begin
+        fresh_pending <= 1'b1;
+      end
+
       unique case (state)
         CIR_IDLE: begin
           if (capture_start) begin
             log2_size <= 4'(fft_log2(capture_mode) - 1);
             size <= BIN_W'(1 << (fft_log2(capture_mode) - 1));
+            mask <= BIN_W'((1 << (fft_log2(capture_mode) - 1)) - 1);
             window_bins <= BIN_W'(guard_len(
                 capture_mode, capture_guard
             )) + BIN_W'(guard_len(
                 capture_mode, capture_guard
             ) / 2);
             grid_count <= capture_count;
-            pdp_fresh <= pdp_fresh || (pdp_mode != capture_mode);
+            pdp_fresh <= pdp_fresh || fresh_pending || restart || (pdp_mode != capture_mode);
+            fresh_pending <= 1'b0;
             pdp_mode <= capture_mode;
             index <= '0;
             state <= CIR_CAPTURE;
@@ -406,13 +591,6 @@ module scv_ch_cir
             index <= index + 1'b1;
             if (index + 1'b1 == grid_count) begin
               state <= CIR_ZERO;
-              // A new anchor restarts the average, because every bin moves
-              if (anchor_moved) begin
-                pdp_fresh   <= 1'b1;
-                pdp_offset  <= anchor_q;
-                cir_offset  <= anchor_q;
-                offset_bins <= BIN_W'(anchor_q + (anchor_q >>> 1));
-              end
             end
           end
         end
@@ -470,47 +648,109 @@ module scv_ch_cir
               pdp_max <= write_value;
             end
             if (returned + 1'b1 == size) begin
-              pdp_fresh  <= 1'b0;
-              scan_index <= '0;
-              scan_done  <= 1'b0;
-              // Restart the read pairing so the scan begins with bin 0
-              read_turn  <= 1'b0;
-              state      <= CIR_SCAN;
+              target_fresh <= pdp_fresh;
+              pdp_fresh    <= 1'b0;
+              state        <= CIR_FLOOR;
             end
           end
         end
 
-        CIR_SCAN: begin
-          // Two reads per bin: the bin entering the window, then the one leaving it
+        // Path level for the first scan, never zero, so an empty profile
+        // finds no path
+        CIR_FLOOR: begin
+          threshold   <= ((pdp_max >> THRESHOLD_SHIFT) != '0) ? (pdp_max >> THRESHOLD_SHIFT)
+                                                              : PDP_W'(1);
+          second_pass <= 1'b0;
+          scan_base <= '0;
+          scan_index <= '0;
+          scan_done <= 1'b0;
+          // Restart the read pairing so the scan begins with bin 0
+          read_turn <= 1'b0;
+          state <= CIR_GAPS;
+        end
+
+        // First scan, one read per step; second scan, two reads per step:
+        // the bin entering the window, then the one leaving it. The leaving
+        // read is issued after the index has stepped, so it reads the bin
+        // one guard length behind the entering one.
+        CIR_GAPS, CIR_SCAN: begin
           if (!scan_done) begin
             if (!read_turn) begin
               scan_read <= 1'b1;
             end else begin
-              scan_lag_read <= (scan_index > window_bins);
+              scan_lag_read <= second_pass && (scan_index >= window_bins);
+              scan_index <= scan_index + 1'b1;
               if (scan_index + 1'b1 == size) begin
                 scan_done <= 1'b1;
-              end else begin
-                scan_index <= scan_index + 1'b1;
               end
             end
           end else if (scan_idle && !scan_read && !scan_lag_read) begin
+            pick_step   <= '0;
             result_step <= '0;
-            state       <= CIR_RESULT;
+            state       <= second_pass ? CIR_RESULT : CIR_PICK;
           end
+        end
+
+        CIR_PICK: begin
+          pick_step <= pick_step + 1'b1;
+          unique case (pick_step)
+            // Wrap gap enters the gap pipeline; the plateau middle to bins
+            3'd0: begin
+              middle_bins <= BIN_W'(middle_q + (middle_q >>> 1));
+              quiet_log2  <= leading_one(quiet_count);
+            end
+            3'd1: begin
+              if (quiet_count == '0) begin
+                floor_level <= '0;
+              end else if ((quiet_sum >> quiet_log2) >= SUM_W'(1 << (PDP_W - FLOOR_SHIFT))) begin
+                floor_level <= {PDP_W{1'b1}};
+              end else begin
+                floor_level <= PDP_W'((quiet_sum >> quiet_log2) << FLOOR_SHIFT);
+              end
+            end
+            3'd2: begin
+              if (floor_level > threshold) begin
+                threshold <= floor_level;
+              end
+              span1 <= size - 1'b1 - gap1_length;
+              span2 <= size - 1'b1 - gap2_length;
+            end
+            3'd3: begin
+              miss1 <= fold(gap1_next + (span1 >> 1) - middle_bins, size);
+              miss2 <= fold(gap2_next + (span2 >> 1) - middle_bins, size);
+            end
+            3'd4: begin
+              take_second <= middle_ok && (gap2_length != '0) && (gap2_length >= (gap1_length >> 2)) &&
+                  (magnitude(miss2) < magnitude(miss1));
+            end
+            3'd5: begin
+              scan_base <= take_second ? gap2_next : gap1_next;
+              start_shift <= take_second ? miss2 - (BIN_W + 1)'(span2 >> 1)
+                                         : miss1 - (BIN_W + 1)'(span1 >> 1);
+            end
+            default: begin
+              base_samples <= middle_q + to_samples(start_shift);
+              second_pass  <= 1'b1;
+              scan_index   <= '0;
+              scan_done    <= 1'b0;
+              read_turn    <= 1'b0;
+              state        <= any_path ? CIR_SCAN : CIR_IDLE;
+            end
+          endcase
         end
 
         CIR_RESULT: begin
           result_step <= result_step + 1'b1;
-          if (result_step == 2'd0) begin
-            spread_bins <= found ? (last_bin - first_bin) : '0;
-            centre_bins <= (BIN_W + 1)'(first_bin) - (BIN_W + 1)'(pre_bins)
-                         + (BIN_W + 1)'((last_bin - first_bin) >> 1);
-            if (found && (last_bin - first_bin) <= window_bins) begin
-              target_bins <= (BIN_W + 1)'(first_bin) - (BIN_W + 1)'(pre_bins)
+          if (!found) begin
+            state <= CIR_IDLE;
+          end else if (result_step == 2'd0) begin
+            spread_bins <= last_bin - first_bin;
+            centre_bins <= (BIN_W + 1)'(first_bin) + (BIN_W + 1)'((last_bin - first_bin) >> 1);
+            if ((last_bin - first_bin) <= window_bins) begin
+              target_bins <= (BIN_W + 1)'(first_bin)
                            - (BIN_W + 1)'((window_bins - (last_bin - first_bin)) >> 1);
             end else begin
-              target_bins <= (BIN_W + 1)'(best_end) - (BIN_W + 1)'(window_bins)
-                           - (BIN_W + 1)'(pre_bins);
+              target_bins <= (BIN_W + 1)'(best_end) + 1'b1 - (BIN_W + 1)'(window_bins);
             end
           end else if (result_step == 2'd1) begin
             if (to_samples((BIN_W + 1)'(spread_bins)) > WIN_OFS_W'({SPREAD_W{1'b1}})) begin
@@ -518,12 +758,22 @@ module scv_ch_cir
             end else begin
               spread_samples <= SPREAD_W'(to_samples((BIN_W + 1)'(spread_bins)));
             end
+            target_new <= to_samples(target_bins) + base_samples;
+            centre     <= to_samples(centre_bins) + base_samples;
           end else if (result_step == 2'd2) begin
-            result.valid  <= 1'b1;
-            result.target <= to_samples(target_bins) + cir_offset;
-            if (found) begin
-              centre <= to_samples(centre_bins) + cir_offset;
+            target_move <= target_new - target_held;
+          end else begin
+            // The target moves only by more than the hysteresis, except on
+            // the first result of a restarted profile
+            result.valid <= 1'b1;
+            if (target_fresh || (target_move > signed'(hysteresis))
+                || (target_move < -signed'(hysteresis))) begin
+              target_held   <= target_new;
+              result.target <= target_new;
+            end else begin
+              result.target <= target_held;
             end
+            target_fresh  <= 1'b0;
             result.spread <= spread_samples;
             if (spread_scaled < (SPREAD_W + 2)'(spread_thr[0])) begin
               auto_set      <= 2'd0;
@@ -568,6 +818,17 @@ module scv_ch_cir
   a_grid_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
     (state == CIR_CAPTURE) |-> (grid_count <= size));
+
+  a_threshold_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == CIR_GAPS || state == CIR_SCAN) |-> (threshold != '0));
+
+  a_gaps_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) gap2_length <= gap1_length);
+
+  a_span_in_interval :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == CIR_RESULT && found) |-> (first_bin <= last_bin) && (last_bin < size));
 `endif
 
 endmodule

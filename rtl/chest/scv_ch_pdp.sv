@@ -1,9 +1,10 @@
 // Power-delay profile of the CIR. Each new power sample is averaged into its
-// bin by a read-modify-write, and after a transform the profile is scanned
-// once for the threshold crossings and for the strongest window of one guard
-// length that begins at a counted path. The scan reads two bins per step, the
-// one entering the window and the one leaving it. Two bins share a RAM word,
-// so the profile fills one macro width.
+// bin by a read-modify-write. A scan walks the circular profile from a base
+// bin and streams every value out, and it can also find the threshold
+// crossings and the strongest window of one guard length that begins at a
+// counted path, reading two bins per step (the one entering the window and
+// the one leaving it). Two bins share a RAM word, so the profile fills one
+// macro width.
 module scv_ch_pdp
   import scv_pkg::*;
 #(
@@ -28,10 +29,15 @@ module scv_ch_pdp
     input  logic             scan_clear,
     input  logic             scan_read,
     input  logic             scan_lag_read,
+    input  logic [BIN_W-1:0] scan_base,
+    input  logic [BIN_W-1:0] scan_mask,
     input  logic [BIN_W-1:0] scan_index,
     input  logic [BIN_W-1:0] window_bins,
     input  logic [PDP_W-1:0] threshold,
     output logic             scan_idle,
+    output logic             value_valid,
+    output logic [PDP_W-1:0] value,
+    output logic [BIN_W-1:0] value_index,
     output logic             found,
     output logic [BIN_W-1:0] first_bin,
     output logic [BIN_W-1:0] last_bin,
@@ -122,9 +128,10 @@ module scv_ch_pdp
     end else if (power_valid) begin
       ram_addr_q <= power_index;
     end else if (scan_read) begin
-      ram_addr_q <= PDP_AW'(scan_index);
+      ram_addr_q <= PDP_AW'((scan_base + scan_index) & scan_mask);
     end else begin
-      ram_addr_q <= PDP_AW'(scan_index - window_bins - 1'b1);
+      // The leaving read comes with the index already stepped
+      ram_addr_q <= PDP_AW'((scan_base + scan_index - window_bins - 1'b1) & scan_mask);
     end
   end
 
@@ -225,6 +232,10 @@ module scv_ch_pdp
       end
     end
   end
+
+  assign value_valid = scan_value_valid;
+  assign value = scan_value;
+  assign value_index = scan_value_index;
 
   assign scan_idle = (scan_pipe == '0) && (lag_pipe == '0) && !scan_value_valid && !window_updated;
 

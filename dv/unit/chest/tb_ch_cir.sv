@@ -1,29 +1,34 @@
-// Window placement when the paths span more than the guard
+// Impulse response placement: candidate choice, long echoes, hysteresis, restart
 `timescale 1ns / 100ps
 module tb_ch_cir;
   import scv_pkg::*;
 
   localparam int FFT_SIZE = 2048;
-  localparam int GUARD = FFT_SIZE / 4;
   localparam int CIR_SIZE = 1024;
   localparam int GRID_VALUES = 16;
   localparam int READ_LATENCY = 2;
+  localparam int MAX_PATHS = 2;
+  // N/512 samples, the hysteresis of the window target in 2K
+  localparam int HYSTERESIS = FFT_SIZE / 512;
+  // Bin and threshold allowance, in samples
+  localparam int TOLERANCE = 2;
+  localparam logic [RSI_W-1:0] WINDOW_INDEX = RSI_W'(32'hffff_f000);
 
-  // Two paths a whole grid period (N/3 samples) less one bin apart, so no
-  // guard-length window holds both. Delays are in thirds of a sample.
-  localparam int STRONG_DELAY_3 = -512;
-  localparam int WEAK_DELAY_3 = 1534;
-  localparam int STRONG_LEVEL = 30000;
-  localparam int WEAK_LEVEL = 20000;
-
-  // Path delays in thirds of a sample for this run
-  int                                 strong_3;
-  int                                 weak_3;
+  // Channel of the run: delays in thirds of a sample, amplitudes at the aux port
+  int                                 path_count;
+  int                                 delay_3         [     MAX_PATHS];
+  int                                 level           [     MAX_PATHS];
+  // Noise on every bin, with every 97th bin above 1/32 of the path power
+  bit                                 noise_on;
 
   logic                               clk;
   logic                               rst_n;
   longint unsigned                    cycle;
+  logic                               restart;
   logic                               capture_start;
+  scv_guard_e                         guard;
+  logic              [     RSI_W-1:0] plateau_lead;
+  logic              [     RSI_W-1:0] plateau_trail;
   logic                               grid_valid;
   scv_chan_val_t                      grid_h;
   logic                               cir_start_valid;
@@ -40,10 +45,11 @@ module tb_ch_cir;
   logic signed       [ WIN_OFS_W-1:0] centre;
   logic              [READ_LATENCY:1] read_pipe;
   logic              [ CARRIER_W-1:0] read_addr       [READ_LATENCY+1];
+  int                                 errors;
 
   scv_tb_harness #(
       .RESET_CYCLES    (4),
-      .WATCHDOG_DEFAULT(200_000)
+      .WATCHDOG_DEFAULT(5_000_000)
   ) u_harness (
       .clk  (clk),
       .rst_n(rst_n),
@@ -55,13 +61,15 @@ module tb_ch_cir;
       .rst_n          (rst_n),
       .spread_thr     ({SPREAD_W'(400), SPREAD_W'(100), SPREAD_W'(20)}),
       .abort          (1'b0),
+      .restart        (restart),
       .capture_start  (capture_start),
       .capture_mode   (MODE_2K),
-      .capture_guard  (GUARD_1_4),
+      .capture_guard  (guard),
       .capture_count  ($bits(u_dut.capture_count)'(GRID_VALUES)),
       .capture_offset ('0),
       .capture_index  (WINDOW_INDEX),
-      .capture_edge   (edge_index),
+      .plateau_lead   (plateau_lead),
+      .plateau_trail  (plateau_trail),
       .grid_valid     (grid_valid),
       .grid_h         (grid_h),
       .cir_start_valid(cir_start_valid),
@@ -79,12 +87,16 @@ module tb_ch_cir;
       .centre         (centre)
   );
 
-  // CIR bin of a delay: 2/3 sample per bin, modulo the transform size
-  function automatic int bin_of(int delay_3);
-    return ((delay_3 / 2) % CIR_SIZE + CIR_SIZE) % CIR_SIZE;
+  function automatic int guard_samples(scv_guard_e code);
+    return FFT_SIZE >> (5 - int'(code));
   endfunction
 
-  // Aux port: writes are taken and dropped, reads return the two paths
+  // CIR bin of a delay: 2/3 sample per bin, modulo the transform size
+  function automatic int bin_of(int delay_in_thirds);
+    return ((delay_in_thirds >>> 1) % CIR_SIZE + CIR_SIZE) % CIR_SIZE;
+  endfunction
+
+  // Aux port: writes are taken and dropped, reads return the paths
   assign aux_req_ready = 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -105,35 +117,20 @@ module tb_ch_cir;
   always_comb begin
     aux_rsp_valid = read_pipe[READ_LATENCY];
     aux_rsp       = '0;
-    if (int'(read_addr[READ_LATENCY]) == bin_of(strong_3)) begin
-      aux_rsp.data.re = FFT_W'(STRONG_LEVEL);
-    end else if (int'(read_addr[READ_LATENCY]) == bin_of(weak_3)) begin
-      aux_rsp.data.re = FFT_W'(WEAK_LEVEL);
+    if (noise_on) begin
+      aux_rsp.data.im = FFT_W'((int'(read_addr[READ_LATENCY]) % 97 == 50) ? 5800 : 2560);
+    end
+    for (int p = 0; p < path_count; p++) begin
+      if (int'(read_addr[READ_LATENCY]) == bin_of(delay_3[p])) begin
+        aux_rsp.data.re = FFT_W'(level[p]);
+      end
     end
   end
 
   // The transform finishes +done_delay cycles after it is started. Runs with
-  // an even and an odd delay start the profile scan on either cycle of the
+  // an even and an odd delay start the profile scans on either cycle of the
   // free-running read pair.
   int unsigned done_delay;
-
-  // The plateau edge is reported some periods after the window. With
-  // +edge_shift the paths and the edge move together by that many samples, so
-  // the target must move with them. Anchored on the window start instead, the
-  // weak path would fold onto the strong one. The window index sits just below
-  // the wrap of the sample index.
-  localparam logic [RSI_W-1:0] WINDOW_INDEX = RSI_W'(32'hffff_f000);
-  localparam int PERIOD = FFT_SIZE + GUARD;
-
-  int               edge_shift;
-  logic [RSI_W-1:0] edge_index;
-
-  initial begin
-    if (!$value$plusargs("edge_shift=%d", edge_shift)) edge_shift = 0;
-    edge_index = WINDOW_INDEX + RSI_W'(5 * PERIOD + edge_shift);
-    strong_3   = STRONG_DELAY_3 + 3 * edge_shift;
-    weak_3     = WEAK_DELAY_3 + 3 * edge_shift;
-  end
 
   initial begin
     if (!$value$plusargs("done_delay=%d", done_delay)) done_delay = 21;
@@ -151,17 +148,24 @@ module tb_ch_cir;
     end
   end
 
-  initial begin
-    automatic int errors = 0;
-    automatic logic signed [WIN_OFS_W-1:0] target;
-    automatic int start_3;
-    capture_start = 1'b0;
-    grid_valid    = 1'b0;
-    grid_h        = '0;
-    // Reset is high for a moment at time zero, so wait for its release later
-    wait ($time > 0 && rst_n === 1'b1);
-    @(posedge clk);
+  // The plateau is reported some periods after the window, with its middle
+  // at the given delay in samples from the window start
+  task automatic set_plateau(int middle, int half_width, int shift);
+    int period = FFT_SIZE + guard_samples(guard);
+    plateau_lead  = WINDOW_INDEX + RSI_W'(5 * period + shift + middle - half_width);
+    plateau_trail = WINDOW_INDEX + RSI_W'(5 * period + shift + middle + half_width);
+  endtask
 
+  task automatic pulse_restart();
+    @(posedge clk);
+    restart <= 1'b1;
+    @(posedge clk);
+    restart <= 1'b0;
+  endtask
+
+  // One grid capture, transform and result
+  task automatic measure(output scv_chest_result_t measured);
+    repeat (4) @(posedge clk);
     capture_start <= 1'b1;
     @(posedge clk);
     capture_start <= 1'b0;
@@ -172,28 +176,149 @@ module tb_ch_cir;
       grid_valid <= 1'b0;
       repeat (3) @(posedge clk);
     end
-
     // A missing result ends the run at the harness watchdog
-    while (!result.valid) @(posedge clk);
+    do @(posedge clk); while (!result.valid);
+    measured = result;
+  endtask
 
-    // The strongest guard-length window must hold the strong path and not the weak one
-    target  = result.target;
-    start_3 = 3 * int'(target);
-    $display("tb_ch_cir: target %0d samples, spread %0d", target, result.spread);
-    if (!(start_3 <= strong_3 + 3 && strong_3 - 3 < start_3 + 3 * GUARD)) begin
-      $display("ERROR: window at %0d samples misses the strong path at %0d/3", target, strong_3);
+  task automatic check_near(string what, int value, int expected, int tolerance);
+    if (value < expected - tolerance || value > expected + tolerance) begin
+      $display("ERROR: %s %0d, expected %0d +- %0d", what, value, expected, tolerance);
+      errors++;
+    end else begin
+      $display("tb_ch_cir: %s %0d (expected %0d)", what, value, expected);
+    end
+  endtask
+
+  // Two equal paths 0.6 N/3 apart. Read after the larger gap they would look
+  // N/3 - d apart with the later path first. The plateau middle picks the
+  // placement whose span centre lies nearer to it.
+  task automatic two_paths(int shift, int middle, bit expect_first_on_early);
+    scv_chest_result_t measured;
+    int first_3;
+    int spread_3;
+    guard      = GUARD_1_4;
+    path_count = 2;
+    delay_3[0] = 3 * shift;
+    delay_3[1] = 3 * shift + 1229;
+    level[0]   = 30000;
+    level[1]   = 30000;
+    set_plateau(middle + shift, 300, 0);
+    pulse_restart();
+    measure(measured);
+    if (expect_first_on_early) begin
+      first_3  = delay_3[0];
+      spread_3 = delay_3[1] - delay_3[0];
+    end else begin
+      first_3  = delay_3[1];
+      spread_3 = delay_3[0] + 3 * FFT_SIZE / 3 - delay_3[1];
+    end
+    check_near("two-path spread", int'(measured.spread), spread_3 / 3, TOLERANCE);
+    check_near("two-path target", int'(measured.target), (first_3 - (3 * guard_samples(guard
+               ) - spread_3) / 2) / 3, TOLERANCE);
+    check_near("two-path centre", int'(centre), (first_3 + spread_3 / 2) / 3, TOLERANCE);
+  endtask
+
+  initial begin
+    scv_chest_result_t measured;
+    scv_chest_result_t held;
+    int shift;
+    errors        = 0;
+    restart       = 1'b0;
+    capture_start = 1'b0;
+    grid_valid    = 1'b0;
+    grid_h        = '0;
+    guard         = GUARD_1_4;
+    path_count    = 0;
+    noise_on      = 1'b0;
+    plateau_lead  = '0;
+    plateau_trail = '0;
+    if (!$value$plusargs("edge_shift=%d", shift)) shift = 0;
+    // Reset is high for a moment at time zero, so wait for its release later
+    wait ($time > 0 && rst_n === 1'b1);
+    @(posedge clk);
+
+    // Use case 1 in 2K: the plateau middle between the two paths picks the
+    // early path, and a middle near the other span picks the other reading
+    two_paths(shift, 205, 1'b1);
+    two_paths(shift, 546, 1'b0);
+
+    // An echo longer than the guard: the strongest guard-length window holds
+    // the strong path and not the weak one
+    guard      = GUARD_1_32;
+    path_count = 2;
+    delay_3[0] = 3 * shift;
+    delay_3[1] = 3 * shift + 288;
+    level[0]   = 30000;
+    level[1]   = 20000;
+    set_plateau(shift, 16, 0);
+    pulse_restart();
+    measure(measured);
+    check_near("long-echo spread", int'(measured.spread), 96, TOLERANCE);
+    $display("tb_ch_cir: long-echo target %0d", int'(measured.target));
+    if (!(int'(measured.target) <= shift + 1 && shift - 1 < int'(measured.target) + guard_samples(
+            guard
+        ))) begin
+      $display("ERROR: window at %0d misses the strong path at %0d", measured.target, shift);
       errors++;
     end
-    // Both paths must be read at their own delays, not folded onto each other
-    if (int'(result.spread) < (weak_3 - strong_3) / 3 - 1
-        || int'(result.spread) > (weak_3 - strong_3) / 3 + 1) begin
-      $display("ERROR: spread %0d samples, paths %0d/3 apart", result.spread, weak_3 - strong_3);
+    if (int'(measured.target) <= shift + 96 && shift + 96 < int'(measured.target) + guard_samples(
+            guard
+        )) begin
+      $display("ERROR: window at %0d holds the weak path at %0d", measured.target, shift + 96);
       errors++;
     end
-    if (start_3 <= weak_3 && weak_3 < start_3 + 3 * GUARD) begin
-      $display("ERROR: window at %0d samples holds the weak path at %0d/3", target, weak_3);
-      errors++;
+
+    // Hysteresis: a single path that moves by one sample leaves the target
+    // where it was, and one that moves by 30 samples moves it
+    guard      = GUARD_1_4;
+    path_count = 1;
+    delay_3[0] = 3 * (shift + 100);
+    level[0]   = 30000;
+    set_plateau(shift + 100, 300, 0);
+    pulse_restart();
+    measure(held);
+    check_near("single-path target", int'(held.target), shift + 100 - guard_samples(guard) / 2,
+               TOLERANCE);
+    delay_3[0] = 3 * (shift + 101);
+    for (int i = 0; i < 12; i++) begin
+      measure(measured);
+      if (measured.target != held.target) begin
+        $display("ERROR: target moved from %0d to %0d within the hysteresis", held.target,
+                 measured.target);
+        errors++;
+      end
     end
+    delay_3[0] = 3 * (shift + 130);
+    for (int i = 0; i < 16; i++) begin
+      measure(measured);
+    end
+    check_near("moved-path target", int'(measured.target), shift + 130 - guard_samples(guard) / 2,
+               HYSTERESIS + TOLERANCE);
+
+    // A restart takes the next profile alone, whatever the average held
+    delay_3[0] = 3 * (shift - 200);
+    set_plateau(shift - 200, 300, 0);
+    pulse_restart();
+    measure(measured);
+    check_near("restarted target", int'(measured.target), shift - 200 - guard_samples(guard) / 2,
+               TOLERANCE);
+    check_near("restarted spread", int'(measured.spread), 0, TOLERANCE);
+
+    // Noise on the pilots raises the floor: bins 11 dB above the quiet mean
+    // but over 1/32 of the path do not count for the spread, and the
+    // narrowest set is kept
+    noise_on   = 1'b1;
+    delay_3[0] = 3 * (shift + 60);
+    set_plateau(shift + 60, 300, 0);
+    pulse_restart();
+    measure(measured);
+    check_near("noisy spread", int'(measured.spread), 0, TOLERANCE);
+    check_near("noisy target", int'(measured.target), shift + 60 - guard_samples(guard) / 2,
+               TOLERANCE);
+    check_near("noisy set", int'(measured.fi_set), 0, 0);
+    noise_on = 1'b0;
+
     if (errors != 0) begin
       $fatal(1, "tb_ch_cir: FAIL");
     end

@@ -13,7 +13,8 @@ interface ch_if
   logic                          out_ready;
   scv_chcell_t                   out_cell;
   logic                          flush;
-  logic              [RSI_W-1:0] plateau_edge;
+  logic              [RSI_W-1:0] plateau_lead;
+  logic              [RSI_W-1:0] plateau_trail;
   logic                          cir_start_valid;
   logic                          cir_start_ready;
   scv_cir_start_t                cir_start;
@@ -512,7 +513,8 @@ module tb_chest;
       .out_ready      (vif.out_ready),
       .out_cell       (vif.out_cell),
       .flush          (vif.flush),
-      .plateau_edge   (vif.plateau_edge),
+      .plateau_lead   (vif.plateau_lead),
+      .plateau_trail  (vif.plateau_trail),
       .cir_start_valid(vif.cir_start_valid),
       .cir_start_ready(vif.cir_start_ready),
       .cir_start      (vif.cir_start),
@@ -568,6 +570,7 @@ module tb_chest;
   int           stale_outputs;
   int           late_outputs;
   int           late_results;
+  int           late_result_ok;
   int           warmup_outputs;
   OutputMonitor monitor;
   AuxModel      aux;
@@ -622,7 +625,9 @@ module tb_chest;
     vif.in_cell = '0;
     vif.out_ready = 1'b0;
     vif.flush = 1'b0;
-    vif.plateau_edge = '0;
+    // The tags carry window start 0, so a plateau there marks the paths
+    vif.plateau_lead = '0;
+    vif.plateau_trail = '0;
     vif.aux_req_ready = 1'b0;
     vif.aux_rsp_valid = 1'b0;
     vif.aux_rsp = '0;
@@ -681,6 +686,7 @@ module tb_chest;
     late_phase = 1'b1;
     late.stop_after = 4;
     late_results = results;
+    late_result_ok = result_ok;
     vif.out_ready = 1'b1;
     late_cells = 0;
     late_lasts = 0;
@@ -716,7 +722,9 @@ module tb_chest;
              late_lasts,
              late.carriers
              ));
+    // Results of the symbols around the flush are not judged
     results = late_results;
+    result_ok = late_result_ok;
 
     // Deliverable symbols without a restart after the flush were in flight
     // before it, so none of them is stored or leaves
