@@ -317,33 +317,45 @@ enters with weight 1/4, a time constant of about four symbols. The average
 starts again with the first response of every pilot-store fill (tag flag
 ``restart``), after a flush and on a change of mode, and a symbol flagged
 ``transient`` is left out of it. A bin counts as a path when its averaged
-power is at least 1/32 of the strongest bin (-15 dB) and at least 16 times the
-profile's mean. The second rule reads the profile against its own noise floor,
-so noise that blanked instants leave on every pilot raises the floor without
+power is at least 1/32 of the strongest bin (-15 dB). For the first and last
+path of the chosen interval, which give the spread and so the interpolator
+set, a path must also reach 16 times the mean of the bins under that level
+(the mean is divided by the power of two at or below their count, so it can
+read up to 3 dB high). This reads the profile against its own noise floor, so
+noise that blanked instants leave on every pilot raises the floor without
 counting as paths and widening the interpolator.
 
 Because the grid repeats the response every N/3 samples, two paths d apart
-read the same as two paths N/3 - d apart. Chest therefore forms two
-placements of the N/3 interval, each starting at the path that follows one of
-the two largest gaps between counted paths, and takes the one whose span
-centre lies nearer the middle of presync's plateau (halfway between its
-leading and trailing edges), compared modulo N/3 in the acquisition frame.
-The plateau middle is used because the noise moves both edges outward by
-similar amounts, whereas the leading edge alone lies 130 to 300 samples ahead
-of the first path at 2K guard 1/4 and 20 dB. For example, two equal paths at 0
-and 409.6 samples in 2K leave gaps of 409.6 and 273 samples, and the two
-placements put the span centre at 204.8 and at 546 samples. A plateau middle
-near 205 picks the first, which reads the paths 409.6 samples apart. In use
-case 1 (8K, paths 1638 samples apart on a circle of 2731) the centres differ
-by N/6 = 1365 samples. The largest gap alone reads every span up to N/6
-right, so a second gap shorter than a quarter of the largest gives no
-placement, and neither does a gap of zero bins, which lies inside one path. Chest relates the plateau middle to the captured symbol
-by its window-start index, brings the difference into one symbol period by
-whole periods and adds the window offset. When this fails (no confirmed
-presync result yet, a plateau wider than half a symbol period, or one too many
-periods away) the interval follows the largest gap and is unwrapped around
-the middle of the current guard. The spread is the distance from the first to
-the last path of the chosen interval.
+read the same as two paths N/3 - d apart. Chest therefore forms two placements
+of the N/3 interval, each starting at the path that follows one of the two
+largest gaps between counted paths, and takes the one whose span centre lies
+nearer the middle of presync's plateau (halfway between its leading and
+trailing edges), compared modulo N/3 in the acquisition frame. The plateau
+middle is used because the noise moves both edges outward by similar amounts,
+whereas the leading edge alone lies 130 to 300 samples ahead of the first path
+at 2K guard 1/4 and 20 dB. For example, two equal paths at 0 and 409.6 samples
+in 2K leave gaps of 409.6 and 273 samples, and the two placements put the span
+centre at 204.8 and at 546 samples. A plateau middle near 205 picks the first,
+which reads the paths 409.6 samples apart. In use case 1 (8K, paths 1638
+samples apart on a circle of 2731) the centres differ by N/6 = 1365 samples.
+The largest gap alone reads every span up to N/6 right, so a second gap
+shorter than a quarter of the largest gives no placement, and neither does a
+gap of zero bins, which lies inside one path.
+
+Chest relates the plateau middle to the captured symbol by its window-start
+index, brings the difference into one symbol period by whole periods and adds
+the window offset. When this fails (no confirmed presync result yet, a plateau
+wider than half a symbol period, or one too many periods away) the interval
+follows the largest gap and is unwrapped around the middle of the current
+guard. The spread is the distance from the first to the last path of the
+chosen interval.
+
+Once the average holds a placement, a later result keeps the placement that
+starts at the same path (within N/192 samples, 11 in 2K) unless the other
+one's centre lies nearer the plateau middle by more than N/12 samples, half
+the distance between the two centres of two paths. A path that has faded from
+presync's plateau but not yet from the average (the echo of
+``top-echo_fade_2k_g4`` during its fade) therefore does not flip the interval.
 
 Before frequency interpolation chest turns the grid so that the middle of the
 counted paths sits at delay zero, and turns the estimates back afterwards.

@@ -461,6 +461,23 @@ module scv_ch_cir
   logic signed [  BIN_W:0] miss2;
   logic                    take_second;
   logic signed [  BIN_W:0] start_shift;
+  logic        [BIN_W-1:0] previous_base;
+  logic                    previous_valid;
+  logic                    sticky;
+  logic signed [  BIN_W:0] drift1;
+  logic signed [  BIN_W:0] drift2;
+  logic                    near1;
+  logic                    near2;
+  logic        [  BIN_W:0] cost1;
+  logic        [  BIN_W:0] cost2;
+  logic                    second_ok;
+
+  // A placement chosen for the profile before keeps its place unless the
+  // other centre lies nearer the plateau middle by more than N/12 samples,
+  // half the distance between the two centres of two paths. A path that has
+  // faded from presync's plateau but not yet from the average therefore does
+  // not flip the interval.
+  assign sticky = previous_valid && !target_fresh;
 
   // Bins of the interval to samples
   function automatic logic signed [WIN_OFS_W-1:0] to_samples(logic signed [BIN_W:0] count);
@@ -532,6 +549,15 @@ module scv_ch_cir
       miss2           <= '0;
       take_second     <= 1'b0;
       start_shift     <= '0;
+      previous_base   <= '0;
+      previous_valid  <= 1'b0;
+      drift1          <= '0;
+      drift2          <= '0;
+      near1           <= 1'b0;
+      near2           <= 1'b0;
+      cost1           <= '0;
+      cost2           <= '0;
+      second_ok       <= 1'b0;
       base_samples    <= '0;
       result_step     <= '0;
       target_bins     <= '0;
@@ -716,25 +742,42 @@ module scv_ch_cir
               span2 <= size - 1'b1 - gap2_length;
             end
             3'd3: begin
-              miss1 <= fold(gap1_next + (span1 >> 1) - middle_bins, size);
-              miss2 <= fold(gap2_next + (span2 >> 1) - middle_bins, size);
+              miss1     <= fold(gap1_next + (span1 >> 1) - middle_bins, size);
+              miss2     <= fold(gap2_next + (span2 >> 1) - middle_bins, size);
+              drift1    <= fold(gap1_next - previous_base, size);
+              drift2    <= fold(gap2_next - previous_base, size);
+              second_ok <= (gap2_length != '0) && (gap2_length >= (gap1_length >> 2));
             end
             3'd4: begin
-              take_second <= middle_ok && (gap2_length != '0) && (gap2_length >= (gap1_length >> 2)) &&
-                  (magnitude(miss2) < magnitude(miss1));
+              cost1 <= magnitude(miss1);
+              cost2 <= magnitude(miss2);
+              near1 <= (magnitude(drift1) <= (BIN_W + 1)'(size >> 6));
+              near2 <= (magnitude(drift2) <= (BIN_W + 1)'(size >> 6));
             end
             3'd5: begin
+              if (!second_ok) begin
+                take_second <= 1'b0;
+              end else if (middle_ok) begin
+                take_second <= (cost2 + ((sticky && !near2) ? (BIN_W + 1)'(size >> 2) : '0))
+                             < (cost1 + ((sticky && !near1) ? (BIN_W + 1)'(size >> 2) : '0));
+              end else begin
+                take_second <= sticky && near2 && !near1;
+              end
+            end
+            3'd6: begin
               scan_base <= take_second ? gap2_next : gap1_next;
               start_shift <= take_second ? miss2 - (BIN_W + 1)'(span2 >> 1)
                                          : miss1 - (BIN_W + 1)'(span1 >> 1);
             end
             default: begin
-              base_samples <= middle_q + to_samples(start_shift);
-              second_pass  <= 1'b1;
-              scan_index   <= '0;
-              scan_done    <= 1'b0;
-              read_turn    <= 1'b0;
-              state        <= any_path ? CIR_SCAN : CIR_IDLE;
+              base_samples   <= middle_q + to_samples(start_shift);
+              previous_base  <= scan_base;
+              previous_valid <= 1'b1;
+              second_pass    <= 1'b1;
+              scan_index     <= '0;
+              scan_done      <= 1'b0;
+              read_turn      <= 1'b0;
+              state          <= any_path ? CIR_SCAN : CIR_IDLE;
             end
           endcase
         end

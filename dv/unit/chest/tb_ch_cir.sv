@@ -241,6 +241,15 @@ module tb_ch_cir;
     // Use case 1 in 2K: the plateau middle between the two paths picks the
     // early path, and a middle near the other span picks the other reading
     two_paths(shift, 205, 1'b1);
+
+    // The echo then fades from presync's plateau, whose middle moves onto the
+    // first path, while the average still holds it: the placement stays
+    set_plateau(shift, 150, 0);
+    measure(measured);
+    check_near("faded-plateau spread", int'(measured.spread), 409, TOLERANCE);
+    check_near("faded-plateau target", int'(measured.target),
+               shift - (guard_samples(guard) - 410) / 2, TOLERANCE);
+
     two_paths(shift, 546, 1'b0);
 
     // An echo longer than the guard: the strongest guard-length window holds
