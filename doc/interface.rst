@@ -209,8 +209,10 @@ correlation a flat top, on which the peak wanders by up to their distance from
 one period to the next. The first significant window of a search has no
 half-level run of its own yet, so its peak counts as repeated when it lies
 inside the next window's run above half the peak, provided that run is wider
-than 1.25 guards. That holds for two equal paths more than about a quarter of
-a guard apart. Use case 1's paths, 1638 samples apart at 8K guard 1/4, are
+than 1.25 guards and that the next window's peak is at most 1.25 times the
+first one. That holds for two equal paths more than about a quarter of a guard
+apart. The second condition keeps a weak first window, such as one cut by the
+gap of an ADC reset, from widening the next run by its low threshold. Use case 1's paths, 1638 samples apart at 8K guard 1/4, are
 then confirmed within four periods like a single path. A blind search keeps
 the tighter rule, because a wrong guard length also gives a flat top. ``ACQ[15:8]`` reads the failed attempts before the last lock, from 0
 (locked on the first attempt) to 3 (three or more). A search timeout, an
@@ -313,7 +315,8 @@ power into a profile of N/3 samples in bins of 2/3 sample. Bin b holds the
 delay 2b/3 samples in the frame set at acquisition, modulo N/3, because
 postsync's ramp has already taken every committed window move out of the
 pilots, so a window move needs no restart of the average. Each new response
-enters with weight 1/4, a time constant of about four symbols. The average
+enters with weight 1/2, so a path that fades out falls under 1/32 of the
+strongest within five symbols (the echo of ``top-echo_fade_2k_g4``). The average
 starts again with the first response of every pilot-store fill (tag flag
 ``restart``), after a flush and on a change of mode, and a symbol flagged
 ``transient`` is left out of it. A bin counts as a path when its averaged

@@ -93,7 +93,9 @@ module scv_ch_pdp
       if (fresh) begin
         write_value <= rmw_power[READ_LAT-1];
       end else begin
-        write_value <= rdata - (rdata >> 2) + (rmw_power[READ_LAT-1] >> 2);
+        // Weight 1/2, so a path that fades out drops under 1/32 of the
+        // strongest within five symbols and the set can narrow during a fade
+        write_value <= (rdata >> 1) + (rmw_power[READ_LAT-1] >> 1);
       end
     end
   end

@@ -14,7 +14,9 @@
 // centre is only its maximum. With the mode and guard known (plateau_rule) and
 // a run above 1/2 more than 1.25 guards wide, the next window confirms when its
 // run holds that maximum, because the maximum of two equal paths far apart
-// wanders over the whole plateau.
+// wanders over the whole plateau. Its peak must not exceed the first one by
+// more than a quarter, because a weak first window (a symbol cut by a gap in
+// the samples) sets low thresholds and widens the run of the next one.
 // Position and correlation are averaged over the last two windows when both
 // were significant. After a significant peak the next window is shifted so
 // that the peak falls in its middle. The trackers share one multiplier, each
@@ -226,6 +228,7 @@ module scv_presync_peak
   logic                     coarse_history;
   logic                     center_inside;
   logic                     wide_run;
+  logic                     similar_peak;
   logic                     index_near;
 
   logic signed [ IDX_W-1:0] repeat_low;
@@ -328,6 +331,7 @@ module scv_presync_peak
       coarse_history     <= 1'b0;
       center_inside      <= 1'b0;
       wide_run           <= 1'b0;
+      similar_peak       <= 1'b0;
       expected_index     <= '0;
       last_re            <= '0;
       last_im            <= '0;
@@ -458,6 +462,7 @@ module scv_presync_peak
         center_inside <= (signed'(expected_center - window_first) >= TOLERANCE_LOW)
             && (signed'(window_last - expected_center) >= TOLERANCE_LOW);
         wide_run <= (half_width > IDX_W'(GUARD / 2 + GUARD / 8));
+        similar_peak <= (window_mag <= (lower_threshold << 1) + (lower_threshold >> 1));
       end
 
       // Evaluation 4: confirm, keep history, centre the next window
@@ -467,7 +472,7 @@ module scv_presync_peak
       // as history, and the next full window is compared with the one before.
       if (evaluate[4] && !restart) begin
         out_confirmed <= significant && last_significant && !recentred
-            && (center_repeats || (plateau_rule && coarse_history && wide_run && center_inside));
+            && (center_repeats || (plateau_rule && coarse_history && wide_run && similar_peak && center_inside));
         out_metric <= window_mag;
         peak_low <= (significant && last_significant && index_near && !recentred)
             ? window_index - IDX_W'(index_delta >>> 1) : window_index;
