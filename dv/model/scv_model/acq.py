@@ -143,6 +143,67 @@ class Trial:
     def timeline(self):
         return " ".join(f"{name} {at:.1f}" for name, at in self.steps().items())
 
+    def window_end(self, tx):
+        """Cycle at which the useful part of transmitted symbol tx ends at the receiver."""
+        index, _ = self.model.symbols[tx]
+        seg = self.model.segments[index]
+        stretch = 1 + self.model.genie["eps"]
+        return self.sample_cycle(self.symbol_sample(tx) + 2 * (seg.Ng + seg.N) * stretch)
+
+    def first_window_after(self, cycle):
+        """First transmitted symbol whose useful part starts at or after cycle, and where it ends."""
+        for tx in range(len(self.model.symbols)):
+            index, _ = self.model.symbols[tx]
+            seg = self.model.segments[index]
+            start = self.sample_cycle(self.symbol_sample(tx) + 2 * seg.Ng * (1 + self.model.genie["eps"]))
+            if start >= cycle:
+                return tx, self.window_end(tx)
+        return None, None
+
+    def acquisition_steps(self):
+        """Cycle at which each step of the acquisition timeline finished, None where it was not seen.
+
+        Steps are taken from the attempt that led to the first delivered
+        symbol: the last entry into each state before it. A state change is
+        seen at the poll after it, so an entry is taken TRACE_POLL cycles early.
+        """
+        end = self.first_cycle if self.first_cycle is not None else float("inf")
+        entry = {}
+        previous = None
+        for cycle, status, _ in self.trace:
+            state = status & STATE_MASK
+            name = STATE_NAMES[state] if state < len(STATE_NAMES) else str(state)
+            if name != previous and cycle <= end:
+                entry[name] = cycle - TRACE_POLL
+                if name == "search":
+                    entry.setdefault("first_search", cycle - TRACE_POLL)
+            if status & LOCKED and "lock" not in entry:
+                entry["lock"] = cycle - TRACE_POLL
+            previous = name
+        out = {"agc": entry.get("first_search"), "coarse": entry.get("fft")}
+        first = self.first_window_after(entry["fft"])[1] if "fft" in entry else None
+        out["first_window"] = first
+        # the integer search ends with the fill, or with the tuner settling
+        out["integer"] = min((entry[k] for k in ("fill", "tuner") if k in entry), default=None)
+        runs = self.fills() if hasattr(self.checker, "mon_occs") else []
+        stored = [tx for _, tx in runs if tx is not None]
+        before = [tx for tx in stored if self.first_cycle is None or tx <= self.first_tx]
+        out["first_stored"] = self.window_end((before or stored)[-1]) if stored else None
+        out["lock"] = entry.get("lock")
+        out["valid"] = self.first_cycle
+        return out
+
+    def timeline_table(self):
+        """The acquisition timeline against the specification's table, in periods from the first sample."""
+        period = self.period(0)
+        steps = self.acquisition_steps()
+        lines = []
+        for key, text, bound in cases_sync.TIMELINE:
+            at = steps.get(key)
+            measured = f"{(at - self.first_sample) / period:5.1f}" if at is not None else " none"
+            lines.append(f"{text:<44s} {bound if bound is not None else '-':>4}  {measured}")
+        return lines
+
     def judge(self):
         for name in self.checks["rows"]:
             rows = [r for r in self.report.rows if r[0] == name]
@@ -155,7 +216,9 @@ class Trial:
         delivered = self.symbols()
         valid = [d for d in delivered if d[1] is not None]
         period = self.period(0)
+        self.first_cycle = None
         if valid:
+            self.first_cycle = valid[0][2]
             self.first = (valid[0][2] - self.first_sample) / period
             self.first_tx = valid[0][1]
         limit = self.checks.get("acq_limit")
@@ -190,7 +253,43 @@ class Trial:
             self.check_acq_register(delivered)
         if self.checks.get("symbol_errors"):
             self.check_symbol_errors(delivered)
+        if self.checks.get("first_fill"):
+            self.check_first_fill(delivered)
         return not self.problems
+
+    def fills(self):
+        """First symbol count and transmitted symbol of every run of monitor symbols.
+
+        The monitor carries every symbol that reaches the equalizer, so its
+        counts step by one while a fill goes on, and a run of counts that does
+        not follow the one before starts a new fill. The transmitted symbol of
+        the first count comes from any aligned symbol of the same run.
+        """
+        counts = [int(occ[0, 0]) for occ in self.checker.mon_occs]
+        tx_of = {id(occ): tx for occ, tx in self.checker.mon_aligned}
+        runs = []
+        for index, occ in enumerate(self.checker.mon_occs):
+            if index == 0 or (counts[index] - counts[index - 1]) % 65536 != 1:
+                runs.append([counts[index], None])
+            tx = tx_of.get(id(occ))
+            if tx is not None and runs[-1][1] is None:
+                runs[-1][1] = tx - (counts[index] - runs[-1][0]) % 65536
+        return [tuple(run) for run in runs]
+
+    def check_first_fill(self, delivered):
+        """The first stored symbol of every fill never leaves on the soft-bit ports."""
+        runs = self.fills()
+        if not runs:
+            return self.problem("no monitor symbol to find the first stored symbol of a fill by")
+        firsts = {tx for _, tx in runs if tx is not None}
+        # a symbol that aligns to nothing is placed by its count alone
+        first_counts = {count for count, _ in runs}
+        self.notes.append("first stored symbol of each fill (count:transmitted symbol): "
+                          + " ".join(f"{count}:{tx if tx is not None else '?'}" for count, tx in runs))
+        leaked = [f"{count} (transmitted {tx})" for count, tx, _, _ in delivered
+                  if tx in firsts or (tx is None and count in first_counts)]
+        if leaked:
+            self.problem(f"first stored symbol of a fill delivered: count {', '.join(leaked)}")
 
     def check_acq_register(self, delivered):
         """ACQ[7:0] against the measured time to the first delivered symbol.
@@ -469,6 +568,8 @@ class Trial:
                 f"first valid symbol {first}  ACQ {self.regs.get('ACQ', 0) & 0xFF:3d}  "
                 f"{'ok' if not self.problems else 'miss'}")
         text += f"\n    timeline (state and period of first entry): {self.timeline()}"
+        text += "\n    acquisition step (end of symbol: specification, measured)"
+        text += "".join(f"\n      {line}" for line in self.timeline_table())
         for note in self.notes:
             text += f"\n    {note}"
         if self.problems:

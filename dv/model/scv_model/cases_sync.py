@@ -9,6 +9,18 @@ SPACING_2K = 64e6 / 7 / 2048
 # Symbol periods within which the first valid soft bits must leave (2K blind)
 ACQ_LIMIT = 14
 
+# Acquisition timeline of doc/interface.rst (2K, blind): step, text, end of
+# the symbol by which the step is complete
+TIMELINE = (
+    ("agc", "AGC settle and correlator line fill", 1),
+    ("coarse", "2K, guard, coarse timing, fraction", 3),
+    ("first_window", "fraction in the NCO, first FFT window", 4),
+    ("integer", "second FFT symbol, integer offset, rate", 5),
+    ("first_stored", "first symbol in the pilot store", 5),
+    ("lock", "lock declared", None),
+    ("valid", "first soft bits delivered", 9),
+)
+
 # Largest window step of the placement, in samples
 WINDOW_STEP = 16
 

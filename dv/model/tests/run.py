@@ -401,6 +401,44 @@ def bit_error_counts():
            "a case with an impairment has no clean figure")
 
 
+@test
+def acquisition_checks():
+    from scv_model import acq
+    trial = acq.Trial.__new__(acq.Trial)
+
+    class Stub:
+        pass
+
+    def fresh_trial():
+        trial.problems, trial.notes = [], []
+        return trial
+
+    # a fill whose first monitor symbol (count 5) does not align, then a second fill from count 40
+    trial.checker = Stub()
+    trial.checker.mon_occs = [np.array([[c, 0, 0, 0, 1, 0, 0, 0]]) for c in (5, 6, 7, 8, 40, 41)]
+    trial.checker.mon_aligned = [(occ, tx) for occ, tx in zip(trial.checker.mon_occs, (None, 11, 12, 13, 20, 21))
+                                 if tx is not None]
+    expect(trial.fills() == [(5, 10), (40, 20)], f"fills found {trial.fills()}")
+    fresh_trial().check_first_fill([(6, 11, 0, 1.0), (41, 21, 0, 1.0)])
+    expect(not trial.problems, f"later fill symbols refused: {trial.problems}")
+    for leak in ((5, 10, 0, 1.0), (40, 20, 0, 1.0), (5, None, 0, 0.3)):
+        fresh_trial().check_first_fill([leak])
+        expect(trial.problems, f"first stored symbol {leak} delivered without a problem")
+    trial.checker.mon_occs, trial.checker.mon_aligned = [], []
+    fresh_trial().check_first_fill([(6, 11, 0, 1.0)])
+    expect(trial.problems, "no monitor symbols passed the first-fill check")
+
+    # LOCKED set from cycle 50,000 to 90,000 in the polled trace
+    trial.trace = [(1024, 0, 0), (50000, acq.LOCKED, 1), (90000, 0, 2)]
+    trial.times = np.array([[3, 60000, 70000, 10]])
+    fresh_trial().check_locked()
+    expect(not trial.problems, f"symbol inside the lock refused: {trial.problems}")
+    for first, last in ((20000, 30000), (45000, 60000), (80000, 95000)):
+        trial.times = np.array([[3, first, last, 10]])
+        fresh_trial().check_locked()
+        expect(trial.problems, f"beats at {first} and {last} passed while unlocked")
+
+
 def main():
     os.makedirs(SCRATCH, exist_ok=True)
     names = sys.argv[1:]
