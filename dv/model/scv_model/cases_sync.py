@@ -35,10 +35,14 @@ CLEAN_ROWS = ("files", "tuner", "HP whole symbols", "HP order", "HP BER against 
 
 
 def timed(base, checks, **run):
-    """A case run through the timed flow, with the checks that judge it."""
+    """A case run through the timed flow, with the checks that judge it.
+
+    Every timed case acquires, so each one checks that the first stored
+    symbol of a fill never leaves on the soft-bit ports.
+    """
     out = copy.deepcopy(base)
     out["run"].update({"timed": 1}, **run)
-    out["checks"] = checks
+    out["checks"] = dict(checks, first_fill=1)
     return out
 
 
@@ -54,19 +58,20 @@ SYNC_CASES = {
         case([segment("2k", "g16", QAM16, 17)], {"snr_db": 15.0}, config={"blind": 1}, min_symbols=1,
              lead=0, tail=0,
              draw={"guard": 1, "freq_offset": 64.0, "sco_ppm": 100.0, "delay": -2560.0}),
-        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15, "locked": 1}),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15, "locked": 1, "acq_register": 1,
+         "symbol_errors": 1}),
 
     # integer offset at the edge of the widened search and half a carrier past
     # it, which only the retry can find; the limit is the relock bound
     "sync_int_p128_2k": timed(
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": 128.0, "sco_ppm": 20.0}, min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1}),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1, "acq_register": 1}),
     "sync_int_m128_2k": timed(
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": -128.0, "sco_ppm": -20.0}, min_symbols=1),
         {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1, "acq_register": 1}),
     "sync_int_edge_2k": timed(
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": 128.5, "sco_ppm": 20.0}, min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1}),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1, "acq_register": 1}),
 
     # 129 carriers after the fractional part lies outside the first integer
     # search (+-128), so the first attempt fails and the widened search of the
@@ -74,7 +79,8 @@ SYNC_CASES = {
     # trace, so ACQ[15:8] must count the one failed attempt.
     "sync_retry_p129_2k": timed(
         case([segment("2k", "g8", QAM16, 30)], {"freq_offset": 129.3, "sco_ppm": 20.0}, min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "int_offset": 129, "attempts": 1, "locked": 1}),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "int_offset": 129, "attempts": 1, "locked": 1,
+         "acq_register": 1}),
 
     # 8K timing range: tracking at the resampler limit, and review R6. The
     # +150 ppm preload of the first retry delivers from about 20 periods, so
@@ -94,6 +100,11 @@ SYNC_CASES = {
              {"paths": [[0.0, -10.0], [300.0, 0.0]], "freq_offset": -2.6, "sco_ppm": -200.0},
              min_symbols=length(12, 20)),
         {"rows": SOFT_ROWS, "no_slip": 1, "converge": (WINDOW_STEP, 6, 3), "locked": 1}, window_reach=640),
+    # known-mode 8K acquisition at a moderate offset, judged against the
+    # relock bound of 2 x 14 periods, with its timeline printed
+    "sync_known_8k": timed(
+        case([segment("8k", "g8", QAM16, 30)], {"freq_offset": 23.4, "sco_ppm": 40.0}, min_symbols=2),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1, "acq_register": 1}),
     "sync_8k_g4_117ppm": timed(
         case([segment("8k", "g4", QAM16, 16)], {"freq_offset": 64.2, "sco_ppm": 117.0}, min_symbols=2),
         {"rows": SOFT_ROWS, "locked": 1}),
@@ -117,7 +128,8 @@ SYNC_CASES = {
     "sync_afc_tuner_2k": timed(
         case([segment("2k", "g4", QAM16, 30)], {"freq_offset": 37.4, "sco_ppm": 30.0},
              config={"afc_tuner": 1, "tuner_settle": 460}, min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "locked": 1, "symbol_errors": 1}, afc_settle=20000),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "locked": 1, "symbol_errors": 1, "acq_register": 1},
+        afc_settle=20000),
 
     # impulses in every symbol during acquisition with the blanker off; the
     # blanker-on run is bad_impulse_2k. One retry is allowed (relock bound)
