@@ -24,6 +24,8 @@ NOTCH_SHIFT = (14, 17)
 IRQ_LOSS = 1 << 1
 IRQ_LOCK = 1 << 0
 TRACE_POLL = 1024
+# lead of a symbol's last cell at the deinterleaver over its first beat
+ACQ_READ_CYCLES = 4096
 STATE_NAMES = ("idle", "agc", "search", "coarse", "fft", "int", "fill", "track", "tuner", "retry")
 
 
@@ -143,29 +145,13 @@ class Trial:
     def timeline(self):
         return " ".join(f"{name} {at:.1f}" for name, at in self.steps().items())
 
-    def window_end(self, tx):
-        """Cycle at which the useful part of transmitted symbol tx ends at the receiver."""
-        index, _ = self.model.symbols[tx]
-        seg = self.model.segments[index]
-        stretch = 1 + self.model.genie["eps"]
-        return self.sample_cycle(self.symbol_sample(tx) + 2 * (seg.Ng + seg.N) * stretch)
-
-    def first_window_after(self, cycle):
-        """First transmitted symbol whose useful part starts at or after cycle, and where it ends."""
-        for tx in range(len(self.model.symbols)):
-            index, _ = self.model.symbols[tx]
-            seg = self.model.segments[index]
-            start = self.sample_cycle(self.symbol_sample(tx) + 2 * seg.Ng * (1 + self.model.genie["eps"]))
-            if start >= cycle:
-                return tx, self.window_end(tx)
-        return None, None
-
     def acquisition_steps(self):
         """Cycle at which each step of the acquisition timeline finished, None where it was not seen.
 
         Steps are taken from the attempt that led to the first delivered
-        symbol: the last entry into each state before it. A state change is
-        seen at the poll after it, so an entry is taken TRACE_POLL cycles early.
+        symbol, as the last entry into the state that marks each step before
+        it. A state change is seen at the poll after it, so an entry is taken
+        TRACE_POLL cycles early.
         """
         end = self.first_cycle if self.first_cycle is not None else float("inf")
         entry = {}
@@ -177,31 +163,25 @@ class Trial:
                 entry[name] = cycle - TRACE_POLL
                 if name == "search":
                     entry.setdefault("first_search", cycle - TRACE_POLL)
-            if status & LOCKED and "lock" not in entry:
+            if status & LOCKED and "lock" not in entry and cycle <= end:
                 entry["lock"] = cycle - TRACE_POLL
             previous = name
-        out = {"agc": entry.get("first_search"), "coarse": entry.get("fft")}
-        first = self.first_window_after(entry["fft"])[1] if "fft" in entry else None
-        out["first_window"] = first
-        # the integer search ends with the fill, or with the tuner settling
-        out["integer"] = min((entry[k] for k in ("fill", "tuner") if k in entry), default=None)
-        runs = self.fills() if hasattr(self.checker, "mon_occs") else []
-        stored = [tx for _, tx in runs if tx is not None]
-        before = [tx for tx in stored if self.first_cycle is None or tx <= self.first_tx]
-        out["first_stored"] = self.window_end((before or stored)[-1]) if stored else None
-        out["lock"] = entry.get("lock")
-        out["valid"] = self.first_cycle
-        return out
+        return {"agc": entry.get("first_search"), "coarse": entry.get("fft"), "integer": entry.get("fill"),
+                "framed": entry.get("track"), "lock": entry.get("lock"), "valid": self.first_cycle}
+
+    def timeline_periods(self):
+        """Acquisition steps in periods from the first sample."""
+        period = self.period(0)
+        return {key: (at - self.first_sample) / period for key, at in self.acquisition_steps().items()
+                if at is not None}
 
     def timeline_table(self):
-        """The acquisition timeline against the specification's table, in periods from the first sample."""
-        period = self.period(0)
-        steps = self.acquisition_steps()
+        """The acquisition timeline against the specification's table."""
+        measured = self.timeline_periods()
         lines = []
         for key, text, bound in cases_sync.TIMELINE:
-            at = steps.get(key)
-            measured = f"{(at - self.first_sample) / period:5.1f}" if at is not None else " none"
-            lines.append(f"{text:<44s} {bound if bound is not None else '-':>4}  {measured}")
+            at = f"{measured[key]:5.1f}" if key in measured else " none"
+            lines.append(f"{text:<50s} {bound if bound is not None else '-':>4}  {at}")
         return lines
 
     def judge(self):
@@ -291,30 +271,59 @@ class Trial:
         if leaked:
             self.problem(f"first stored symbol of a fill delivered: count {', '.join(leaked)}")
 
-    def check_acq_register(self, delivered):
-        """ACQ[7:0] against the measured time to the first delivered symbol.
+    def acquisition_starts(self):
+        """Cycles at which an acquisition starts: the first sample, and every return to search.
 
-        The last acquisition starts at the enable, or at the last loss when one
-        was seen. The trace is polled, so the loss is taken at the poll before
-        the one that shows it, and a change between polls costs at most
-        TRACE_POLL cycles, far below a period.
+        A return to search or AGC from fill, tracking or tuner settling, or
+        while locked, is a loss, a starvation, a gap or a re-synchronization.
+        A failed attempt retries from the FFT start or times out in search and
+        does not start a new acquisition. The trace shows a change at the poll
+        after it, so a start is taken TRACE_POLL cycles before that poll.
+        """
+        starts = [self.first_sample]
+        previous, locked = None, False
+        for cycle, status, _ in self.trace:
+            state = status & STATE_MASK
+            name = STATE_NAMES[state] if state < len(STATE_NAMES) else str(state)
+            if name in ("search", "agc") and (previous in ("fill", "track", "tuner") or locked):
+                starts.append(cycle - TRACE_POLL)
+            previous, locked = name, bool(status & LOCKED)
+        return starts
+
+    def check_acq_register(self, delivered):
+        """ACQ[7:0] against the time from the start of the last acquisition that delivered.
+
+        ACQ counts to the last cell of the first delivered symbol reaching the
+        deinterleaver and rounds to the nearest period. That cell is written
+        before the symbol's first beat leaves, by at most ACQ_READ_CYCLES, so
+        the register must lie within half a period of some time between the
+        first beat less that lead (less TRACE_POLL where the start was polled)
+        and the first beat.
         """
         if "ACQ" not in self.regs:
             return self.problem("ACQ not read")
-        start = self.first_sample
-        losses = [cycle for cycle, _, irq in self.trace if irq & IRQ_LOSS]
-        if losses:
-            start = max(self.first_sample, losses[0] - TRACE_POLL)
-        after = [(tx, cycle) for _, tx, cycle, _ in delivered if cycle > start]
-        if not after:
-            return self.problem("no delivered symbol after the start of the last acquisition")
-        tx, cycle = after[0]
+        value = self.regs["ACQ"] & 0xFF
+        starts = self.acquisition_starts()
+        chosen = None
+        for start in starts:
+            after = [(tx, cycle) for _, tx, cycle, _ in delivered if cycle > start]
+            if after:
+                chosen = (start, after[0])
+        if chosen is None:
+            self.notes.append(f"ACQ[7:0] {value} with no delivered symbol")
+            if value != 0:
+                self.problem(f"ACQ[7:0] reads {value} although no symbol was delivered")
+            return
+        start, (tx, cycle) = chosen
         period = self.period(self.model.symbols[tx][0] if tx is not None else 0)
         measured = (cycle - start) / period
-        value = self.regs["ACQ"] & 0xFF
-        self.notes.append(f"ACQ[7:0] {value}, measured {measured:.2f} periods to the first delivered symbol")
-        if abs(value - measured) >= 1.0:
-            self.problem(f"ACQ[7:0] reads {value}, measured {measured:.2f} periods")
+        lead = (ACQ_READ_CYCLES + (TRACE_POLL if start != self.first_sample else 0)) / period
+        self.notes.append(f"ACQ[7:0] {value}, measured {measured:.2f} periods from the start of the "
+                          f"acquisition at {(start - self.first_sample) / self.period(0):.2f} to the first "
+                          f"beat of its first delivered symbol")
+        if not measured - lead - 0.5 <= value <= min(measured + 0.5, 255):
+            self.problem(f"ACQ[7:0] reads {value}, measured {measured:.2f} periods to the first beat "
+                         f"(nearest period of the last cell {measured - lead:.2f} to {measured:.2f})")
 
     def check_symbol_errors(self, delivered):
         """Every delivered symbol must carry the bits of a settled receiver.
@@ -568,7 +577,7 @@ class Trial:
                 f"first valid symbol {first}  ACQ {self.regs.get('ACQ', 0) & 0xFF:3d}  "
                 f"{'ok' if not self.problems else 'miss'}")
         text += f"\n    timeline (state and period of first entry): {self.timeline()}"
-        text += "\n    acquisition step (end of symbol: specification, measured)"
+        text += "\n    acquisition step (period by whose end: plan, measured)"
         text += "".join(f"\n      {line}" for line in self.timeline_table())
         for note in self.notes:
             text += f"\n    {note}"
@@ -619,7 +628,7 @@ def run_one(name, seed, out, sim, sim_args, timeout):
         trial.load()
         ok = trial.judge()
         text = trial.line(seed)
-        steps = trial.steps()
+        steps = trial.timeline_periods()
     except Exception as err:  # a trial that cannot be judged fails
         ok, text = False, f"seed {seed:3d}  not judged: {type(err).__name__}: {err}"
     return seed, ok, text, time.time() - started, steps
@@ -670,10 +679,11 @@ def main(argv=None):
     for result in results:
         for step, at in result[4].items():
             names.setdefault(step, []).append(at)
-    if len(results) > 1 and names:
-        medians = sorted(((float(np.median(v)), k, len(v)) for k, v in names.items()))
-        print("timeline median (state, period, trials): "
-              + " ".join(f"{k} {m:.1f} ({n})" for m, k, n in medians))
+    if names:
+        print("acquisition timeline, median over the trials that reached each step (plan, measured, trials):")
+        for key, text, bound in cases_sync.TIMELINE:
+            at = f"{np.median(names[key]):5.1f}" if key in names else " none"
+            print(f"  {text:<50s} {bound if bound is not None else '-':>4}  {at}  ({len(names.get(key, []))})")
     skipped = [seed for seed in seeds if seed not in {result[0] for result in results}]
     if skipped:
         print(f"seeds {', '.join(map(str, skipped))} not run: {passed} passes and {len(results) - passed} "

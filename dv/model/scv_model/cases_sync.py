@@ -9,16 +9,15 @@ SPACING_2K = 64e6 / 7 / 2048
 # Symbol periods within which the first valid soft bits must leave (2K blind)
 ACQ_LIMIT = 14
 
-# Acquisition timeline of doc/interface.rst (2K, blind): step, text, end of
-# the symbol by which the step is complete
+# Acquisition timeline of doc/interface.rst (2K, blind): step, text, the
+# period by whose end the plan has it done, and the state whose entry marks it
 TIMELINE = (
-    ("agc", "AGC settle and correlator line fill", 1),
-    ("coarse", "2K, guard, coarse timing, fraction", 3),
-    ("first_window", "fraction in the NCO, first FFT window", 4),
-    ("integer", "second FFT symbol, integer offset, rate", 5),
-    ("first_stored", "first symbol in the pilot store", 5),
+    ("agc", "AGC settle and correlator line fill (search)", 1),
+    ("coarse", "guard, coarse timing, fraction (FFT start)", 3),
+    ("integer", "integer offset and pilot phase (fill)", 5),
+    ("framed", "first symbol of the fill framed (track)", 5),
     ("lock", "lock declared", None),
-    ("valid", "first soft bits delivered", 9),
+    ("valid", "first valid soft bits", 10),
 )
 
 # Largest window step of the placement, in samples

@@ -428,6 +428,27 @@ def acquisition_checks():
     fresh_trial().check_first_fill([(6, 11, 0, 1.0)])
     expect(trial.problems, "no monitor symbols passed the first-fill check")
 
+    # ACQ rounds the time to the last cell, which leads the first beat
+    class Model:
+        segments = [gen.Segment(0, 3, 1, 0, 30)]
+        symbols = [(0, s) for s in range(30)]
+    trial.model = Model()
+    period = trial.period(0)
+    trial.first_sample = 1000
+    trial.trace = [(5000, 1, 0), (20000, 2, 0), (90000, 7, 0)]
+    for value, beat, good in ((11, 11.3, True), (11, 11.52, True), (12, 11.52, True), (12, 11.4, False),
+                              (10, 11.6, False), (0, None, True), (5, None, False)):
+        trial.regs = {"ACQ": value}
+        delivered = [(5, 9, int(1000 + beat * period), 1.0)] if beat is not None else []
+        fresh_trial().check_acq_register(delivered)
+        expect(bool(trial.problems) != good, f"ACQ {value} against a first beat at {beat}: {trial.problems}")
+    # after a return to search from tracking the count starts again
+    trial.trace = [(5000, 1, 0), (20000, 2, 0), (90000, 7 | acq.LOCKED, 0), (20 * period, 2, 2)]
+    trial.regs = {"ACQ": 9}
+    fresh_trial().check_acq_register([(5, 9, int(1000 + 12 * period), 1.0),
+                                      (30, 28, int(20 * period - 1024 + 9.2 * period), 1.0)])
+    expect(not trial.problems, f"ACQ after a loss: {trial.problems}")
+
     # LOCKED set from cycle 50,000 to 90,000 in the polled trace
     trial.trace = [(1024, 0, 0), (50000, acq.LOCKED, 1), (90000, 0, 2)]
     trial.times = np.array([[3, 60000, 70000, 10]])
