@@ -24,8 +24,6 @@ NOTCH_SHIFT = (14, 17)
 IRQ_LOSS = 1 << 1
 IRQ_LOCK = 1 << 0
 TRACE_POLL = 1024
-# lead of a symbol's last cell at the deinterleaver over its first beat
-ACQ_READ_CYCLES = 4096
 STATE_NAMES = ("idle", "agc", "search", "coarse", "fft", "int", "fill", "track", "tuner", "retry")
 
 
@@ -295,10 +293,10 @@ class Trial:
 
         ACQ counts to the last cell of the first delivered symbol reaching the
         deinterleaver and rounds to the nearest period. That cell is written
-        before the symbol's first beat leaves, by at most ACQ_READ_CYCLES, so
-        the register must lie within half a period of some time between the
-        first beat less that lead (less TRACE_POLL where the start was polled)
-        and the first beat.
+        before the symbol's first beat leaves, so the register is at most half
+        a period above the time to that beat, and the specification puts it
+        within one period below it. A start seen in the polled trace may lie
+        up to TRACE_POLL cycles earlier.
         """
         if "ACQ" not in self.regs:
             return self.problem("ACQ not read")
@@ -317,13 +315,13 @@ class Trial:
         start, (tx, cycle) = chosen
         period = self.period(self.model.symbols[tx][0] if tx is not None else 0)
         measured = (cycle - start) / period
-        lead = (ACQ_READ_CYCLES + (TRACE_POLL if start != self.first_sample else 0)) / period
+        slack = (TRACE_POLL if start != self.first_sample else 0) / period
         self.notes.append(f"ACQ[7:0] {value}, measured {measured:.2f} periods from the start of the "
                           f"acquisition at {(start - self.first_sample) / self.period(0):.2f} to the first "
                           f"beat of its first delivered symbol")
-        if not measured - lead - 0.5 <= value <= min(measured + 0.5, 255):
+        if not measured - 1.0 <= value <= min(measured + 0.5 + slack, 255):
             self.problem(f"ACQ[7:0] reads {value}, measured {measured:.2f} periods to the first beat "
-                         f"(nearest period of the last cell {measured - lead:.2f} to {measured:.2f})")
+                         f"(bounds {measured - 1.0:.2f} to {measured + 0.5 + slack:.2f})")
 
     def check_symbol_errors(self, delivered):
         """Every delivered symbol must carry the bits of a settled receiver.

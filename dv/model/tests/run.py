@@ -437,7 +437,8 @@ def acquisition_checks():
     trial.first_sample = 1000
     trial.trace = [(5000, 1, 0), (20000, 2, 0), (90000, 7, 0)]
     for value, beat, good in ((11, 11.3, True), (11, 11.52, True), (12, 11.52, True), (12, 11.4, False),
-                              (10, 11.6, False), (0, None, True), (5, None, False)):
+                              (11, 11.99, True), (10, 10.9, True), (10, 11.1, False), (0, None, True),
+                              (5, None, False)):
         trial.regs = {"ACQ": value}
         delivered = [(5, 9, int(1000 + beat * period), 1.0)] if beat is not None else []
         fresh_trial().check_acq_register(delivered)
