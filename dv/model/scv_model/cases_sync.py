@@ -158,5 +158,5 @@ SYNC_CASES = {
         {"rows": CLEAN_ROWS, "image": (-40.0, 60000)}),
     "bad_loss_2k_8k": from_model("loss_2k_to_8k", {"rows": ("files", "tuner", "HP whole symbols", "HP order",
                                                             "HP soft values", "HP BER", "LP idle"),
-                                                   "loss": 1, "locked": 1}),
+                                                   "loss": 1, "locked": 1, "acq_register": 1}),
 }
