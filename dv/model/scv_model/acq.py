@@ -14,7 +14,7 @@ from scipy import stats
 
 from . import cases, cases_sync, fileio, tuner
 from . import params as P
-from .check import Checker, occurrences, soft_error_bits
+from .check import Checker, model_count_test, occurrences, soft_error_bits
 
 ADC_CYCLES = 23
 STATE_MASK = 0xF
@@ -233,7 +233,44 @@ class Trial:
             self.check_symbol_errors(delivered)
         if self.checks.get("first_fill"):
             self.check_first_fill(delivered)
+        if self.checks.get("settled"):
+            self.check_settled(delivered)
         return not self.problems
+
+    def check_settled(self, delivered):
+        """Bit errors of the delivered symbols against a settled model receiver.
+
+        The checker's model follows the block's windows and pilot history, so
+        it shares the errors of a window placed into intersymbol interference.
+        The settled receiver keeps the centred window and its own interpolator
+        centre and set, and the RTL's count on the same symbols must pass the
+        checker's count rule against it.
+        """
+        receiver = self.model.receiver
+        saved = receiver.centre_shift, receiver.fi_choice
+        receiver.centre_shift, receiver.fi_choice = [0.0] * len(receiver.segments), {}
+        try:
+            results = receiver.run()
+        finally:
+            receiver.centre_shift, receiver.fi_choice = saved
+        closed = [occ for occ in occurrences(self.checker.hp, 0, 2) if occ[-1, 2] == 1]
+        errors_rtl = errors_model = bits = 0.0
+        for occ, (count, tx, _, _) in zip(closed, delivered):
+            if tx is None or tx >= self.model.counted:
+                continue
+            odd = self.checker.odd(count)
+            index, s = self.model.symbols[tx]
+            sent = self.model.bits(tx, odd)[0]
+            expect = results[index].soft_streams(s, odd, self.checker.soft4)[0]
+            errors_rtl += soft_error_bits(occ[:, 3:5].reshape(-1), sent)
+            errors_model += soft_error_bits(expect, sent)
+            bits += len(sent)
+        if not bits:
+            return self.problem("no delivered symbol to compare with the settled model")
+        ok, detail = model_count_test(errors_rtl, errors_model, bits)
+        self.notes.append(f"against the settled model: {detail}")
+        if not ok:
+            self.problem(f"BER above a settled receiver's: {detail}")
 
     def fills(self):
         """First symbol count and transmitted symbol of every run of monitor symbols.

@@ -37,11 +37,15 @@ def timed(base, checks, **run):
     """A case run through the timed flow, with the checks that judge it.
 
     Every timed case acquires, so each one checks that the first stored
-    symbol of a fill never leaves on the soft-bit ports.
+    symbol of a fill never leaves on the soft-bit ports. A case judged on
+    valid soft bits within a limit also counts its bit errors against a
+    settled receiver.
     """
     out = copy.deepcopy(base)
     out["run"].update({"timed": 1}, **run)
     out["checks"] = dict(checks, first_fill=1)
+    if "acq_limit" in checks and "HP BER" in checks["rows"]:
+        out["checks"]["settled"] = 1
     return out
 
 
