@@ -246,13 +246,7 @@ class Trial:
         centre and set, and the RTL's count on the same symbols must pass the
         checker's count rule against it.
         """
-        receiver = self.model.receiver
-        saved = receiver.centre_shift, receiver.fi_choice
-        receiver.centre_shift, receiver.fi_choice = [0.0] * len(receiver.segments), {}
-        try:
-            results = receiver.run()
-        finally:
-            receiver.centre_shift, receiver.fi_choice = saved
+        results = self.model.receiver.run()
         closed = [occ for occ in occurrences(self.checker.hp, 0, 2) if occ[-1, 2] == 1]
         errors_rtl = errors_model = bits = 0.0
         for occ, (count, tx, _, _) in zip(closed, delivered):

@@ -5,15 +5,15 @@ import copy
 from . import params as P
 from .cases import ALPHA2, ALPHA4, QAM16, QAM64, QPSK, case, length, segment
 from .clean import screen
+from .fi_tables import FI_SPREAD_THR
 
 LEAD = 2000
 
 # Use case 1 channel: every path of every branch fades on its own
 MOBILE_DOPPLER_HZ = 40.0
 
-# Delay-spread thresholds at the edges of the model's four interpolator passbands
-SPREAD_2K = {"spread_thr0": 68, "spread_thr1": 136, "spread_thr2": 273}
-SPREAD_8K = {"spread_thr0": 273, "spread_thr1": 546, "spread_thr2": 1092}
+# The interpolator's default spread thresholds, in samples of the 8K mode for either mode
+SPREAD = dict(zip(("spread_thr0", "spread_thr1", "spread_thr2"), FI_SPREAD_THR["8k"]))
 
 
 def start_2x(mode, guard, symbol, lead=LEAD):
@@ -42,7 +42,7 @@ CW_CARRIER_HZ = (276.5 + 0.23) * P.OFDM_RATE / 2048
 BAD_ROWS = ("files", "tuner", "HP whole symbols", "HP order", "HP BER", "HP BER against clean", "LP idle",
             "symbols delivered")
 LOCK_ROWS = ("files", "tuner", "HP whole symbols", "HP order", "HP BER", "window on the first path",
-             "symbols delivered")
+             "first fill symbol refused", "symbols delivered")
 
 IMPULSE_2K = {"length": 20, "level_db": 20.0, "period": 2 * P.symbol_len(0, 3)}
 IMPULSE_8K_G32 = {"length": 20, "level_db": 20.0, "period": 2 * P.symbol_len(1, 0)}
@@ -59,7 +59,8 @@ def mobile(seed):
     out = case([segment("8k", "g4", QAM64, length(30, 48))],
                 {"snr_db": 28.0, "paths": [[0.0, 0.0], [1638.4, 0.0]],
                  "doppler_hz": MOBILE_DOPPLER_HZ, "sco_ppm": 12.0},
-                run={"window_isi_free": 1, "after_first_pct": 95, "after_first_min": length(12, 30)},
+                run={"window_isi_free": 1, "after_first_pct": 95, "after_first_min": length(12, 30),
+                     "first_fill_refused": 1},
                 min_symbols=length(13, 31))
     out["seed"] = seed
     return out
@@ -67,7 +68,8 @@ def mobile(seed):
 
 def two_paths(seed):
     return judged(case([segment("8k", "g4", QAM16, 18)], {"paths": [[0.0, 0.0], [1638.4, 0.0]]},
-                       run={"window_isi_free": 1}, min_symbols=3), LOCK_ROWS, seed=seed)
+                       run={"window_isi_free": 1, "first_fill_refused": 1}, min_symbols=3), LOCK_ROWS,
+                   seed=seed)
 
 
 CASES = {
@@ -104,25 +106,27 @@ CASES = {
 
     # echo beyond the guard: 96 samples against a 64-sample guard
     "echo_long_2k_g32": case([segment("2k", "g32", QAM16, 20)],
-                             {"paths": [[0.0, 0.0], [96.0, -6.0]]}, run={"window_energy": 1}),
+                             {"paths": [[0.0, 0.0], [96.0, -6.0]]},
+                             run={"window_energy": 1, "first_fill_refused": 1}),
 
     # review R4: a 0 dB echo at 80 % of the guard vanishes for six symbols and returns
     "echo_fade_2k_g4": case([segment("2k", "g4", QAM16, 24)],
                             {"paths": [[0.0, 0.0], [409.6, 0.0]],
                              "fades": [fade(1, "2k", "g4", 11, 16)]},
-                            config=dict(SPREAD_2K, fi_auto=1),
-                            run={"fade_first": 11, "fade_last": 16, "recover": 4}),
+                            config=dict(SPREAD, fi_auto=1),
+                            run={"fade_first": 11, "fade_last": 16, "recover": 4, "first_fill_refused": 1}),
 
     # review S1: the first path fades and the path 1,500 samples later takes over
     "path_move_8k_g4": case([segment("8k", "g4", QAM16, 16)],
                             {"paths": [[0.0, 0.0], [1500.0, -3.0]],
                              "fades": [fade(0, "8k", "g4", 10, 40)]},
-                            config=dict(SPREAD_8K, fi_auto=1), min_symbols=4),
+                            config=dict(SPREAD, fi_auto=1), run={"first_fill_refused": 1},
+                            min_symbols=4),
 
     # review S5: a -10 dB pre-echo 200 samples ahead of the main path
     "preecho_8k_g4": case([segment("8k", "g4", QAM16, 20)],
                           {"paths": [[0.0, -10.0], [200.0, 0.0]]},
-                          run={"window_isi_free": 1}, min_symbols=3),
+                          run={"window_isi_free": 1, "first_fill_refused": 1}, min_symbols=3),
 
     # hierarchical streams with their own random backpressure
     "hier_2k_16qam_a2": case([segment("2k", "g32", QAM16, 14, alpha=ALPHA2)],

@@ -332,29 +332,34 @@ class Checker:
             guess = (index, offset)
         self.windows = found
 
-        # the first monitor symbol of each run of counts was the first out of the data delay
+        # The first monitor symbol of each run of counts was the first out of
+        # the data delay. It may be too poor to align (its interpolator is
+        # centred on the window start), so the run goes back over the
+        # consecutive counts just before its first aligned symbol.
         restarts, previous = [], None
+        position = {id(occ): i for i, occ in enumerate(self.mon_occs)}
+        aligned_ids = {id(occ) for occ, _ in self.mon_aligned}
         for occ, tx in self.mon_aligned:
             offset = (int(occ[0, 0]) - tx) % 65536
             if offset != previous:
-                restarts.append(tx)
+                first, at = tx, position[id(occ)]
+                while first > 0 and at > 0 and id(self.mon_occs[at - 1]) not in aligned_ids and \
+                        int(self.mon_occs[at - 1][0, 0]) == (first - 1 + offset) % 65536:
+                    first, at = first - 1, at - 1
+                restarts.append(first)
                 previous = offset
         self.restarts = set(restarts)
-        self.centres = [0.0] * len(self.model.segments)
         if not found:
             return
         self.model.use_windows(found, restarts)
 
-        # then the interpolator centre, and the windows once more with both in place
-        symbols = []
+        # then the windows once more with the pilot history in place
         for occ, tx in self.mon_aligned:
             result, s = self.model.result_of(tx)
             carriers = occ[:, 1]
             data = result.cmap.data[result.segment.phase(s)][carriers]
-            symbols.append((tx, carriers[data], (occ[data, 5] + 1j * occ[data, 6]) / 512.0))
-        self.centres = self.model.match_centre(symbols, restarts)
-        for tx, carriers, cells in symbols:
-            found[tx], _ = self.model.match_window(tx, carriers, cells, found[tx])
+            cells = (occ[data, 5] + 1j * occ[data, 6]) / 512.0
+            found[tx], _ = self.model.match_window(tx, carriers[data], cells, found[tx])
         self.model.use_windows(found, restarts)
 
     def check_monitor(self, delivered_tx):
@@ -373,6 +378,20 @@ class Checker:
                 problems.append(f"count {occ[0, 0]}: kind {kind_ok} order {order_ok} start {start_ok} "
                                 f"last {last_ok}")
             aligned.append((occ, tx))
+        # symbols too poor to align still need carriers in order and their flags
+        seen = {id(occ) for occ, _ in self.mon_aligned}
+        active = {self.model.tables.maps[seg.mode].K for seg in self.model.segments}
+        for occ in self.mon_occs:
+            if id(occ) in seen:
+                continue
+            carriers = occ[:, 1]
+            steps = np.diff(carriers)
+            order_ok = np.all(steps >= 1) and np.all((steps == 1) | (occ[1:, 3] == 1))
+            start_ok = carriers[0] == 0 or occ[0, 3] == 1
+            last_ok = occ[:-1, 4].sum() == 0 and (occ[-1, 4] == 0 or carriers[-1] + 1 in active)
+            if not (order_ok and start_ok and last_ok):
+                problems.append(f"count {occ[0, 0]} (not aligned): order {order_ok} start {start_ok} "
+                                f"last {last_ok}")
         self.report.add("monitor format", not problems and aligned,
                         problems[0] if problems else f"{len(aligned)} symbols aligned of {len(self.mon_occs)}")
 
@@ -415,7 +434,10 @@ class Checker:
         ok = versus >= model_mer + CELL_MARGIN_DB and abs(rtl_mer - model_mer) <= CELL_MER_DB
         offsets = [self.windows[tx] for _, tx in use if tx in self.windows]
         where = f", window {min(offsets):+.3f}..{max(offsets):+.3f}" if offsets else ""
-        where += ", interpolator centre " + " ".join(f"{c:+.0f}" for c in self.centres)
+        centres = [self.model.result_of(tx)[0].centres[self.model.result_of(tx)[1]] for _, tx in use]
+        sets = sorted({int(self.model.result_of(tx)[0].sets[self.model.result_of(tx)[1]]) for _, tx in use})
+        where += (f", model interpolator centre {min(centres):+.0f}..{max(centres):+.0f}, "
+                  f"set {' '.join(str(v) for v in sets)}")
         self.report.add("equalized cells", ok,
                         f"MER RTL {rtl_mer:.2f} dB, model {model_mer:.2f} dB, RTL against model "
                         f"{versus:.2f} dB over {len(use)} symbols{where}")
@@ -534,7 +556,6 @@ class Checker:
         self.check_tuner()
         self.model.receive(self.driven)
         self.align_monitor()
-        check_channel.prepare(self)
 
         whole = self.check_stream("HP", self.hp, 0)
         self.compare_soft("HP", whole, 0)

@@ -24,25 +24,6 @@ IRQ_OUTBUF_DROP = 1 << 5
 IRQ_MON_DROP = 1 << 6
 
 
-def aligned_cells(checker):
-    """(tx, carriers, data cells) of every aligned monitor symbol."""
-    out = []
-    for occ, tx in checker.mon_aligned:
-        result, s = checker.model.result_of(tx)
-        carriers = occ[:, 1]
-        data = result.cmap.data[result.segment.phase(s)][carriers]
-        out.append((tx, carriers[data], (occ[data, 5] + 1j * occ[data, 6]) / 512.0))
-    return out
-
-
-def prepare(checker):
-    """Let the model follow the block's interpolator set symbol by symbol when the set is automatic."""
-    checker.fitted_sets = []
-    if not checker.model.config.get("fi_auto", 0) or not checker.mon_aligned:
-        return
-    checker.fitted_sets = checker.model.match_sets(aligned_cells(checker), checker.restarts)
-
-
 def count_to_tx(checker):
     """Map a symbol count to a transmitted symbol through the nearest aligned monitor symbol."""
     pairs = sorted((int(occ[0, 0]), tx) for occ, tx in checker.mon_aligned)
@@ -66,20 +47,48 @@ def symbol_log(checker):
     return rows[(rows[:, 6] == 0) & (rows[:, 2] > 0)] if len(rows) else rows
 
 
+def isi_free_half(checker, tx):
+    """Half the span free of intersymbol interference for symbol tx, around the model's centred window."""
+    seg, _ = checker.model.segment_of(tx)
+    delays = checker.model.genie["path_delays"]
+    return (seg.Ng - (delays.max() - delays.min())) / 2
+
+
 def check_windows(checker):
     """Every delivered symbol's window inside the span free of intersymbol interference."""
+    delivered = sorted(tx for tx in checker.windows if tx in checker.delivered_tx)
+    outside = []
     worst, limit = 0.0, None
-    delivered = {tx: offset for tx, offset in checker.windows.items() if tx in checker.delivered_tx}
-    for tx, offset in delivered.items():
-        seg, _ = checker.model.segment_of(tx)
-        delays = checker.model.genie["path_delays"]
-        half = (seg.Ng - (delays.max() - delays.min())) / 2
+    for tx in delivered:
+        offset, half = checker.windows[tx], isi_free_half(checker, tx)
         limit = half if limit is None else min(limit, half)
         worst = max(worst, abs(offset))
-    ok = limit is not None and worst <= limit
-    checker.report.add("window on the first path", ok,
-                       f"largest window offset {worst:.1f} samples from the centre of the ISI-free span, "
-                       f"limit {limit if limit is not None else 0:.1f}, {len(delivered)} delivered symbols")
+        if abs(offset) > half:
+            outside.append(f"{tx} at {offset:+.1f}")
+    unplaced = sorted(checker.delivered_tx - set(delivered))
+    ok = bool(delivered) and not outside and not unplaced
+    detail = (f"largest window offset {worst:.1f} samples from the centre of the ISI-free span, "
+              f"limit {limit if limit is not None else 0:.1f}, {len(delivered)} delivered symbols")
+    if outside:
+        detail += f"; outside: {', '.join(outside)}"
+    if unplaced:
+        detail += f"; delivered without a monitor symbol to place the window: {unplaced}"
+    checker.report.add("window on the first path", ok, detail)
+
+
+def miss_reason(checker, tx, on_monitor, flagged):
+    """Why a counted symbol after the first delivered one did not leave."""
+    if tx not in on_monitor:
+        return "never reached the equalizer"
+    offset = checker.windows.get(tx)
+    if checker.model.run.get("window_isi_free", 0) and offset is not None \
+            and abs(offset) > isi_free_half(checker, tx):
+        return f"window {offset:+.1f} outside the ISI-free span"
+    if tx in checker.restarts:
+        return "first symbol out of the data delay after a restart"
+    if tx in flagged:
+        return "dropped at the output buffer"
+    return "refused by its delivery verdict"
 
 
 def check_after_first(checker):
@@ -91,10 +100,35 @@ def check_after_first(checker):
     later = checker.model.counted - 1 - delivered[0]
     left = len(delivered) - 1
     share = left / later if later else 0.0
+    on_monitor = {tx for _, tx in checker.mon_aligned}
+    # a symbol dropped at the output buffer shows as the drop flag on the next delivered one
+    flagged, previous = set(), -1
+    for occ in occurrences(checker.hp):
+        tx, _ = checker.align_soft(occ, 0)
+        if tx is None:
+            continue
+        if occ[0, 1] == 1:
+            flagged |= set(range(previous + 1, tx))
+        previous = tx
+    misses = [f"{tx} {miss_reason(checker, tx, on_monitor, flagged)}"
+              for tx in range(delivered[0] + 1, checker.model.counted) if tx not in checker.delivered_tx]
     ok = left >= run["after_first_min"] and share * 100 >= run["after_first_pct"]
-    checker.report.add("delivered after the first", ok,
-                       f"{left} of {later} symbols after transmitted symbol {delivered[0]} ({share:.1%}, "
-                       f"at least {run['after_first_pct']} % and {run['after_first_min']} symbols)")
+    detail = (f"{left} of {later} symbols after transmitted symbol {delivered[0]} ({share:.1%}, "
+              f"at least {run['after_first_pct']} % and {run['after_first_min']} symbols)")
+    if misses:
+        detail += "; missed: " + "; ".join(misses)
+    checker.report.add("delivered after the first", ok, detail)
+
+
+def check_first_fill(checker):
+    """The first stored symbol of every fill leaves the equalizer but never the soft-bit ports."""
+    firsts = sorted(checker.restarts)
+    delivered = [tx for tx in firsts if tx in checker.delivered_tx]
+    ok = bool(firsts) and not delivered
+    detail = f"first symbols of {len(firsts)} fills: {firsts or 'none on the monitor'}"
+    if delivered:
+        detail += f"; delivered: {delivered}"
+    checker.report.add("first fill symbol refused", ok, detail)
 
 
 def check_window_energy(checker):
@@ -157,10 +191,11 @@ def check_fade(checker, log, lookup):
     wide_before = any(fi == WIDEST_SET and tx < first for fi, tx in sets)
     narrow = [tx for fi, tx in sets if fi < WIDEST_SET and tx >= first]
     wide_after = len(sets) >= 2 and all(fi == WIDEST_SET for fi, _ in sets[-2:])
-    fitted = " ".join(f"{tx}:{fi}" for tx, fi in checker.fitted_sets)
+    modelled = " ".join(f"{tx}:{int(checker.model.result_of(tx)[0].sets[checker.model.result_of(tx)[1]])}"
+                        for tx in sorted({tx for _, tx in checker.mon_aligned}))
     checker.report.add("interpolator set follows the echo",
                        wide_before and bool(narrow) and wide_after,
-                       f"SPREAD sets {' '.join(f'{tx}:{fi}' for fi, tx in sets)}; model fit {fitted}")
+                       f"SPREAD sets {' '.join(f'{tx}:{fi}' for fi, tx in sets)}; model {modelled}")
     after = [row for row in checker.symbol_rows if row[1] > last + recover]
     if not after:
         return checker.report.add("MER after the echo returns", False, "no monitor symbol after the return")
@@ -362,6 +397,8 @@ def finish(checker):
         check_windows(checker)
     if run.get("after_first_pct", 0):
         check_after_first(checker)
+    if run.get("first_fill_refused", 0):
+        check_first_fill(checker)
     if run.get("window_energy", 0):
         check_window_energy(checker)
     if checker.model.case["channel"].get("cw", {}).get("branches"):

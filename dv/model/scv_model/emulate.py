@@ -18,7 +18,7 @@ def write_rows(path, rows, columns):
 
 
 def emulate(folder, first=6, tail=3, drop_every=0, agc_step=True, afc=-2345, window=0.0, restart=None,
-            centre=0.0):
+            deliver_first=False):
     """Write the testbench output files as an ideal receiver would produce them."""
     rf = fileio.read_rf(os.path.join(folder, "rf.txt"))
     model = Expected(folder)
@@ -33,7 +33,6 @@ def emulate(folder, first=6, tail=3, drop_every=0, agc_step=True, afc=-2345, win
     model.receive(driven)
     for offsets in model.offsets:
         offsets[:] = window
-    model.receiver.centre_shift = [centre] * len(model.segments)
     restarts = [[first] + ([restart + first] if restart is not None else []) for _ in model.segments]
     model.results = model.receiver.run(model.offsets, restarts)
 
@@ -62,6 +61,9 @@ def emulate(folder, first=6, tail=3, drop_every=0, agc_step=True, afc=-2345, win
         last[-1] = 1
         mon.append(np.column_stack([np.full(seg.K, count), np.arange(seg.K), kinds, np.zeros(seg.K),
                                     last, re, im, result.csi[s]]))
+        # the first symbol of a fill reaches the monitor but not the soft-bit ports
+        if not deliver_first and (s == first or (restart is not None and tx == restart + first)):
+            continue
         if drop_every and s % drop_every == 0:
             drops += 1
             pending_drop = 1

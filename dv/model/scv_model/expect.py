@@ -47,7 +47,8 @@ class Expected:
                                     [t["cells"] for t in self.tx], fi_set=fi_set,
                                     notch_cw=bool(self.config.get("notch_enable", 1)),
                                     fades=self.case["channel"].get("fades", ()),
-                                    noise_shift=self.config.get("noise_shift", 3))
+                                    noise_shift=self.config.get("noise_shift", 3),
+                                    thresholds=[self.config.get(f"spread_thr{i}", 0) for i in range(3)])
         self.offsets = [np.zeros(seg.symbols) for seg in self.segments]
         self.results = self.receiver.run(self.offsets)
 
@@ -98,33 +99,6 @@ class Expected:
                 self.offsets[index][s] = known[keys[np.argmin(np.abs(keys - s))]]
         self.results = self.receiver.run(self.offsets, self.restart_lists(restarts))
 
-    def match_centre(self, symbols, restarts=()):
-        """Move the frequency interpolator's centre to where the block's cells agree best.
-
-        symbols holds (tx, carriers, cells) of aligned monitor symbols. The
-        centre is searched per segment over the pilot grid's delay span, first
-        in steps of N/48 and then N/384.
-        """
-        starts = self.restart_lists(restarts)
-        for index, seg in enumerate(self.segments):
-            mine = [(s, carriers, cells) for tx, carriers, cells in symbols
-                    for i, s in [self.symbols[tx]] if i == index][:6]
-            if not mine:
-                continue
-
-            def score(shift):
-                self.receiver.centre_shift[index] = shift
-                result = self.receiver.run(self.offsets, starts, only=index)[index]
-                error = sum(np.sum(np.abs(result.x[s, c] - x) ** 2) for s, c, x in mine)
-                return -error
-
-            span = seg.N / 3.0
-            best = max(np.arange(-span / 2, span / 2, seg.N / 48.0), key=score)
-            best = max(best + np.arange(-4, 5) * seg.N / 384.0, key=score)
-            self.receiver.centre_shift[index] = float(best)
-        self.results = self.receiver.run(self.offsets, starts)
-        return list(self.receiver.centre_shift)
-
     def restart_lists(self, restarts):
         starts = [[] if seg.continues else [0] for seg in self.segments]
         for tx in restarts:
@@ -167,29 +141,3 @@ class Expected:
     def period_cycles(self):
         seg = self.segments[0]
         return P.symbol_len(seg.mode, seg.guard) * P.CYCLES_PER_SAMPLE
-
-    def match_sets(self, symbols, restarts=()):
-        """Per-symbol frequency-interpolator sets at which the model's cells agree best with the block's.
-
-        symbols holds (tx, carriers, cells) of aligned monitor symbols. Symbols
-        without monitor cells take the set of the nearest one.
-        """
-        starts = self.restart_lists(restarts)
-        chosen = []
-        for index, seg in enumerate(self.segments):
-            mine = [(s, carriers, cells) for tx, carriers, cells in symbols
-                    for i, s in [self.symbols[tx]] if i == index]
-            if not mine:
-                continue
-            errors = np.empty((len(rx.FI_BANDWIDTH), len(mine)))
-            for fi in range(len(rx.FI_BANDWIDTH)):
-                self.receiver.fi_choice[index] = np.full(seg.symbols, fi)
-                result = self.receiver.run(self.offsets, starts, only=index)[index]
-                errors[fi] = [np.sum(np.abs(result.x[s, c] - x) ** 2) for s, c, x in mine]
-            best = np.argmin(errors, axis=0)
-            known = np.array([s for s, _, _ in mine])
-            choice = np.array([best[np.argmin(np.abs(known - s))] for s in range(seg.symbols)])
-            self.receiver.fi_choice[index] = choice
-            chosen += [(s, int(choice[s])) for s in known]
-        self.results = self.receiver.run(self.offsets, starts)
-        return chosen

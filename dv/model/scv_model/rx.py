@@ -5,13 +5,13 @@ from scipy.signal import lfilter
 
 from . import dsp
 from .channel import envelope
+from .fi_tables import COEFF_FRAC, FI_COEFF, FI_TAPS
 from . import params as P
 from .interleave import deinterleave, split_streams
 from .mapping import mer_db, nearest_point, soft_values
 
 LPF_PASS_HZ = 3.85e6
 LPF_STOP_HZ = 4.15e6
-INTERP_HALF = 12
 BLANK_MARGIN = 2
 
 # The block's noise levels start at one cell LSB squared (2^-9 units)
@@ -22,35 +22,122 @@ WEIGHT_FLOOR = 4.0
 # symbols on either side of a segment boundary whose pilots the temporal interpolation can reach
 PILOT_REACH = 4
 
-# passband of frequency set 0..3 as a fraction of the pilot grid's delay span
-FI_BANDWIDTH = (0.125, 0.25, 0.5, 1.0)
+# averaged power-delay profile: weight of each new response, the share of the
+# strongest bin at which a bin counts as a path, and the level over the noise
+# mean that the ends of the chosen interval must reach
+PROFILE_SHARE = 1.0 / 2.0
+PATH_SHARE = 1.0 / 32.0
+PATH_OVER_MEAN = 16.0
+# a second gap shorter than this share of the largest gives no second placement
+SECOND_GAP_SHARE = 1.0 / 4.0
+# spread thresholds count samples of the 8K mode
+THRESHOLD_N = 8192
 
 
-def frequency_kernel(beta, phase):
-    x = np.arange(-INTERP_HALF, INTERP_HALF + 1) - phase / 3.0
-    window = np.i0(6.0 * np.sqrt(np.clip(1 - (x / (INTERP_HALF + 1)) ** 2, 0, 1))) / np.i0(6.0)
-    weight = beta * np.sinc(beta * x) * window
-    return weight / weight.sum()
-
-
-def frequency_interpolate(grid, K, N, centre, beta):
-    """grid: (S, G) estimates on carriers 0, 3, ... K-1. Returns (S, K)."""
+def impulse_power(grid, N):
+    """Power of the impulse response of (S, G) grid estimates in N/2 bins of 2/3 sample (one grid period)."""
     S, G = grid.shape
+    return np.abs(np.fft.ifft(grid, n=N // 2, axis=1)) ** 2
+
+
+def place_paths(profile, N, hint, kept=None):
+    """First and last path of an averaged profile, in samples, read near hint.
+
+    The profile repeats every N/3 samples. The bins after each of the two
+    largest gaps between counted bins start a candidate interval (the second
+    only when its gap holds a bin and is at least a quarter of the largest),
+    and the candidate whose span centre lies nearer hint modulo N/3 is taken
+    and unwrapped around hint. A candidate that starts at kept (the first path
+    of the last placement) stays unless the other lies nearer hint by more
+    than N/12. The ends of the interval are its outermost counted bins that
+    also reach PATH_OVER_MEAN times the noise mean. Returns None for a profile
+    without a path.
+    """
+    bins = len(profile)
+    period = N / 3.0
+    strongest = profile.max()
+    if strongest <= 0:
+        return None
+    counted = np.nonzero(profile >= strongest * PATH_SHARE)[0]
+    below = profile[profile < strongest * PATH_SHARE]
+    # the block divides by the power of two at or below the count
+    noise = below.sum() / 2.0 ** np.floor(np.log2(len(below))) if len(below) else 0.0
+    gaps = np.diff(np.append(counted, counted[0] + bins)) - 1
+    order = np.argsort(gaps, kind="stable")[::-1]
+    candidates = [order[0]]
+    if len(order) > 1 and gaps[order[1]] > 0 and gaps[order[1]] >= SECOND_GAP_SHARE * gaps[order[0]]:
+        candidates.append(order[1])
+    placements = []
+    for gap in candidates:
+        members = np.roll(counted, -((gap + 1) % len(counted)))
+        unwrapped = np.where(members >= members[0], members, members + bins)
+        strong = unwrapped[profile[members] >= PATH_OVER_MEAN * noise]
+        ends = strong if len(strong) else unwrapped[[np.argmax(profile[members])]]
+        first, last = ends[0] * period / bins, ends[-1] * period / bins
+        middle = (first + last) / 2.0
+        move = period * np.round((hint - middle) / period)
+        start = members[0] * period / bins
+        placements.append((abs(middle + move - hint), first + move, last + move, start))
+    best = min(placements)
+    if kept is not None:
+        for placement in placements:
+            distance = abs((placement[3] - kept + period / 2) % period - period / 2)
+            if distance <= N / 192.0 and placement[0] - best[0] <= N / 12.0:
+                best = placement
+    return best[1], best[2], best[3]
+
+
+def profile_placement(grids, N, restarts, hints, starts):
+    """Interpolator centre and delay spread of every symbol from the averaged profile.
+
+    The branches take turns, one response per symbol, and the average starts
+    again with the response of each restart symbol. Symbol s takes the
+    placement of the responses up to s - 1. A restart symbol has none and is
+    centred on its own window start (starts[s]) with no spread.
+    """
+    power = [impulse_power(grid, N) for grid in grids]
+    S = power[0].shape[0]
+    centres, spreads = np.empty(S), np.zeros(S)
+    average, placed, kept, turn = None, None, None, 0
+    for s in range(S):
+        if s in restarts:
+            average, placed, kept, turn = None, None, None, 0
+        elif average is None:
+            # a segment that continues the one before it: its profile stands in for the earlier one
+            found = place_paths(power[0][s], N, hints[s])
+            placed = None if found is None else ((found[0] + found[1]) / 2.0, found[1] - found[0])
+            kept = None if found is None else found[2]
+        centres[s], spreads[s] = (starts[s], 0.0) if placed is None else placed
+        response = power[turn % len(power)][s]
+        turn += 1
+        average = response if average is None else average + (response - average) * PROFILE_SHARE
+        found = place_paths(average, N, hints[s], kept)
+        if found is not None:
+            placed = ((found[0] + found[1]) / 2.0, found[1] - found[0])
+            kept = found[2]
+    return centres, spreads
+
+
+def frequency_interpolate(grid, K, N, centre, fi_set):
+    """grid: (S, G) estimates on carriers 0, 3, ... K-1, centre per symbol or one for all. Returns (S, K).
+
+    The block's 16-tap FIR with the taps of fi_tables in floating point: the
+    grid is turned so that the centre sits at delay zero, carrier k takes the
+    window of 16 grid carriers from w = min(max(k // 3 - 7, 0), G - 16) with
+    row k - 3w of the set, and the estimate is turned back at its own carrier.
+    """
+    S, G = grid.shape
+    centre = np.broadcast_to(np.asarray(centre, dtype=float), (S,))
+    g = np.arange(G)
     k = np.arange(K)
-    rotation = np.exp(2j * np.pi * (k - (K - 1) // 2) * centre / N)
-    centred = grid * rotation[None, ::3]
-    L = INTERP_HALF
-    extended = np.concatenate([centred[:, L:0:-1], centred, centred[:, -2:-L - 2:-1]], axis=1)
-    out = np.empty((S, K), dtype=complex)
-    for phase in range(3):
-        count = G if phase == 0 else G - 1
-        weight = frequency_kernel(beta, phase)
-        acc = np.zeros((S, count), dtype=complex)
-        for i, w in enumerate(weight):
-            # tap i sits at grid offset i - L from the target's left neighbour
-            acc += w * extended[:, i:i + count]
-        out[:, phase::3] = acc
-    return out * np.conj(rotation)[None, :]
+    turned = grid * np.exp(2j * np.pi * 3 * g[None, :] * centre[:, None] / N)
+    taps = np.asarray(FI_COEFF[fi_set], dtype=float) / 2.0 ** COEFF_FRAC
+    start = np.clip(k // 3 - (FI_TAPS // 2 - 1), 0, G - FI_TAPS)
+    rows = k - 3 * start
+    out = np.zeros((S, K), dtype=complex)
+    for i in range(FI_TAPS):
+        out += taps[rows, i][None, :] * turned[:, start + i]
+    return out * np.exp(-2j * np.pi * k[None, :] * centre[:, None] / N)
 
 
 def notch(x, freq_hz):
@@ -129,7 +216,7 @@ class Receiver:
     """
 
     def __init__(self, pre, genie, segments, starts, tables, tx_cells, fi_set=3, genie_channel=False,
-                 notch_cw=True, fades=(), noise_shift=3):
+                 notch_cw=True, fades=(), noise_shift=3, thresholds=(0, 0, 0)):
         samples, self.branches = pre.shape
         n = np.arange(samples)
         y = pre / genie["scale"]
@@ -154,9 +241,7 @@ class Receiver:
         self.tau_max = genie["path_delays"].max()
         self.streams = {}
         self.spectra = {}
-        self.centre_shift = [0.0] * len(segments)
-        # per-symbol interpolator sets of a segment, found from the block's cells
-        self.fi_choice = {}
+        self.thresholds = tuple(thresholds)
         self.fades = list(fades)
         self.noise_shift = noise_shift
 
@@ -231,24 +316,24 @@ class Receiver:
             if index + 1 < len(self.segments) and self.segments[index + 1].continues:
                 cut = min(list(starts[index + 1]) + [PILOT_REACH])
                 after = self.segment_spectra(index + 1, shifts[index + 1])[:, :cut] if cut > 0 else None
-            results.append(self.estimate(index, Y, starts[index], before, after,
+            results.append(self.estimate(index, Y, starts[index], shifts[index], before, after,
                                          before_restarts if before is not None else ()))
         return results
 
-    def estimate(self, index, Y, restarts, before=None, after=None, before_restarts=()):
+    def estimate(self, index, Y, restarts, offsets, before=None, after=None, before_restarts=()):
         seg = self.segments[index]
         cells = self.tx_cells[index]
         cmap = self.tables.maps[seg.mode]
         N, K, S = seg.N, seg.K, seg.symbols
-        first, last = self.path_span(index)
-        centres = (first + last) / 2 - (self.base(index) - seg.Ng) + self.centre_shift[index]
-        spans = last - first + 1
         H = np.empty_like(Y)
         data_mask = np.stack([cmap.data[seg.phase(s)] for s in range(S)])
-        for b in range(self.branches):
-            if self.genie_channel:
+        if self.genie_channel:
+            for b in range(self.branches):
                 H[b] = np.sum(Y[b] * np.conj(cells), axis=0) / np.sum(np.abs(cells) ** 2, axis=0)
-            else:
+            centres, choice, spreads = np.zeros(S), np.full(S, 3), np.zeros(S)
+        else:
+            grids = []
+            for b in range(self.branches):
                 lead = 0 if before is None else before.shape[1]
                 blocks = [Y[b]] if before is None else [before[b], Y[b]]
                 blocks += [] if after is None else [after[b]]
@@ -258,16 +343,12 @@ class Receiver:
                     sp = cmap.sp[seg.phase(s - lead)]
                     pilots[s, sp] = extended[s, sp] / cmap.pilot_value[sp]
                 marks = [r for r in before_restarts if r >= 0] + [r + lead for r in restarts]
-                grid = temporal_interpolate(pilots, cmap, seg.phase(-lead), marks or (0,))[lead:lead + S]
-                choice = self.fi_choice.get(index)
-                if choice is None and self.fi_set is None:
-                    need = spans / (N / 3.0) * 1.25
-                    choice = np.array([next((i for i, w in enumerate(FI_BANDWIDTH) if w >= x), 3) for x in need])
-                elif choice is None:
-                    choice = np.full(S, self.fi_set)
-                for chosen, centre in set(zip(choice, centres)):
-                    rows = (choice == chosen) & (centres == centre)
-                    H[b][rows] = frequency_interpolate(grid[rows], K, N, centre, FI_BANDWIDTH[chosen])
+                grids.append(temporal_interpolate(pilots, cmap, seg.phase(-lead), marks or (0,))[lead:lead + S])
+            centres, choice, spreads = self.placement(index, grids, restarts, offsets)
+            for b in range(self.branches):
+                for chosen in set(choice):
+                    rows = choice == chosen
+                    H[b][rows] = frequency_interpolate(grids[b][rows], K, N, centres[rows], chosen)
 
         x, combined, weights = self.track_noise(seg, cmap, Y, H, data_mask, restarts)
         csi = np.empty((S, K), dtype=np.int64)
@@ -287,7 +368,26 @@ class Receiver:
         result = SegmentResult(seg, cmap, self.tables.bitperm)
         result.Y, result.H, result.x, result.csi, result.mer, result.tps = Y, H, x, csi, mer, tps
         result.weights = weights
+        result.centres, result.sets, result.spreads = centres, choice, spreads
         return result
+
+    def placement(self, index, grids, restarts, offsets):
+        """Interpolator centre, set and delay spread of every symbol, from the averaged profile.
+
+        The grid ambiguity is resolved with the true middle of the paths present
+        in each symbol, where the middle of presync's plateau lies. With the set
+        automatic, set i is taken below threshold i and set 3 above them all.
+        """
+        seg = self.segments[index]
+        first, last = self.path_span(index)
+        hints = (first + last) / 2 - (self.base(index) - seg.Ng)
+        centres, spreads = profile_placement(grids, seg.N, restarts, hints, offsets)
+        if self.fi_set is None:
+            scaled = spreads * THRESHOLD_N / seg.N
+            choice = np.searchsorted(np.asarray(self.thresholds, dtype=float), scaled, side="right")
+        else:
+            choice = np.full(seg.symbols, self.fi_set)
+        return centres, choice, spreads
 
     def track_noise(self, seg, cmap, Y, H, data_mask, restarts):
         """Per-carrier, per-branch noise states in the log domain, and the combining they give.

@@ -94,6 +94,48 @@ def tuner_round_trip():
 
 # model against its own transmitter
 
+@test
+def interpolator_bias():
+    # one path anywhere inside a set's span, inner rows and every row
+    from scv_model.fi_tables import FI_BIAS_DB, FI_SPAN
+    from scv_model.rx import frequency_interpolate
+    inner_limit = -49.5
+    for mode in (0, 1):
+        N, K = P.FFT_SIZE[mode], P.ACTIVE[mode]
+        G = (K + 2) // 3
+        k = np.arange(K)
+        for fi_set in range(4):
+            span = FI_SPAN[fi_set] * N
+            delays = 300.0 + np.linspace(-span / 2, span / 2, 21)
+            grid = np.exp(-2j * np.pi * 3 * np.arange(G)[None, :] * delays[:, None] / N)
+            H = frequency_interpolate(grid, K, N, 300.0, fi_set)
+            error = np.abs(H - np.exp(-2j * np.pi * k[None, :] * delays[:, None] / N))
+            every = 20 * np.log10(error.max())
+            inner = 20 * np.log10(error[:, 24:-24].max())
+            expect(every <= FI_BIAS_DB[fi_set] + 0.1, f"mode {mode} set {fi_set}: bias {every:.1f} dB")
+            expect(inner <= inner_limit, f"mode {mode} set {fi_set}: inner bias {inner:.1f} dB")
+
+
+@test
+def placement_two_paths():
+    # use case 1: 0 dB paths 1638.4 apart on the 8K grid period of 2730.7 samples
+    from scv_model.rx import impulse_power, place_paths
+    N, K = 8192, 6817
+    G = (K + 2) // 3
+    g = np.arange(G)
+    for first_path in (204.8, 1000.0):
+        grid = (np.exp(-2j * np.pi * 3 * g * first_path / N)
+                + np.exp(-2j * np.pi * 3 * g * (first_path + 1638.4) / N + 1j))[None, :]
+        profile = impulse_power(grid, N)[0]
+        middle = first_path + 819.2
+        begin, end, _ = place_paths(profile, N, middle)
+        expect(abs(begin - first_path) <= 2 and abs(end - first_path - 1638.4) <= 2,
+               f"paths read at {begin:.1f} and {end:.1f}")
+        # a hint on the far side of the ambiguity reads the paths 1092 apart
+        begin, end, _ = place_paths(profile, N, middle + N / 6)
+        expect(abs(end - begin - (N / 3 - 1638.4)) <= 6, f"other placement spans {end - begin:.1f}")
+
+
 def small_case(mode, constel, alpha=0, symbols=None, snr=40.0, **channel):
     name = "2k" if mode == 0 else "8k"
     symbols = symbols or (8 if mode == 0 else 6)
@@ -220,14 +262,13 @@ def checker_passes_and_fails():
     base = os.path.join(SCRATCH, "base")
     shutil.rmtree(base, ignore_errors=True)
     gen.generate("awgn_2k_g4_16qam", base, seed=2)
-    emulate.emulate(base, window=-137.375, centre=-200.0)
+    emulate.emulate(base, window=-137.375)
     checker = Checker(base)
     report = checker.run()
     rows = {name: ok for name, ok, _ in report.rows}
     if not all(rows.values()):
         report.print(base)
-    expect(all(rows.values()), "clean emulated output with its own window and interpolator must pass")
-    expect(abs(checker.centres[0] + 200.0) <= 8, f"interpolator centre found at {checker.centres[0]:+.0f}")
+    expect(all(rows.values()), "clean emulated output with its own window must pass")
 
     env = dict(os.environ, PYTHONPATH=MODEL)
     status = subprocess.run([sys.executable, "-m", "scv_model.check", "--dir", base], env=env,
@@ -302,6 +343,21 @@ def checker_passes_and_fails():
     status = subprocess.run([sys.executable, "-m", "scv_model.check", "--dir", folder], env=env,
                             capture_output=True).returncode
     expect(status == 1, "command-line exit status on a failure")
+
+
+@test
+def checker_first_fill_symbol():
+    folder = os.path.join(SCRATCH, "first_fill")
+    shutil.rmtree(folder, ignore_errors=True)
+    gen.generate("echo_long_2k_g32", folder, seed=1)
+    emulate.emulate(folder)
+    rows, report = run_checker(folder)
+    if rows.get("first fill symbol refused") is not True:
+        report.print(folder)
+    expect(rows.get("first fill symbol refused") is True, "first fill symbol on the monitor only must pass")
+    emulate.emulate(folder, deliver_first=True)
+    rows, _ = run_checker(folder)
+    expect(rows.get("first fill symbol refused") is False, "delivered first fill symbol not found")
 
 
 @test

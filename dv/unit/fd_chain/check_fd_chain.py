@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from scv_model import params as P  # noqa: E402
 from scv_model.interleave import deinterleave  # noqa: E402
 from scv_model.mapping import mer_against, mer_db, soft_values  # noqa: E402
-from scv_model.rx import Receiver, frequency_interpolate, temporal_interpolate  # noqa: E402
+from scv_model.rx import Receiver, frequency_interpolate, profile_placement, temporal_interpolate  # noqa: E402
 from scv_model.tables import Tables  # noqa: E402
 
 MODE = 0
@@ -21,8 +21,9 @@ HELD_SYMBOLS = 3
 MER_TOLERANCE_DB = 0.5
 MER_REGISTER_TOLERANCE_DB = 0.2
 CONSTEL_NAME = {0: "QPSK", 1: "16-QAM", 2: "64-QAM"}
-# the testbench programs CFG_CHEST.NOISE_SHIFT = 3
+# the testbench programs CFG_CHEST.NOISE_SHIFT = 3 and the widest interpolator set
 NOISE_SHIFT = 3
+FI_SET = 3
 
 
 def signed(values, width):
@@ -72,13 +73,17 @@ class Reference:
         cells = expect["cells"]
         data_mask = np.stack([cmap.data[(s + sp_start) % 4] for s in range(S)])
         H = np.empty_like(Y)
+        grids = []
         for b in range(Y.shape[0]):
             pilots = np.zeros((S, K), dtype=complex)
             for s in range(S):
                 sp = cmap.sp[(s + sp_start) % 4]
                 pilots[s, sp] = Y[b, s, sp] / cmap.pilot_value[sp]
-            grid = temporal_interpolate(pilots, cmap, sp_start, restarts)
-            H[b] = frequency_interpolate(grid, K, N, 0.0, 1.0)
+            grids.append(temporal_interpolate(pilots, cmap, sp_start, restarts))
+        # one path at the window start
+        centres, _ = profile_placement(grids, N, restarts, np.zeros(S), np.zeros(S))
+        for b in range(Y.shape[0]):
+            H[b] = frequency_interpolate(grids[b], K, N, centres, FI_SET)
         # Noise tracking and noise-weighted combining by the model's own rule
         segment = SimpleNamespace(constel=int(expect["constel"]), alpha=0)
         tracker = SimpleNamespace(noise_shift=NOISE_SHIFT)
