@@ -1953,10 +1953,63 @@ equal mean power 1638.4 samples apart (80 % of the guard). Every path of every
 branch fades on its own. Its gain is a sum of 16 complex sinusoids of equal
 power, each with a random phase and a Doppler shift of 40 Hz times the cosine
 of a random arrival angle (the Jakes model), which gives a Rayleigh amplitude
-with a maximum Doppler frequency of 40 Hz. The equalized-cell MER must come
-within 0.3 dB of the floating-point model on the same samples. The FFT window
-must start inside the span that is free of intersymbol interference for both
-paths, so the receiver must not lock on the second path.
+with a maximum Doppler frequency of 40 Hz. The receiver starts cold, and the
+test passes when all of these hold:
+
+* at least 95 % of the transmitted symbols after the first delivered one
+  leave on the HP port, and at least 12 of them in CI (30 in the long run);
+* every delivered symbol's FFT window starts inside the span free of
+  intersymbol interference for both paths, which is (G - D)/2 = 204.8
+  samples to either side of its centre for a guard G and a path span D;
+* the equalized-cell MER over the delivered symbols is within 0.3 dB of the
+  model's on the same samples;
+* the first stored symbol of every fill is not delivered.
+
+The checker prints every symbol after the first delivered one that did not
+leave, with its reason (never reached the equalizer, window outside the span,
+first symbol out of the data delay, dropped at the output buffer, or refused
+by its delivery verdict).
+
+The model's cells are computed for the block's window positions, which the
+checker finds from the monitor cells, and for the pilot history that restarts
+with the first symbol of each fill. Everything else comes from the model's
+own algorithm in floating point. It interpolates with the taps of
+``fi_tables.py`` and forms the averaged profile, the two placements, the
+centre and the set by the rules of "Window placement" and "Frequency
+interpolation". The one stand-in is the plateau middle, for which the model
+takes the true middle of the paths present in the symbol, where the middle of
+an unbiased plateau lies. A window placed on the wrong side of the grid
+ambiguity or a wrong set therefore shows as a window outside the span or as a
+MER difference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - case
+     - channel
+     - judged, besides the bit and cell checks
+   * - ``mobile_8k_g4``, ``mobile_8k_g4_seed2``
+     - use case 1 as above, seeds 1 and 2
+     - delivered share, windows, first fill symbol
+   * - ``two_paths_8k_g4_seed1`` to ``_seed4``
+     - 8K, guard 1/4, 16-QAM, two static 0 dB paths 1638.4 samples apart,
+       cold start
+     - windows on the first path, first fill symbol
+   * - ``echo_fade_2k_g4``
+     - 2K, guard 1/4, 0 dB echo at 409.6 samples that fades out over
+       symbols 11 to 16 and returns, ``FI_AUTO`` set
+     - set widens again, MER after the return, first fill symbol
+   * - ``path_move_8k_g4``
+     - 8K, guard 1/4, paths at 0 and 1500 samples (-3 dB), the first fading
+       out from symbol 10, ``FI_AUTO`` set
+     - first fill symbol
+   * - ``preecho_8k_g4``
+     - 8K, guard 1/4, a -10 dB pre-echo 200 samples ahead of the main path
+     - windows, first fill symbol
+   * - ``echo_long_2k_g32``
+     - 2K, guard 1/32, an echo at 96 samples (-6 dB), longer than the guard
+     - window on the strongest guard span, first fill symbol
 
 The per-carrier noise test puts a CW carrier 10 dB below the signal on
 branch 0 only, half-way between two carriers, with the notches off (2K, guard
