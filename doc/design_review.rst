@@ -51,7 +51,7 @@ Where the covering test does not exist yet, the row says so.
        guard 1/32 reaches the target in six steps without overshoot, because
        ctrl steps to chest's absolute target) and
        ``top-sync_8k_pre300_m200ppm`` (8K at -200 ppm starting 300 samples off
-       the first path, passes)
+       the first path, passes with the second rate shot of the timing loop)
    * - R4
      - an echo fades, the narrow set is chosen, the CIR from
        frequency-interpolated estimates no longer sees the echo and the set
@@ -65,13 +65,12 @@ Where the covering test does not exist yet, the row says so.
      - 8K guard 1/4 with paths 1638 samples apart: the CIR repeats every 2731
        samples and the window can lock on the later path
      - serious
-     - presync reports the plateau's leading edge and chest reads the CIR in
-       the N/3 interval anchored there
-     - ``unit-chest`` (echo and pre-echo cases, and ``tb_ch_cir`` with the
-       plateau edge five periods after the window, paths a whole grid period
-       less one bin apart read at their own delays). ``top-mobile_8k_g4``
-       from cold acquisition keeps every delivered window inside the span free
-       of intersymbol interference, and fails on its cells (see the README)
+     - presync reports both edges of the plateau and chest places the N/3
+       interval by the candidate nearer the plateau middle (refined by N8)
+     - ``unit-presync`` (two 0 dB paths 1,638 samples apart confirm with the
+       mode known), ``unit-chest`` (``tb_ch_cir``, both two-path placements)
+       and ``top-two_paths_8k_g4_seed1`` to ``seed4`` (every seed locks on the
+       first search with the window on the first path, all four pass)
    * - R6
      - 8K guard 1/4 at +117 ppm: the differential continual-pilot products turn
        a full circle across the band and the integer-offset peak cancels
@@ -109,9 +108,10 @@ Where the covering test does not exist yet, the row says so.
      - 2K decided first, integer offset, pilot phase and rate from the same two
        symbols, one-sided interpolation at start-up, deint reads a symbol as
        soon as it is written
-     - ``unit-ctrl`` (acquisition against stub units) and the measured column of the acquisition timeline in doc/interface.rst (12.7 symbol periods with known mode and guard, since delivery waits for
-       the loops to settle). ``top-sync_blind_2k`` runs the 16 use case 2
-       trials and fails (see the README)
+     - ``unit-ctrl`` (acquisition against stub units), the measured column of
+       the acquisition timeline in doc/interface.rst, and
+       ``top-sync_blind_2k`` (the CI screen passes; the 16 trials of
+       ``make -f dv/tb/Makefile full-sync_blind_2k`` are given in the README)
    * - R11
      - low IF: the real ADC folds the +30 dB adjacent channel into the wanted
        band
@@ -154,8 +154,8 @@ Where the covering test does not exist yet, the row says so.
      - rotate the grid by the measured centre delay before frequency
        interpolation and back afterwards
      - ``unit-chest`` (window moved by 100 samples after acquisition) and
-       ``top-path_move_8k_g4`` (fails on the first symbol of its fill, see
-       the README)
+       ``top-path_move_8k_g4`` (fails: the guard search times out three times
+       and nothing is delivered, see the README)
    * - S2
      - searching for 2K while the channel carries 8K: no window is framed, so
        no boundary strobe comes and a commit of 8K or blind never applies
@@ -176,8 +176,8 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - ``TUNER_SETTLE``: symbols are discarded until it expires, then the
        offset is measured again and the pilot store restarts
-     - ``unit-ctrl`` (tuner settling) and ``top-sync_afc_tuner_2k`` (fails: after the
-       handover no symbol is delivered while the loops settle, see the README)
+     - ``unit-ctrl`` (tuner settling) and ``top-sync_afc_tuner_2k`` (passes,
+       the first delivery after the handover follows the residual rule)
    * - S5
      - 8K guard 1/4 with a -10 dB pre-echo 200 samples early: the pre-echo wraps
        to +2,530 in the CIR interval and the window stays late (-23 dB ISI)
@@ -222,16 +222,18 @@ Where the covering test does not exist yet, the row says so.
      - interpolator centred on the middle of the path span, four sets with at
        most -45 dB of bias inside their spans, one generator for the RTL
        package and the model
-     - ``top-mobile_8k_g4`` (fails). The centred interpolator is not in this
-       revision, see the README
+     - ``unit-chest-fi`` (bias of every set against NumPy: sets 0 to 2 pass,
+       set 3 misses on the outer four carriers at each end of the grid, see the
+       README) and ``top-mobile_8k_g4`` (fails on its cells)
    * - N2
      - 2K, 0 dB echo at 409.6 samples, 20 dB: the CIR interval anchored on a
        plateau edge 130 to 300 samples ahead of the first path reads the echo
        one grid period early
      - serious
      - interval placed from the averaged circular profile (refined by N8)
-     - ``top-echo_fade_2k_g4`` (fails). The averaged-profile placement is not in
-       this revision
+     - ``unit-chest`` (``tb_ch_cir``) and ``top-echo_fade_2k_g4`` (the set now
+       follows the echo, the test still fails on its cells after the echo
+       returns, see the README)
    * - N3
      - use case 1: the loops' settled flag rarely holds under fading, so few
        symbols leave; use case 2: the flag reports settled while a 70 to 90 ppm
@@ -240,8 +242,9 @@ Where the covering test does not exist yet, the row says so.
      - one-shot acquisition estimates measured twice, the first delivery gated
        by the symbol's own residuals, and in tracking a symbol withheld only on
        its own evidence
-     - ``top-mobile_8k_g4`` and ``top-sync_blind_2k`` (both fail). The one-shot
-       estimates and the new delivery rule are not in this revision
+     - ``unit-ctrl`` (entry rule, second preload, rate shots),
+       ``top-sync_blind_2k`` (CI screen passes) and ``top-mobile_8k_g4``
+       (fails on its cells, see the README)
    * - N4
      - CW on one branch: weights capped at 1 under a common floor 12 dB above
        the higher branch mean ignore a 3.5 dB branch difference and turn the
@@ -286,8 +289,10 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - two candidate placements after the two largest gaps, chosen by the
        middle of presync's plateau (both edges reported)
-     - ``top-mobile_8k_g4`` and ``top-two_paths_8k_g4_seed1`` to ``seed4`` (all
-       fail). The two-candidate placement is not in this revision
+     - ``unit-chest`` (``tb_ch_cir``, both placements and the hysteresis
+       between them), ``top-two_paths_8k_g4_seed1`` to ``seed4`` (all four
+       pass) and ``top-mobile_8k_g4`` (every window inside the span free
+       of intersymbol interference, fails on its cells)
    * - N9
      - first stored symbol of a fill: its last pilot phase arrives in the drain
        that reads it out, so its set and centre come from a CIR with images
@@ -295,8 +300,10 @@ Where the covering test does not exist yet, the row says so.
        preload's
      - serious
      - the first stored symbol of a fill is never delivered
-     - ``top-path_move_8k_g4`` and ``top-sync_blind_2k`` (both fail). Not in
-       this revision
+     - ``unit-ctrl`` and the assertion ``a_first_fill_refused`` of
+       ``scv_ctrl_deliver``, and the first-fill check of every acquisition and
+       channel case at the top level (the two-path and acquisition cases pass
+       it)
    * - N10
      - low IF: zeroing a real ADC sample removes x + x* exp(-j 2 phi), so a
        refill of x alone leaves half the blanking error
@@ -340,7 +347,10 @@ Where the covering test does not exist yet, the row says so.
        model blanks by the same rule
      - ``unit-front`` (every burst sample flagged at both input formats) and
        ``top-bad_impulse_2k``. Not in this revision: the blanker still flags
-       single samples, and ``top-bad_impulse_2k`` fails
+       single samples, and ``top-bad_impulse_2k`` fails. A trial of the run
+       rule passed its unit test but with ``REFILL_MAX`` = 32 and the false
+       runs at low IF it made the impulse cases worse and stopped 8K delivery
+       (see the README), so it needs N14 and a rule against false runs first
    * - N14
      - bursts at one per symbol period and random positions put two into one
        window in seven (48 instants with the run), past ``REFILL_MAX`` = 32, so
@@ -360,8 +370,9 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - set selection reads the averaged profile against its own noise floor,
        and the study is repeated with the model running chest's algorithm
-     - the refill study of ``doc/interface.rst`` and ``top-bad_impulse_2k``.
-       The study was not run again in this revision
+     - ``unit-chest`` (``tb_ch_cir`` noise-floor case) and
+       ``top-bad_impulse_2k`` (fails). The refill study of ``doc/interface.rst``
+       was not run again in this revision
    * - N16
      - a correction of (1/N) sum x(t) per ADC-rate instant adds twice the lost
        signal and leaves the blanking error with its sign flipped, and a model
