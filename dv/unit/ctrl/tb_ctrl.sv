@@ -12,6 +12,7 @@ interface ctrl_if
     input logic clk
 );
   logic                                    rst_n;
+  logic                                    hold_reset = 1'b0;
   scv_cfg_t                                cfg;
   logic                                    enable;
   logic                                    sample_valid;
@@ -165,6 +166,27 @@ package tb_ctrl_pkg;
     function new(world wd);
       w   = wd;
       vif = wd.vif;
+    endfunction
+
+    // The neighbouring units share the reset, so their work in flight is lost
+    function automatic void flush();
+      run_q = 0;
+      armed = 0;
+      count = 0;
+      snapshot_due = 0;
+      search_hits = 0;
+      prev_int_search = 0;
+      prev_int_valid = 0;
+      prev_applied = 0;
+      prev_count = 0;
+      preload_cycle = -1;
+      fill_count = -1;
+      work.delete();
+      work_due.delete();
+      answer_due.delete();
+      read_queue.delete();
+      last_queue.delete();
+      w.pending.delete();
     endfunction
 
     task automatic run();
@@ -873,6 +895,202 @@ package tb_ctrl_pkg;
       check(vif.status.state == SEQ_SEARCH && !vif.status.locked, "gap returns to SEARCH");
     endtask
 
+    // Outputs that must hold their reset values while rst_n is low and for
+    // three cycles after it rises
+    function automatic void check_reset_outputs(string when);
+      check(!vif.status.tps_overflow, {"no TPS overflow strobe ", when});
+      check(vif.status.tps_empty && vif.tps_word == '0, {"TPS FIFO empty ", when});
+      check(vif.status.state == SEQ_IDLE && !vif.status.locked, {"sequencer idle ", when});
+      check(vif.afc_word == '0, $sformatf("tuner word %0d %s", vif.afc_word, when));
+      check(!vif.resamp_rate_load && !vif.move_valid, {"no rate load or window move ", when});
+      check(vif.deliver_ok == '0, {"no verdict open ", when});
+      check(!vif.framer_cmd.run, {"framer stopped ", when});
+    endfunction
+
+    task automatic apply_reset(int unsigned cycles);
+      @(negedge vif.clk);
+      vif.hold_reset = 1'b1;
+      vif.enable = 1'b0;
+      vif.tps_pop = 1'b0;
+      vif.cfg = default_cfg();
+      s.flush();
+      repeat (cycles) begin
+        @(negedge vif.clk);
+        check_reset_outputs("during reset");
+      end
+      vif.hold_reset = 1'b0;
+      check_reset_outputs("at the release");
+      for (int n = 1; n <= 3; n++) begin
+        @(negedge vif.clk);
+        check_reset_outputs($sformatf("%0d cycles after the release", n));
+      end
+    endtask
+
+    // A disabled receiver after a reset moves none of its loop outputs
+    task automatic check_quiet(longint cycles);
+      logic signed [NCO_W-1:0] nco;
+      logic signed [NCO_W-1:0] derot;
+      logic [RATE_W-1:0] rate;
+      int steps;
+      int strobes;
+      nco = vif.nco_freq;
+      derot = vif.derot_freq;
+      rate = vif.resamp_rate;
+      steps = 0;
+      strobes = 0;
+      repeat (cycles) begin
+        @(negedge vif.clk);
+        if (vif.nco_freq != nco || vif.derot_freq != derot || vif.resamp_rate != rate
+            || vif.afc_word != '0) begin
+          steps++;
+        end
+        // A load of the nominal rate word moves nothing
+        if ((vif.resamp_rate_load && vif.resamp_rate != 32'h8000_0000) || vif.move_valid
+            || vif.status.tps_overflow || vif.deliver_ok != '0
+            || vif.status.state != SEQ_IDLE) begin
+          if (strobes == 0) begin
+            $display("after reset: rate load %0b, move %0b, TPS overflow %0b, verdicts %04h, %s",
+                     vif.resamp_rate_load, vif.move_valid, vif.status.tps_overflow,
+                     vif.deliver_ok, $sformatf("state %0d", vif.status.state));
+          end
+          strobes++;
+        end
+      end
+      check(steps == 0, $sformatf("%0d loop output steps while disabled after reset", steps));
+      check(strobes == 0, $sformatf("%0d events while disabled after reset", strobes));
+      check(rate == 32'h8000_0000, $sformatf("nominal rate %08h after reset", rate));
+    endtask
+
+    // Counts tuner word steps until locked, and checks that none comes before
+    // the integer offset is known
+    task automatic acquire_counting(output int steps, output longint settle_cycles);
+      logic signed [NCO_W-1:0] afc;
+      longint waited;
+      longint settle_start;
+      steps = 0;
+      settle_cycles = 0;
+      settle_start = -1;
+      afc = vif.afc_word;
+      waited = 0;
+      vif.enable = 1'b1;
+      while (!vif.status.locked && waited < 60 * symbol_cycles()) begin
+        @(negedge vif.clk);
+        waited++;
+        if (vif.afc_word != afc) begin
+          steps++;
+          check(!(vif.status.state inside {SEQ_IDLE, SEQ_AGC, SEQ_SEARCH, SEQ_COARSE}), $sformatf(
+                "tuner word stepped to %0d in state %0d", vif.afc_word, vif.status.state));
+          afc = vif.afc_word;
+        end
+        if (vif.status.state == SEQ_SETTLE && settle_start < 0) settle_start = w.cycle;
+        if (vif.status.state != SEQ_SETTLE && settle_start >= 0 && settle_cycles == 0) begin
+          settle_cycles = w.cycle - settle_start;
+        end
+      end
+      check(vif.status.locked, "locked after the reset");
+      wait_cycles(4 * symbol_cycles());
+      if (vif.afc_word != afc) steps++;
+    endtask
+
+    task automatic test_reset_values();
+      longint waited;
+      int     steps;
+      longint settle_cycles;
+      $display("test: reset values");
+      if (w.cycle == 0) begin
+        wait (vif.rst_n === 1'b0);
+        wait (vif.rst_n === 1'b1);
+        check_reset_outputs("at the start-up release");
+        for (int n = 1; n <= 3; n++) begin
+          @(negedge vif.clk);
+          check_reset_outputs($sformatf("%0d cycles after the start-up release", n));
+        end
+        vif.cfg = default_cfg();
+        check_quiet(2 * symbol_cycles());
+      end
+
+      // Reset in tracking, with the tuner carrying the offset and the TPS FIFO overflowing
+      restart_dut();
+      vif.cfg.afc_tuner = 1'b1;
+      vif.cfg.tuner_settle = 16'd4;
+      w.chan.present = 1;
+      w.chan.int_offset = 64;
+      vif.enable = 1'b1;
+      wait_locked(60 * symbol_cycles(), waited);
+      check(waited >= 0, "locked with the tuner before the reset");
+      overflow_pulses = 0;
+      wait_cycles(22 * symbol_cycles());
+      check(vif.afc_word != '0, "tuner word holds the offset before the reset");
+      check(overflow_pulses > 0, "TPS FIFO overflowing before the reset");
+      apply_reset(5);
+      w.windows.delete();
+      check_quiet(2 * symbol_cycles());
+
+      // Without AFC_TUNER the tuner word never leaves 0
+      restart_dut();
+      acquire_counting(steps, settle_cycles);
+      check(steps == 0, $sformatf("%0d tuner word steps without AFC_TUNER", steps));
+      foreach (w.states[i]) begin
+        check(w.states[i] != SEQ_SETTLE, "no tuner settling without AFC_TUNER");
+      end
+      check(w.residual_offset() == 0, "NCO carries the offset without AFC_TUNER");
+
+      // With AFC_TUNER the first acquisition after a reset hands over once
+      apply_reset(5);
+      restart_dut();
+      vif.cfg.afc_tuner = 1'b1;
+      vif.cfg.tuner_settle = 16'd4;
+      acquire_counting(steps, settle_cycles);
+      check(steps == 1, $sformatf("%0d tuner word steps in the acquisition after reset", steps));
+      check(longint'(vif.afc_word) / nco_per_carrier(MODE_2K) == 64, $sformatf(
+            "tuner word %0d holds 64 carriers", vif.afc_word));
+      check(settle_cycles >= 4 * 1024, $sformatf("settled for %0d cycles", settle_cycles));
+      check(w.residual_offset() == 0, "tuner carries the offset after the reset");
+      vif.cfg = default_cfg();
+      w.chan.int_offset = 37;
+    endtask
+
+    // A relock with AFC_TUNER hands the new offset to the tuner again
+    task automatic test_tuner_relock();
+      longint waited;
+      bit     settled;
+      $display("test: tuner handover on relock");
+      restart_dut();
+      vif.cfg.afc_tuner = 1'b1;
+      vif.cfg.tuner_settle = 16'd4;
+      w.chan.present = 1;
+      w.chan.int_offset = 64;
+      vif.enable = 1'b1;
+      wait_locked(60 * symbol_cycles(), waited);
+      check(waited >= 0, "locked with the tuner");
+      wait_cycles(4 * symbol_cycles());
+      check(w.residual_offset() == 0, "tuner carries the first offset");
+
+      w.chan.present = 0;
+      wait_state(SEQ_SEARCH, 8 * symbol_cycles(), waited);
+      check(waited >= 0, "loss detected");
+      w.states.delete();
+      w.chan.int_offset = -20;
+      w.chan.present = 1;
+      wait_locked(60 * symbol_cycles(), waited);
+      check(waited >= 0, "relocked with the tuner");
+      settled = 0;
+      foreach (w.states[i]) begin
+        if (w.states[i] == SEQ_SETTLE) settled = 1;
+      end
+      check(settled, "tuner settling in the reacquisition");
+      wait_cycles(4 * symbol_cycles());
+      // The stub's presync never sees its own correction, so the acquisition
+      // loop may leave a carrier of its own in the NCO, as in loss_relock
+      check(w.residual_offset() >= -1 && w.residual_offset() <= 1, $sformatf(
+            "residual %0d after the relock", w.residual_offset()));
+      check(longint'(vif.nco_freq) < 2 * nco_per_carrier(MODE_2K)
+              && longint'(vif.nco_freq) > -2 * nco_per_carrier(MODE_2K), $sformatf(
+            "NCO %0d holds only the residual after the relock", vif.nco_freq));
+      vif.cfg = default_cfg();
+      w.chan.int_offset = 37;
+    endtask
+
     task automatic test_tps_fifo();
       longint                       waited;
       int                           pushed;
@@ -1089,6 +1307,7 @@ package tb_ctrl_pkg;
         monitor();
       join_none
       if (!$value$plusargs("test=%s", only)) only = "";
+      if (only == "" || only == "reset_values") test_reset_values();
       if (only == "" || only == "acquisition") test_acquisition();
       if (only == "" || only == "search_timeout") test_search_timeout();
       if (only == "" || only == "fft_timeout") test_fft_timeout();
@@ -1100,6 +1319,7 @@ package tb_ctrl_pkg;
       if (only == "" || only == "tuner_settle") test_tuner_settle();
       if (only == "" || only == "preload_fallback") test_preload_fallback();
       if (only == "" || only == "entry_rule") test_entry_rule();
+      if (only == "" || only == "tuner_relock") test_tuner_relock();
     endtask
   endclass
 endpackage
@@ -1123,7 +1343,7 @@ module tb_ctrl;
       .cycle(cycle)
   );
 
-  assign vif.rst_n = rst_n;
+  assign vif.rst_n = rst_n && !vif.hold_reset;
 
   ctrl_if vif (.clk(clk));
 

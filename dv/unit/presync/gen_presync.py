@@ -34,6 +34,12 @@ CASES = [
     # Use case 1 paths with the mode and guard known: the maximum wanders over
     # the plateau, and the search must still confirm within four periods
     ("8k_g4_echo80_config", 1, 3, 0, 20.0, 0.23, 1638, False, False, 5, 0, 0, False, 0, True, 0),
+    # Clean single paths with almost no frequency offset: nearly every sign
+    # product agrees, so the real part of the peak runs close to the full
+    # scale of the running sums
+    ("2k_g1_clean_30db", 0, 0, 0, 30.0, 0.01, 0, False, False, 6, 0, 0, False, 0, True, 0),
+    ("2k_g4_clean_30db", 0, 3, 0, 30.0, -0.01, 0, False, False, 6, 0, 0, False, 0, True, 0),
+    ("2k_g2_clean_30db_blind", 0, 1, 1, 30.0, 0.0, 0, False, False, 6, 0, 0, False, 0, True, 0),
 ]
 # The timing step is inserted after this many symbols, once tracking has begun
 STEP_SYMBOL = 6

@@ -18,7 +18,7 @@ module tb_presync;
   scv_tb_harness #(
       .HALF_PERIOD     (1),
       .RESET_CYCLES    (3),
-      .WATCHDOG_DEFAULT(20_000_000)
+      .WATCHDOG_DEFAULT(30_000_000)
   ) u_harness (
       .clk  (clk),
       .rst_n(rst_n),
