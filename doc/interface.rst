@@ -1060,17 +1060,6 @@ acquisition therefore covers about +-100 ppm only.
    * - 3
      - nominal, +150 ppm and -150 ppm in turn, one per search
 
-The loops still form a settled judgement, but since delivery follows the
-rule of the Delivery section it no longer gates any symbol and no port or
-register shows it. The loops report settled once two results in a row have a
-valid slope and a mean CPE below 1024 in magnitude, while the timing is
-settled. The timing counts as settled from the first result whose slope is
-below 2048 in magnitude or whose slope was taken as the rate preload or the
-second shot, because a shot removes the measured rate error in one step.
-Settled then holds until the search restarts, the integer offset is applied,
-the tuner takes the correction, or the pilot history restarts (a result
-without a valid slope) between the preload and the second shot.
-
 Configuration
 -------------
 

@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DSCV_SMALL -DSYNTHESIS scv_pkg.sv scv_ctrl_loops_pkg.sv scv_ctrl_tps.sv scv_ctrl_loops_alu.sv scv_ctrl_loops_judge.sv scv_ctrl_loops.sv scv_ctrl_window.sv scv_ctrl_limits.sv scv_ctrl_watch.sv scv_ctrl_lock.sv scv_ctrl_acq_count.sv scv_ctrl_deliver.sv scv_ctrl_seq.sv scv_ctrl.sv scv_ctrl_bound_fv.sv --top scv_ctrl_bound_fv
+read_slang -DSCV_SMALL -DSYNTHESIS scv_pkg.sv scv_ctrl_loops_pkg.sv scv_ctrl_tps.sv scv_ctrl_loops_alu.sv scv_ctrl_loops.sv scv_ctrl_window.sv scv_ctrl_limits.sv scv_ctrl_watch.sv scv_ctrl_lock.sv scv_ctrl_acq_count.sv scv_ctrl_deliver.sv scv_ctrl_seq.sv scv_ctrl.sv scv_ctrl_bound_fv.sv --top scv_ctrl_bound_fv
 prep -top scv_ctrl_bound_fv
 
 [files]
@@ -21,7 +21,6 @@ prep -top scv_ctrl_bound_fv
 ../rtl/ctrl/scv_ctrl_loops_pkg.sv
 ../rtl/ctrl/scv_ctrl_tps.sv
 ../rtl/ctrl/scv_ctrl_loops_alu.sv
-../rtl/ctrl/scv_ctrl_loops_judge.sv
 ../rtl/ctrl/scv_ctrl_loops.sv
 ../rtl/ctrl/scv_ctrl_window.sv
 ../rtl/ctrl/scv_ctrl_limits.sv

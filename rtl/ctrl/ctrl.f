@@ -1,7 +1,6 @@
 rtl/ctrl/scv_ctrl_loops_pkg.sv
 rtl/ctrl/scv_ctrl_tps.sv
 rtl/ctrl/scv_ctrl_loops_alu.sv
-rtl/ctrl/scv_ctrl_loops_judge.sv
 rtl/ctrl/scv_ctrl_loops.sv
 rtl/ctrl/scv_ctrl_window.sv
 rtl/ctrl/scv_ctrl_limits.sv

@@ -252,11 +252,7 @@ module scv_ctrl
   );
 
   // Delivery verdicts
-  // The loops' settled flag no longer gates delivery
   logic deliver_clear;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic loops_settled;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic window_bad;
   logic [VERDICT_W-1:0] window_bad_index;
 
@@ -331,7 +327,6 @@ module scv_ctrl
       .searching       (state_q == SEQ_SEARCH && !cfg.blind),
       .retry           (attempt_q),
       .result          (postsync_result),
-      .settled         (loops_settled),
       .nco_freq        (nco_freq),
       .derot_freq      (derot_freq),
       .afc_word        (afc_word),

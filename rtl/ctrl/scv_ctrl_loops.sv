@@ -48,12 +48,10 @@ module scv_ctrl_loops
     input logic       searching,
     input logic [1:0] retry,
 
-    // Judgement of each postsync result
-    // Only the CPE, the slope and their valid bits are read
+    // Only the valid bit and the symbol count are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  scv_postsync_result_t result,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                 settled,
 
     output logic signed [  NCO_W-1:0] nco_freq,
     output logic signed [  NCO_W-1:0] derot_freq,
@@ -156,16 +154,6 @@ module scv_ctrl_loops
   // A slope of the result that took a shot, or of the one after it, still
   // reads the rate before the shot
   assign time_stale = preload_req || stale_next_q || (shot_armed_q && time_age <= SYM_CNT_W'(1));
-
-  // A pilot history restarted between the preload and the second shot
-  // starts the settling again, because the first symbols of the new history
-  // still drift at the preloaded rate and the ramp cannot predict that drift
-  logic history_restart;
-  logic rate_shot;
-
-  assign history_restart = result.valid && !result.slope_valid && shot_armed_q
-                         && result.count != shot_count_q;
-  assign rate_shot = time_req && !time_stale && shot_armed_q;
 
   // Gains of the shift amounts
   logic   [3:0] fft_bits;
@@ -495,21 +483,6 @@ module scv_ctrl_loops
       .freq_total      (freq_total),
       .rate_offset     (rate_offset)
   );
-
-  // Settled judgement
-  logic settle_restart;
-  assign settle_restart = clear_acq || clear_all || history_restart
-                        || (handover_req && (handover_tuner || !handover_full));
-
-  scv_ctrl_loops_judge u_judge (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .restart(settle_restart),
-      .shot   (preload_req || rate_shot),
-      .result (result),
-      .settled(settled)
-  );
-
 
 `ifndef SYNTHESIS
   // Assertions
