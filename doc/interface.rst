@@ -1196,12 +1196,14 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
      - ``CLIP0``
      - stat
      - 0
-     - ADC clip count, branch 0, saturating
+     - counts every ADC sample of an enabled receiver in which a word of
+       branch 0 is at a rail
    * - 0x044
      - ``CLIP1``
      - stat
      - 0
-     - ADC clip count, branch 1, saturating
+     - counts every ADC sample of an enabled receiver in which a word of
+       branch 1 is at a rail
    * - 0x048
      - ``OVERRUNS``
      - stat
@@ -1237,7 +1239,7 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
      - RO
      - 0
      - [11:0] measured delay spread in samples, [13:12] frequency interpolator
-       set in use
+       set that the measured spread selects (the set in use with ``FI_AUTO``)
 
 ``STATUS[3:0]`` reads the sequencer state: 0 idle, 1 AGC settling, 2 search,
 3 coarse frequency, 4 FFT start and integer search, 5 integer offset taken, 6
@@ -1344,8 +1346,9 @@ power by more than 1/4 on the same side. A disable leaves that hold, so the
 first block after an enable always moves the word by its error. When a block clips with the word at 0 or
 4095, ``STATUS`` shows the branch as AGC saturated until a block ends without
 that condition. The word then stays at its limit, ``CLIP0`` or ``CLIP1`` counts
-every clipped ADC word of an enabled receiver, and the samples keep flowing, so
-the receiver carries on with the clipped signal.
+every ADC sample of an enabled receiver in which a word of the branch is at a
+rail, and the samples keep flowing, so the receiver carries on with the
+clipped signal.
 
 A sample whose L1 magnitude (abs(I) + abs(Q) at zero IF, abs(I) at low IF,
 after DC removal) is above the blanker threshold is set to zero and flagged

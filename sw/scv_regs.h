@@ -76,6 +76,7 @@
 #define SCV_INT_OFFSET_MASK   0x1FFu
 
 #define SCV_SPREAD_DELAY_MASK   0xFFFu
+/* Set that the measured spread selects, in use only with FI_AUTO */
 #define SCV_SPREAD_FI_SET_SHIFT 12
 #define SCV_SPREAD_FI_SET_MASK  0x3u
 
