@@ -59,8 +59,8 @@ may, so a user that samples late fails in simulation.
 
 The crossing FIFO carries both branches of one ADC sample in one word, so the
 branches stay sample-aligned by construction. It is reset as a whole from
-either reset with a two-way handshake, so neither side can see a pointer jump,
-and the processing side then raises a gap event.
+either reset with a two-way handshake, so neither side can see a pointer jump.
+After an ADC-domain reset the processing side then raises a gap event.
 
 Time domain
 -----------

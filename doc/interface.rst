@@ -82,9 +82,10 @@ that the received spectrum moves down by that amount.
 Clocks and resets
 -----------------
 
-Both resets are asynchronous in assertion and released synchronously inside the
-block. The ADC domain holds only the capture registers, clip detection and the
-write side of the crossing FIFO.
+``clk`` runs at 23 times ``clk_adc`` within +-200 ppm. Both resets are
+asynchronous in assertion and released synchronously inside the block. The ADC
+domain holds only the capture registers, clip detection and the write side of
+the crossing FIFO.
 
 A processing-domain reset returns every register to its reset value, disables
 the receiver and clears every FIFO and statistic. While ``rst_n`` is low and for
@@ -97,15 +98,20 @@ values. Table RAMs keep their contents through any reset.
 An ADC-domain reset alone stops capture. The crossing FIFO is reset as a whole
 from either reset, and both pointers stay in reset until each side has seen the
 other side enter reset, so neither side ever sees a pointer jump. When the FIFO
-restarts, the processing side raises a gap event: the symbol being collected
-is dropped whole, ``IRQ_STATUS.GAP`` is set, and an enabled receiver returns to
-search. While the ADC domain is in reset, ``STATUS.ADC_RESET`` reads 1. An
-enabled receiver also declares loss and returns to search when no sample has
-arrived for ``CFG_TIMING.STARVE`` x 64 cycles.
+restarts after an ADC-domain reset, the processing side raises a gap event: the
+symbol being collected is dropped whole, ``IRQ_STATUS.GAP`` is set, and an
+enabled receiver returns to search. Whether the first start of the FIFO after a
+reset of both domains raises a gap event is free. A reset that comes before the
+FIFO has restarted from the previous one joins that restart, which raises one
+gap event. While the ADC domain is in reset, ``STATUS.ADC_RESET`` reads 1.
 
 Samples that enter the FIFO in the cycle a reset of either domain asserts may
 be lost; the order between a reset and a sample in flight is free, and the gap
 event covers both outcomes.
+
+An enabled receiver also returns to search when no sample has arrived for
+``CFG_TIMING.STARVE`` x 64 cycles. Starvation is not watched during AGC
+settling, which ends on its own timeout.
 
 Normal operation
 ----------------
@@ -1091,10 +1097,10 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned byte addresses. A register access
-has no wait state. Byte lanes with ``pstrb`` low keep their old value.
-``pprot`` is accepted and ignored. A write to a read-only register is ignored
-and answers ``pslverr``, except for the statistics, where any write clears the
-counter. An access to an unmapped address answers ``pslverr``, a read returns
+has no wait state. Byte lanes with ``pstrb`` low keep their old value. Bits
+without a field read 0 and ignore writes. ``pprot`` is accepted and ignored. A
+write to a read-only register other than a statistic is ignored and answers
+``pslverr``. An access to an unmapped address answers ``pslverr``, a read returns
 0 and a write changes nothing.
 
 .. list-table::
@@ -1246,7 +1252,8 @@ counter. An access to an unmapped address answers ``pslverr``, a read returns
 pilot-store fill, 7 tracking, 8 tuner settling (after 4 and before 5 with
 ``AFC_TUNER``), 9 retry. ``LOCKED`` is set only in tracking.
 
-Statistics (``stat``) are 32-bit saturating counters, cleared by any write. An
+Statistics (``stat``) are 32-bit saturating counters, cleared by any write,
+whatever its ``pstrb``, without ``pslverr``. An
 event in the cycle of the clearing write leaves the counter at 1. An access to an
 address that is not a multiple of 4 answers ``pslverr``.
 
@@ -1919,7 +1926,7 @@ Errors and their outcomes
    * - table access while the datapath reads the table
      - ``pready`` delayed, at most 16 cycles after the access phase starts
    * - no samples for ``STARVE`` x 64 cycles
-     - loss, ``IRQ_STATUS.LOSS``, return to search
+     - return to search, and ``IRQ_STATUS.LOSS`` when a lock ends
    * - symbol refused by its delivery verdict (see "Delivery")
      - symbol not delivered, a gap in the symbol counts without the drop flag
    * - ``CFG_LOCK.LOSS`` bad symbols in a row, or no postsync result for two
@@ -1932,7 +1939,8 @@ Interrupts
 ``irq`` is high while (``IRQ_STATUS`` and ``IRQ_ENABLE``) is not zero. Event
 bits are set by the event and cleared by writing 1. A write of 1 in the same
 cycle as a new event leaves the bit set. ``LOCK`` is set on each transition to
-lock and ``LOSS`` on each loss of lock.
+lock. ``LOSS`` is set whenever a lock ends, also by ``RESYNC``, a disable or a
+committed re-synchronizing change.
 
 Test channels
 -------------
