@@ -283,12 +283,13 @@ restarts the fill.
 ``ACQ[7:0]`` measures each acquisition. Ctrl counts processing cycles from its
 start (the enable, or the loss of lock, starvation, gap or re-synchronization
 that sent the sequencer back to search) to the cycle in which the last cell of
-the first symbol it delivers reaches the deinterleaver. It divides the count
-by the symbol period of the mode and guard found, rounding to the nearest
-period, and holds the result until the next acquisition delivers. It reads 0
-until the first one has. The first beat of that symbol leaves soon after its
-last cell is written, so ``ACQ[7:0]`` lies within one period of the time from
-the start to that beat.
+the first symbol it delivers reaches the deinterleaver. A commit that lands
+while the sequencer is in AGC settling or search does not restart the count.
+Ctrl divides the count by the symbol period of the mode and guard found,
+rounding to the nearest period, and holds the result until the next
+acquisition delivers. It reads 0 until the first one has. The first beat of
+that symbol leaves soon after its last cell is written, so ``ACQ[7:0]`` lies
+within one period of the time from the start to that beat.
 
 Lock is judged on the symbols of the pilot-store fill, from its first window
 on. Results of windows framed before the fill are not judged. Lock is declared
@@ -1156,17 +1157,21 @@ write to a read-only register other than a statistic is ignored and answers
      - ``FREQ``
      - RO
      - 0
-     - total frequency correction in r2c NCO units, signed
+     - total frequency correction in r2c NCO units, signed, positive when the
+       received spectrum lies above nominal
    * - 0x024
      - ``RATE``
      - RO
      - 0
-     - resampler rate offset, signed, 2\ :sup:`-30` input samples per output
+     - the resampler's step less 2, in samples of the 2x stream per output and
+       units of 2\ :sup:`-30`, negative when the ADC clock runs slow against
+       the transmitter
    * - 0x028
      - ``INT_OFFSET``
      - RO
      - 0
-     - integer frequency offset in carriers, signed 9 bits
+     - integer frequency offset in carriers, signed 9 bits sign-extended to
+       32, positive when the received spectrum lies above nominal
    * - 0x02C
      - ``ACQ``
      - RO
@@ -1174,7 +1179,8 @@ write to a read-only register other than a statistic is ignored and answers
      - [7:0] acquisition time of the last acquisition that delivered, in
        symbol periods of the mode found, rounded to the nearest and saturated
        at 255 (see "Acquisition timeline"), [15:8] failed attempts before the last lock (0 to
-       3, 3 meaning three or more), [31:16] relock count
+       3, 3 meaning three or more), [31:16] locks that followed the end of an
+       earlier lock without a disable between, counted since reset
    * - 0x030
      - ``MER``
      - RO
