@@ -466,8 +466,9 @@ enters with weight 1/2, so a path that fades out falls under 1/32 of the
 strongest within five symbols (the echo of ``top-echo_fade_2k_g4``). The average
 starts again with the first response of every pilot-store fill (tag flag
 ``restart``), after a flush and on a change of mode, and a symbol flagged
-``transient`` is left out of it. A bin counts as a path when its averaged
-power is at least 1/32 of the strongest bin (-15 dB). For the first and last
+``transient`` is left out of it. Every return to search flushes chest. A bin
+counts as a path when its averaged power is at least 1/32 of the strongest
+bin (-15 dB). For the first and last
 path of the chosen interval, which give the spread and so the interpolator
 set, a path must also reach 16 times the mean of the bins under that level
 (the mean is divided by the power of two at or below their count, so it can
@@ -1350,8 +1351,9 @@ each component settles 3 dB below it. ``BLANK_FACTOR`` sets the blanker
 threshold at ``BLANK_FACTOR``/2 times the tracked envelope.
 
 The AGC measures the mean of I\ :sup:`2` + Q\ :sup:`2` (I\ :sup:`2` alone at
-low IF) over blocks of 256 ADC samples and moves ``agc_word`` by the error to
-the square of the target, shifted right by ``AGC_SHIFT``. The word reads 2048
+low IF) over blocks of 256 ADC samples. ``agc_word`` moves by (T - P) /
+2\ :sup:`AGC_SHIFT + 6`, where P is the block's mean power and T =
+(8 ``AGC_TARGET``)\ :sup:`2`, both in ADC LSB squared. The word reads 2048
 after a processing-domain reset, holds while the receiver is disabled and moves
 only at the end of a measured block. Once a block's power is within 1/16 of
 the target power, the word holds until two blocks in a row miss the target
@@ -1396,8 +1398,11 @@ enabled again or reset, and the estimate holds on samples the blanker zeroes
 (it still counts them). With ``DC_TRIM`` at 0 the last gain
 2\ :sup:`-17` applies from 2\ :sup:`17` samples on, and the estimate is then
 close to a running mean of everything received, so it takes little of the
-centre carriers' own content. A larger ``DC_TRIM`` stops the gears earlier and
-follows a drifting offset faster (values above 5 act as 5, which keeps the loop
+centre carriers' own content. Until the gain reaches its last gear, the loop
+also takes part of the carriers within about two carrier spacings of 0 Hz,
+which can cost a decision per symbol at high SNR. A larger ``DC_TRIM`` stops
+the gears earlier and follows a drifting offset faster (values above 5 act as
+5, which keeps the loop
 at 2\ :sup:`-12`). Note that at a frequency offset of exactly zero the centre
 carrier falls on 0 Hz of the ADC, and the mean of its scattered pilot (a third
 of a carrier's amplitude) is removed with the offset.
@@ -1408,8 +1413,9 @@ each branch. From 60,000 ADC samples after enable the image of a full-band
 signal lies at least 40 dB below it. The correction is off at low IF.
 
 With ``PARITY`` = 0 a symbol whose count is even uses the symbol permutation in
-the even-symbol direction. Firmware sets ``PARITY`` once it has found the frame
-alignment from the TPS bits.
+the even-symbol direction, and with ``PARITY`` = 1 the odd-symbol direction.
+Firmware sets ``PARITY`` once it has found the frame alignment from the TPS
+bits.
 
 Blanked instants
 ----------------
@@ -1554,8 +1560,9 @@ and read as 0.
    * - continual-pilot list (64 / 256 entries)
      - 0x08000
      - 0x08400
-     - [12:0] carrier index, [15] last entry (that entry is still used). The
-       list also ends at the end of its region
+     - [12:0] carrier index, [15] last entry (that entry is still used),
+       entries in ascending carrier order. The list also ends at the end of
+       its region
    * - symbol permutation H(q) (1512 / 6048 entries)
      - 0x20000
      - 0x28000
@@ -1583,8 +1590,9 @@ cell received at address H(q). For an odd symbol it outputs, at position H(q),
 the data cell received at address q. Data cells are addressed in the order of
 their carrier index, skipping pilot and TPS cells.
 
-Bits are deinterleaved in blocks of 126 consecutive cells. Bit e of output cell
-u of a block is bit e of the cell at position P\ :sub:`e`\ (u) of the same block,
+Bits are deinterleaved in blocks of 126 consecutive output cells of the symbol
+deinterleaver. Bit e of output cell u of a block is bit e of the cell at
+position P\ :sub:`e`\ (u) of the same block,
 where P\ :sub:`e` is bit-permutation table e.
 
 Table access and protection
