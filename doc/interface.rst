@@ -122,7 +122,9 @@ for the guard correlation, places the FFT window, finds the integer frequency
 offset and the scattered-pilot phase, fills the pilot store, declares lock and
 then delivers every symbol it judges good on the soft-bit ports. With blind
 acquisition the mode and guard are found by the receiver. Otherwise they come
-from the configuration.
+from the configuration. Clearing ``CTRL.ENABLE`` ends the lock, so symbols
+whose last cell has reached the deinterleaver leave whole, and a symbol still
+entering it is refused whole.
 
 Per symbol the chain delivers:
 
@@ -1087,8 +1089,9 @@ commit always takes effect within 4096 cycles plus one symbol period.
 A committed change of ``blind``, ``mode``, ``guard``, ``input_zif``,
 ``afc_tuner``, ``iq_enable``, ``notch_enable`` or ``blank_enable`` makes an
 enabled receiver re-synchronize from search. Symbols that have not left the
-channel estimator when the re-synchronization starts are discarded, and symbols
-already admitted to the output buffer leave whole. Other fields take effect with the next framed
+channel estimator when the re-synchronization starts are discarded. Symbols
+whose last cell has reached the deinterleaver leave whole, and a symbol still
+entering it is refused whole. Other fields take effect with the next framed
 symbol and no symbol is lost.
 
 A commit written in the same cycle as a boundary strobe applies at the
@@ -1131,7 +1134,8 @@ write to a read-only register other than a statistic is ignored and answers
      - RO
      - 0
      - [3:0] sequencer state (see below), [4] ``LOCKED``, [5] mode in use, [7:6] guard in
-       use, [8] ``ADC_RESET``, [9] commit pending, [10] ``TABLES_FREE``, [11]
+       use (both 0 after a reset, the configured mode and guard from the end
+       of AGC settling until one is found, held while disabled), [8] ``ADC_RESET``, [9] commit pending, [10] ``TABLES_FREE``, [11]
        TPS FIFO empty, [13:12] AGC saturated per branch, [16:14] notch locked
        branch 0, [19:17] notch locked branch 1
    * - 0x00C
