@@ -1265,7 +1265,8 @@ pilot-store fill, 7 tracking, 8 tuner settling (after 4 and before 5 with
 
 Statistics (``stat``) are 32-bit saturating counters, cleared by any write,
 whatever its ``pstrb``, without ``pslverr``. An
-event in the cycle of the clearing write leaves the counter at 1. An access to an
+event in the cycle of the clearing write leaves a counter at 1, and
+``CYCLES_MAX`` at 0. An access to an
 address that is not a multiple of 4 answers ``pslverr``.
 
 Shadow configuration, with the active copy at offset + 0x80 (read-only):
