@@ -1102,7 +1102,8 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned byte addresses. A register access
-has no wait state. Byte lanes with ``pstrb`` low keep their old value. Bits
+has no wait state, and a read returns the value the register held in the
+setup phase. Byte lanes with ``pstrb`` low keep their old value. Bits
 without a field read 0 and ignore writes. ``pprot`` is accepted and ignored. A
 write to a read-only register other than a statistic is ignored and answers
 ``pslverr``. An access to an unmapped address answers ``pslverr``, a read returns
