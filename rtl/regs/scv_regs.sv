@@ -1,7 +1,9 @@
 // APB4 registers, table access, shadow configuration and statistics
 //
-// We decode each APB transfer while it is in its setup phase and answer register
-// accesses from that registered decode without wait states. Table accesses go
+// We decode each APB transfer while it is in its setup phase and load the
+// answer of a register access (pready, pslverr, the read word and the TPS pop)
+// into flops then, so it completes without wait states and no APB output is
+// combinational from the bus or from another unit. Table accesses go
 // through scv_regs_table to the owning unit and complete when the owner has
 // taken the write or returned the read word. The configuration copies live in
 // scv_regs_config and the counters in scv_regs_stats.
@@ -112,6 +114,11 @@ module scv_regs
   // Transfer state
   decode_t                               access_q;
   logic                                  wstrb_full_q;
+  logic                                  capture;
+  logic                                  reg_ready_q;
+  logic                                  reg_error_q;
+  logic     [    DATA_W-1:0]             read_q;
+  logic                                  tps_pop_q;
   logic     [TBL_DATA_W-1:0]             tbl_rdata;
   logic                                  tbl_start;
   logic                                  tbl_idle;
@@ -120,7 +127,6 @@ module scv_regs
 
   logic                                  access_phase;
   logic                                  reg_done;
-  logic                                  tbl_done;
   logic                                  reg_error;
   logic                                  reg_write;
   logic                                  reg_read;
@@ -130,22 +136,19 @@ module scv_regs
 
   assign access_phase = alive_q && psel && penable;
   assign reg_done = access_phase && (access_q.kind != REG_TABLE);
-  assign tbl_done = access_phase && (access_q.kind == REG_TABLE) && tbl_finished;
 
   // A write to a statistic clears it, so it is the one read-only write that succeeds
-  always_comb begin
-    case (access_q.kind)
-      REG_NONE: reg_error = 1'b1;
-      REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STAT, REG_SHADOW: reg_error = 1'b0;
-      default: reg_error = pwrite;
+  function automatic logic refused(reg_e kind, logic write);
+    case (kind)
+      REG_NONE: return 1'b1;
+      REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STAT, REG_SHADOW: return 1'b0;
+      default: return write;
     endcase
-  end
+  endfunction
 
+  assign reg_error = refused(access_q.kind, pwrite);
   assign reg_write = reg_done && pwrite && !reg_error;
-  assign reg_read = reg_done && !pwrite;
-
-  assign pready = reg_done || tbl_done;
-  assign pslverr = (reg_done && reg_error) || (tbl_done && tbl_error);
+  assign reg_read  = reg_done && !pwrite;
 
   for (genvar i = 0; i < STRB_W; i++) begin : g_strobe
     assign strobe_mask[8*i+:8] = {8{pstrb[i]}};
@@ -160,7 +163,7 @@ module scv_regs
 
   always_comb begin
     read_value = '0;
-    case (access_q.kind)
+    case (decode.kind)
       REG_ID:         read_value = ID_VALUE;
       REG_CTRL:       read_value = {30'b0, commit_pending, enable_q};
       REG_STATUS: begin
@@ -186,10 +189,10 @@ module scv_regs
       REG_MER:        read_value = DATA_W'(mer_value);
       REG_MER_SYMBOL: read_value = DATA_W'(mer_symbol);
       REG_CYCLES:     read_value = sym_cycles;
-      REG_STAT:       read_value = stat[access_q.stat];
+      REG_STAT:       read_value = stat[decode.stat];
       REG_SPREAD:     read_value = DATA_W'({fi_set, spread});
-      REG_SHADOW:     read_value = cfg_word(shadow, access_q.word);
-      REG_ACTIVE:     read_value = cfg_word(cfg, access_q.word);
+      REG_SHADOW:     read_value = cfg_word(shadow, decode.word);
+      REG_ACTIVE:     read_value = cfg_word(cfg, decode.word);
       default:        read_value = '0;
     endcase
   end
@@ -197,17 +200,42 @@ module scv_regs
   // Setup-phase capture
   // The decode is also taken in access-phase cycles before alive_q, so a
   // transfer started inside the reset window completes with reset values.
+  assign capture = psel && (!penable || !alive_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       access_q     <= '0;
       wstrb_full_q <= 1'b0;
-    end else if (psel && (!penable || !alive_q)) begin
+    end else if (capture) begin
       access_q     <= decode;
       wstrb_full_q <= &pstrb;
     end
   end
 
-  assign prdata = (access_q.kind == REG_TABLE) ? DATA_W'(tbl_rdata) : read_value;
+  // Register answer
+  // The access phase always follows a capture, so we answer it from flops. A
+  // register read returns the value of the cycle before its access phase. The
+  // TPS head cannot change in between, because only the pop advances it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_ready_q <= 1'b0;
+      reg_error_q <= 1'b0;
+      read_q      <= '0;
+      tps_pop_q   <= 1'b0;
+    end else begin
+      reg_ready_q <= capture && (decode.kind != REG_TABLE);
+      reg_error_q <= capture && (decode.kind != REG_TABLE) && refused(decode.kind, pwrite);
+      tps_pop_q   <= capture && !pwrite && (decode.kind == REG_TPS_FIFO) && tps_word[DATA_W-1];
+      if (capture) begin
+        read_q <= read_value;
+      end
+    end
+  end
+
+  assign pready  = reg_ready_q || tbl_finished;
+  assign pslverr = reg_error_q || (tbl_finished && tbl_error);
+  assign prdata  = (access_q.kind == REG_TABLE) ? DATA_W'(tbl_rdata) : read_q;
+  assign tps_pop = tps_pop_q;
 
   // Control, configuration and interrupts
   logic                  commit_write;
@@ -297,9 +325,6 @@ module scv_regs
       .fi_set       (fi_set)
   );
 
-  // TPS FIFO pop, only for a word that is read as valid
-  assign tps_pop   = reg_read && (access_q.kind == REG_TPS_FIFO) && tps_word[DATA_W-1];
-
   // Table access
   assign tbl_start = access_phase && (access_q.kind == REG_TABLE) && tbl_idle;
 
@@ -357,6 +382,14 @@ module scv_regs
 
   a_pready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+
+  a_answer_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (reg_ready_q == reg_done) && (!tbl_finished || access_phase));
+
+  a_tps_pop_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tps_pop |-> reg_read && (access_q.kind == REG_TPS_FIFO));
 
   a_tps_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) tps_pop |-> tps_word[DATA_W-1]);
