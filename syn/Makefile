@@ -25,8 +25,8 @@ SHELL       := /bin/bash
 
 # Whole design, or one unit with synth-<unit>, timed before placement. The
 # hierarchy is kept so the statistics can be given per unit. The run fails on
-# negative slack, on a missing slack line and on a writable flop array over
-# 4,096 bits, after printing the table.
+# negative slack, on a missing slack line, on an unconstrained endpoint or
+# port and on a writable flop array over 4,096 bits, after printing the table.
 synth: synth-scv_demod
 
 synth-%:
@@ -42,6 +42,8 @@ synth-%:
 	elif awk -v s=$$slack 'BEGIN {exit !(s < 0)}'; then \
 	  echo "$*: setup slack $$slack ps, timing not met before placement"; status=1; \
 	else echo "$*: setup slack $$slack ps, timing met before placement"; fi; \
+	if ! grep -q '^constraint check: passed$$' $(WORK_HOME)/synth_timing_$*.txt; then \
+	  echo "$*: unconstrained endpoints or ports, or no constraint check"; status=1; fi; \
 	exit $$status
 
 # Every unit through the full flow and its checks, then the table of all

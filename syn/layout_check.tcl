@@ -40,6 +40,12 @@ if {$drc_count > 0} {
   lappend failures "$drc_count router DRC violations"
 }
 
+# Endpoints and ports nothing constrains
+source [file join [file dirname [info script]] constraint_check.tcl]
+if {![constraints_complete]} {
+  lappend failures "unconstrained endpoints or ports"
+}
+
 # Slack
 proc worst_slack {corner delay} {
   set slack ""

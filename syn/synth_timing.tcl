@@ -63,5 +63,11 @@ foreach pins [lrange [dict values $seen] 0 2] {
     -fields {fanout} -digits 1
 }
 
-# Endpoints nothing constrains
-check_setup -unconstrained_endpoints
+# Endpoints and ports nothing constrains
+source [file join [file dirname [info script]] constraint_check.tcl]
+puts ""
+if {[constraints_complete]} {
+  puts "constraint check: passed"
+} else {
+  puts "constraint check: FAILED"
+}
