@@ -13,8 +13,7 @@ COUNT_BASE = 65530
 
 
 def write_rows(path, rows, columns):
-    rows = np.asarray(rows, dtype=np.int64).reshape(-1, columns)
-    np.savetxt(path, rows, fmt="%d")
+    fileio.write_rows(path, np.asarray(rows, dtype=np.int64).reshape(-1, columns))
 
 
 def emulate(folder, first=6, tail=3, drop_every=0, agc_step=True, afc=-2345, window=0.0, restart=None,

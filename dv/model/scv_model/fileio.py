@@ -55,13 +55,21 @@ def read_table(path, columns, allow_empty=True):
     return data
 
 
+def write_rows(path, values):
+    """Integer rows as np.savetxt(path, values, fmt="%d") writes them, in one formatting pass."""
+    values = np.asarray(values, dtype=np.int64)
+    line = " ".join(["%d"] * values.shape[1]) + "\n"
+    with open(path, "w") as handle:
+        handle.write((line * len(values)) % tuple(values.ravel().tolist()))
+
+
 def write_rf(path, rf):
     values = np.empty((rf.shape[0], 4), dtype=np.int64)
     values[:, 0] = np.floor(rf[:, 0].real + 0.5)
     values[:, 1] = np.floor(rf[:, 0].imag + 0.5)
     values[:, 2] = np.floor(rf[:, 1].real + 0.5)
     values[:, 3] = np.floor(rf[:, 1].imag + 0.5)
-    np.savetxt(path, values, fmt="%d")
+    write_rows(path, values)
     return values
 
 

@@ -1,5 +1,7 @@
 """Mode, guard and constellation constants."""
 
+import functools
+
 import numpy as np
 
 ADC_RATE = 128e6 / 7
@@ -64,9 +66,14 @@ def beats_per_symbol(mode, constel, alpha_field):
     return cells * bits // 2, 0
 
 
+@functools.lru_cache(maxsize=None)
 def carrier_bins(mode):
     """FFT bin of every active carrier, signed and modulo N."""
     n = FFT_SIZE[mode]
     k = np.arange(ACTIVE[mode])
     signed = k - (ACTIVE[mode] - 1) // 2
-    return signed, signed % n
+    bins = signed % n
+    # Every caller shares these arrays, so they are made read-only
+    signed.flags.writeable = False
+    bins.flags.writeable = False
+    return signed, bins

@@ -33,6 +33,10 @@ SECOND_GAP_SHARE = 1.0 / 4.0
 # spread thresholds count samples of the 8K mode
 THRESHOLD_N = 8192
 
+# The window search scores the same offsets on every symbol, so their phase
+# ramps are kept, up to about 110 MB in the 8K mode
+TURNS_KEPT = 1024
+
 
 def impulse_power(grid, N):
     """Power of the impulse response of (S, G) grid estimates in N/2 bins of 2/3 sample (one grid period)."""
@@ -241,6 +245,7 @@ class Receiver:
         self.tau_max = genie["path_delays"].max()
         self.streams = {}
         self.spectra = {}
+        self.turns = {}
         self.thresholds = tuple(thresholds)
         self.fades = list(fades)
         self.noise_shift = noise_shift
@@ -285,8 +290,13 @@ class Receiver:
         first = int(whole) + seg.Ng + 32
         window = data[:, first:first + seg.N]
         signed, bins = P.carrier_bins(seg.mode)
-        turn = np.exp(-2j * np.pi * signed * offset / seg.N)
-        return (np.fft.fft(window, axis=1) / np.sqrt(seg.N))[:, bins] * turn[None, :]
+        key = (seg.mode, float(offset))
+        turn = self.turns.get(key)
+        if turn is None:
+            if len(self.turns) >= TURNS_KEPT:
+                self.turns.clear()
+            turn = self.turns[key] = np.exp(-2j * np.pi * signed * offset / seg.N)
+        return np.fft.fft(window, axis=1)[:, bins] / np.sqrt(seg.N) * turn[None, :]
 
     def segment_spectra(self, index, offsets):
         key = (index, tuple(offsets))
