@@ -27,6 +27,14 @@ VFLAGS_COMMON   += --coverage-line --coverage-user
 SIM_ARGS_COMMON += +verilator+coverage+file+$$(mktemp -u -p $(ROOT)/build/cov/data run_XXXXXXXX.dat)
 endif
 
+# Verilator builds compile through an object cache in build/objcache, so the
+# runtime objects that every testbench shares are compiled once per flag set
+export OBJCACHE ?= $(PYTHON) $(ROOT)/scripts/objcache.py
+
+# NumPy's BLAS threads spin on every core for a while after import, and the
+# model does no linear algebra that would use them
+export OPENBLAS_NUM_THREADS ?= 1
+
 PKG_FILES  = $(ROOT)/rtl/pkg/scv_pkg.sv
 WRAP_FILES = $(wildcard $(ROOT)/rtl/wrap/*.sv)
 HARNESS    = $(ROOT)/dv/unit/common/scv_tb_harness.sv

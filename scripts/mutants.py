@@ -182,31 +182,10 @@ BUILD_FAILURE = re.compile(r'%Error: Exiting due to|^%Error-[A-Z]|^%Error: Can\'
                            re.M)
 
 
-def seed_build(command, copy):
-    """Give the copy the Verilator runtime objects of the unit's own build, if there is one.
-
-    They depend only on the Verilator install and on compile flags, which the copy
-    shares, but Verilator rewrites the generated makefile they depend on. Their
-    times are set a day ahead so that make keeps them, which saves about ten CPU
-    seconds per testbench binary."""
-    words = command.split()
-    if '-C' not in words:
-        return
-    unit = os.path.basename(words[words.index('-C') + 1].rstrip('/'))
-    source = os.path.join(ROOT, 'build', unit)
-    ahead = time.time() + 86400
-    for folder, _, names in os.walk(source):
-        for name in names:
-            if name.startswith('verilated') and name.endswith(('.o', '.d')):
-                target = os.path.join(copy, 'build', unit, os.path.relpath(folder, source))
-                os.makedirs(target, exist_ok=True)
-                shutil.copy(os.path.join(folder, name), target)
-                os.utime(os.path.join(target, name), (ahead, ahead))
-
-
 def run_row(row, tests):
-    """Apply one row to its own copy and run its test. Returns (outcome, message)."""
-    copy = os.path.join(ROOT, 'build', 'mutants', row['id'])
+    """Apply one row to a fresh copy in its unit's folder and run its test.
+    Returns (outcome, message, CPU seconds)."""
+    copy = os.path.join(ROOT, 'build', 'mutants', row['unit'])
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns('build', '.git'))
     found = locate(row, copy)
@@ -234,10 +213,10 @@ def run_row(row, tests):
         return 'unbuilt', (f"{row['id']} {row['unit']:9s} {where} does not build, "
                            f"so the row must leave the table"), cpu
     timeout, command = tests[row['test']]
-    seed_build(command, copy)
     log_path = os.path.join(copy, 'build', 'mutant.log')
     status, test_cpu = run_tree(command, copy, timeout, log_path, shell=True)
     cpu += test_cpu
+    shutil.copyfile(log_path, os.path.join(ROOT, 'build', 'mutants', row['id'] + '.log'))
     with open(log_path, errors='replace') as handle:
         output = handle.read()
     # Only the test's own checks kill: a build failure or a wall-clock time-out does not
@@ -251,6 +230,19 @@ def run_row(row, tests):
         verdict = 'killed'
     return verdict, (f"{row['id']} {row['unit']:9s} {row['kind']:8s} {where} {verdict} "
                      f"({time.monotonic() - started:.0f} s, {cpu:.0f} CPU s)"), cpu
+
+
+def test_seconds():
+    """CPU seconds of each test in an earlier run, to start the costliest units first."""
+    seconds = {}
+    path = os.path.join(ROOT, 'dv', 'test_seconds.txt')
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split('#', 1)[0].split()
+                if len(fields) >= 2:
+                    seconds[fields[0]] = float(fields[-1])
+    return seconds
 
 
 def run(args):
@@ -271,19 +263,31 @@ def run(args):
         return 1
     selected = [row for row in rows if not args.units or row['unit'] in args.units]
 
+    # The rows of one unit run one after another in the same copy folder, so
+    # Verilator writes the same file names into its code, and a testbench
+    # binary that the fault does not reach is linked from cached objects
+    os.environ.setdefault('SCV_OBJ_CACHE', os.path.join(ROOT, 'build', 'objcache'))
+    os.environ.setdefault('OPENBLAS_NUM_THREADS', '1')
+    units = {}
+    for row in selected:
+        if not row['status'].startswith('waived'):
+            units.setdefault(row['unit'], []).append(row)
+    seconds = test_seconds()
+    order = sorted(units.values(), key=lambda group: -len(group) * seconds.get(group[0]['test'], 60.0))
+
+    def run_unit(group):
+        return {row['id']: run_row(row, tests) for row in group}
+
     survivors, gone, unbuilt = [], [], []
     started = time.monotonic()
     total_cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {}
-        for row in selected:
-            if not row['status'].startswith('waived'):
-                futures[row['id']] = pool.submit(run_row, row, tests)
+        futures = {group[0]['unit']: pool.submit(run_unit, group) for group in order}
         for row in selected:
             if row['status'].startswith('waived'):
                 print(f"{row['id']} {row['unit']:9s} {row['status']}", flush=True)
                 continue
-            outcome, message, cpu = futures[row['id']].result()
+            outcome, message, cpu = futures[row['unit']].result()[row['id']]
             total_cpu += cpu
             print(message, flush=True)
             if outcome == 'gone':

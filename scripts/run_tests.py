@@ -106,6 +106,9 @@ def main():
                         help='tests run at once (default: the cores this process may use)')
     args = parser.parse_args()
 
+    # The model's BLAS threads would only spin, so every test starts with one
+    os.environ.setdefault('OPENBLAS_NUM_THREADS', '1')
+
     started = time.monotonic()
     tests = read_tests(args.list)
     known = read_known(args.known)
