@@ -33,6 +33,7 @@ def interpolate(x, positions, chunk=1 << 16):
     half = TAPS // 2
     padded = np.concatenate([np.zeros(half + 1, dtype=complex), x, np.zeros(half + 1, dtype=complex)])
     offsets = np.arange(-half + 1, half + 1)
+    windows = np.lib.stride_tricks.sliding_window_view(padded, TAPS)
     out = np.empty(len(positions), dtype=complex)
     for start in range(0, len(positions), chunk):
         pos = positions[start:start + chunk]
@@ -41,8 +42,14 @@ def interpolate(x, positions, chunk=1 << 16):
         lower = np.minimum(np.floor(scaled).astype(np.int64), PHASES - 1)
         mix = (scaled - lower)[:, None]
         weight = (1 - mix) * table[lower] + mix * table[lower + 1]
-        index = np.clip(base[:, None] + offsets[None, :] + half + 1, 0, len(padded) - 1)
-        out[start:start + chunk] = np.sum(padded[index] * weight, axis=1)
+        # Away from the ends every window lies inside padded and is picked as a
+        # whole row, which reads the same samples as the clipped index
+        first = base + offsets[0] + half + 1
+        if len(first) and first.min() >= 0 and first.max() <= len(padded) - TAPS:
+            taps = windows[first]
+        else:
+            taps = padded[np.clip(base[:, None] + offsets[None, :] + half + 1, 0, len(padded) - 1)]
+        out[start:start + chunk] = np.sum(taps * weight, axis=1)
     return out
 
 
