@@ -130,9 +130,16 @@ def main():
     condition = threading.Condition()
 
     # Longest first, so the last test to start is a short one and the jobs
-    # finish together. A test without a recorded time counts as its time-out.
+    # finish together. CPU time is the better measure where a test runs
+    # simulations in parallel itself, and a test without a recorded time
+    # counts as its time-out.
     seconds = read_seconds(args.seconds)
-    pending = sorted(tests, key=lambda test: -seconds.get(test[0], (test[1],))[0])
+
+    def expected(test):
+        wall, cpu = seconds.get(test[0], (test[1], None))
+        return cpu if cpu is not None else wall
+
+    pending = sorted(tests, key=lambda test: -expected(test))
     results = {}
 
     def build_top():

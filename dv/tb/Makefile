@@ -49,6 +49,10 @@ PROFILE_DIR  := $(BUILD_ROOT)/top_profile
 VERILATE_TOP  = cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) $(TOP_CFLAGS) $(TOP_COVER) --timescale 1ps/1ps \
                 -Mdir $(OBJ_DIR) -CFLAGS -I$(ROOT)/sw -I$(TB_DIR) $(DUT_SOURCES) $(TB_SOURCES) $(TB_DIR)/fw.c
 
+# Every compile of the top-level bench reads or writes a profile, which the
+# object cache cannot key on, so it is bypassed
+$(SIM_BIN): export OBJCACHE :=
+
 # A failed build leaves no binary behind, so no test can run a stale one.
 # The .f lists are relative to the repository root.
 $(SIM_BIN): $(TB_SOURCES) $(TB_INCLUDES) $(TB_DIR)/fw.c $(ROOT)/sw/scv_regs.h $(DUT_DEPS) $(THIS) \
