@@ -296,7 +296,10 @@ class Receiver:
             if len(self.turns) >= TURNS_KEPT:
                 self.turns.clear()
             turn = self.turns[key] = np.exp(-2j * np.pi * signed * offset / seg.N)
-        return np.fft.fft(window, axis=1)[:, bins] / np.sqrt(seg.N) * turn[None, :]
+        cells = np.fft.fft(window, axis=1)[:, bins]
+        cells /= np.sqrt(seg.N)
+        cells *= turn[None, :]
+        return cells
 
     def segment_spectra(self, index, offsets):
         key = (index, tuple(offsets))
@@ -464,8 +467,16 @@ class Receiver:
 
 def combine(Y, H, weight):
     """Maximal-ratio combining over the branch axis (first axis) with per-carrier branch weights."""
-    combined = np.sum(np.abs(H) ** 2 * weight, axis=0)
-    x = np.sum(np.conj(H) * Y * weight, axis=0) / np.maximum(combined, 1e-30)
+    # In place, because the window search calls this for every offset it scores
+    power = np.abs(H)
+    power **= 2
+    power *= weight
+    combined = np.sum(power, axis=0)
+    product = np.conj(H)
+    product *= Y
+    product *= weight
+    x = np.sum(product, axis=0)
+    x /= np.maximum(combined, 1e-30)
     return x, combined
 
 
