@@ -16,7 +16,7 @@ UNCACHED = ('-fprofile-generate', '-fprofile-use', '-x', '-E', '-S')
 
 def compile_job(args):
     """Source and object of a plain one-file compile, or None."""
-    if '-c' not in args or any(arg in UNCACHED or arg.startswith(UNCACHED) for arg in args):
+    if '-c' not in args or any(arg.startswith(UNCACHED) for arg in args):
         return None
     sources = [arg for arg in args if arg.endswith(('.cpp', '.cc', '.c')) and not arg.startswith('-')]
     if len(sources) != 1:
@@ -28,7 +28,7 @@ def compile_job(args):
     return sources[0], target
 
 
-def preprocess_command(compiler, args, target):
+def preprocess_command(compiler, args):
     """The same compile as a preprocessor run to stdout, without dependency output."""
     out = [compiler]
     skip = False
@@ -78,7 +78,7 @@ def main(argv):
     depend = os.path.splitext(target)[0] + '.d'
     writes_depend = '-MMD' in args or '-MD' in args
 
-    text = subprocess.run(preprocess_command(compiler, args, target), capture_output=True)
+    text = subprocess.run(preprocess_command(compiler, args), capture_output=True)
     if text.returncode != 0:
         return subprocess.call(argv)
     digest = hashlib.sha256()
