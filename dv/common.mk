@@ -27,9 +27,13 @@ VFLAGS_COMMON   += --coverage-line --coverage-user
 SIM_ARGS_COMMON += +verilator+coverage+file+$$(mktemp -u -p $(ROOT)/build/cov/data run_XXXXXXXX.dat)
 endif
 
-# Verilator builds compile through an object cache in build/objcache, so the
-# runtime objects that every testbench shares are compiled once per flag set
-export OBJCACHE ?= $(PYTHON) $(ROOT)/scripts/objcache.py
+# Verilator builds compile through ccache, so the runtime objects that every
+# testbench shares are compiled once per flag set. Paths are taken relative to
+# the repository, so the copies of the mutant runs hit the same entries.
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(ROOT)/build/ccache
+export CCACHE_BASEDIR := $(ROOT)
+export CCACHE_SLOPPINESS := pch_defines,time_macros
 
 # NumPy's BLAS threads spin on every core for a while after import, and the
 # model does no linear algebra that would use them

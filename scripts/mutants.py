@@ -266,7 +266,7 @@ def run(args):
     # The rows of one unit run one after another in the same copy folder, so
     # Verilator writes the same file names into its code, and a testbench
     # binary that the fault does not reach is linked from cached objects
-    os.environ.setdefault('SCV_OBJ_CACHE', os.path.join(ROOT, 'build', 'objcache'))
+    os.environ.setdefault('CCACHE_DIR', os.path.join(ROOT, 'build', 'ccache'))
     os.environ.setdefault('OPENBLAS_NUM_THREADS', '1')
     units = {}
     for row in selected:
