@@ -7,7 +7,6 @@ import sys
 import time
 
 import numpy as np
-from scipy import stats
 
 from . import params as P
 
@@ -58,6 +57,9 @@ def clean_case(case):
 
 def percentile_count(mean):
     """99th percentile of a Poisson count."""
+    # SciPy takes about a second to import, and most callers never get here
+    from scipy import stats
+
     return int(stats.poisson.ppf(PERCENTILE, mean)) if mean > 0 else 0
 
 
