@@ -6,7 +6,7 @@ TRIAL_JOBS ?= 2
 # TRIAL_ALL=1 runs every trial of a case, also once the trials run have decided it
 TRIAL_ALL  ?= 0
 # Cases whose README figure needs every trial
-FULL_CASES := sync_blind_2k
+FULL_CASES := sync_blind_2k sync_blind_2k_set2
 
 define timed_result
 	@name=$(@:result-%=%); dir=$(RUNS)/$$name; mkdir -p $(RESULTS); rm -rf $$dir; \

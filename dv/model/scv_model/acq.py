@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import contextlib
+import copy
 import io
 import os
 import subprocess
@@ -12,7 +13,7 @@ import time
 import numpy as np
 from scipy import stats
 
-from . import cases, cases_sync, fileio, tuner
+from . import cases, cases_sync, fileio, gen, tuner
 from . import params as P
 from .check import Checker, model_count_test, occurrences, soft_error_bits
 
@@ -25,6 +26,7 @@ IRQ_LOSS = 1 << 1
 IRQ_LOCK = 1 << 0
 TRACE_POLL = 1024
 STATE_NAMES = ("idle", "agc", "search", "coarse", "fft", "int", "fill", "track", "tuner", "retry")
+CONSTEL_NAMES = ("QPSK", "16-QAM", "64-QAM")
 
 
 @contextlib.contextmanager
@@ -215,6 +217,8 @@ class Trial:
             self.check_notch()
         if self.checks.get("loss"):
             self.check_loss(valid)
+        if self.checks.get("no_loss"):
+            self.check_no_loss()
         if self.checks.get("image"):
             self.check_image()
         if self.checks.get("adc_held"):
@@ -533,6 +537,25 @@ class Trial:
                 self.problem(f"relock after {took / self.period(1):.2f} symbols, bound "
                              f"{relock_bound / self.period(1):.1f}")
 
+    def check_no_loss(self):
+        """IRQ_STATUS.LOSS stays clear while the signal is present.
+
+        A bit seen at a poll was set after the poll before it, so a LOSS seen
+        less than TRACE_POLL cycles after the signal ended may still have been
+        set while it was present, and counts against the block.
+        """
+        period = self.period(0)
+        end = self.sample_cycle(self.segment_sample(0, end=True))
+        locks = [cycle for cycle, _, irq in self.trace if irq & IRQ_LOCK]
+        raised = [cycle for cycle, _, irq in self.trace if irq & IRQ_LOSS]
+        seen = [f"{label} {(found[0] - self.first_sample) / period:.2f}" for label, found
+                in (("LOCK", locks), ("LOSS", raised)) if found]
+        self.notes.append(f"IRQ_STATUS first seen set in periods from the first sample: {', '.join(seen) or 'none'}"
+                          f" (signal ends at {(end - self.first_sample) / period:.2f})")
+        if raised and raised[0] - TRACE_POLL < end:
+            self.problem(f"IRQ_STATUS.LOSS set at {(raised[0] - self.first_sample) / period:.2f} periods, "
+                         f"while the signal is present")
+
     def symbol_sample(self, tx):
         """ADC sample at which transmitted symbol tx begins at the receiver."""
         index, s = self.model.symbols[tx]
@@ -602,6 +625,7 @@ class Trial:
         seg = self.model.segments[0]
         first = f"{self.first:6.2f}" if self.first is not None else "  none"
         text = (f"seed {seed:3d}  {P.REGION[seg.mode]} guard 1/{P.GUARD_DIVISOR[seg.guard]:<2d}  "
+                f"{CONSTEL_NAMES[seg.constel]:<6s}  "
                 f"offset {chan.get('freq_offset', 0.0):+8.3f}  clock {chan.get('sco_ppm', 0.0):+7.2f} ppm  "
                 f"first valid symbol {first}  ACQ {self.regs.get('ACQ', 0) & 0xFF:3d}  "
                 f"{'ok' if not self.problems else 'miss'}")
@@ -616,6 +640,27 @@ class Trial:
         return text
 
 
+def generate(name, folder, seed):
+    """The case generator, with the constellation drawn from the seed where the case lists several.
+
+    The draw has its own seed sequence, so the other drawn parameters of a
+    seed are those of the generator alone.
+    """
+    choices = cases.CASES[name].get("checks", {}).get("constellations")
+    if not choices:
+        return gen.generate(name, folder, seed)
+    rng = np.random.default_rng(np.random.SeedSequence([seed, 0xC57]))
+    constel = int(choices[rng.integers(len(choices))])
+    original = cases.CASES[name]
+    cases.CASES[name] = copy.deepcopy(original)
+    for segment in cases.CASES[name]["segments"]:
+        segment["constel"] = constel
+    try:
+        return gen.generate(name, folder, seed)
+    finally:
+        cases.CASES[name] = original
+
+
 def run_one(name, seed, out, sim, sim_args, timeout):
     folder = os.path.join(out, f"seed{seed}")
     os.makedirs(folder, exist_ok=True)
@@ -626,7 +671,7 @@ def run_one(name, seed, out, sim, sim_args, timeout):
     cover = "+verilator+coverage+file+"
     sim_args = [arg.replace(".dat", f"_seed{seed}.dat") if arg.startswith(cover) else arg for arg in sim_args]
     steps = [
-        ("generator", [sys.executable, "-m", "scv_model.gen", "--case", name, "--out", folder,
+        ("generator", [sys.executable, "-m", "scv_model.acq", "--generate", "--case", name, "--out", folder,
                        "--seed", str(seed)]),
         ("simulation", [sim, f"+test={name}", f"+case_dir={folder}", f"+seed={seed}",
                         f"{cover}{folder}/coverage.dat"] + sim_args),
@@ -666,7 +711,9 @@ def run_one(name, seed, out, sim, sim_args, timeout):
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="scv_model.acq")
     parser.add_argument("--case", required=True)
-    parser.add_argument("--sim", required=True)
+    parser.add_argument("--sim")
+    parser.add_argument("--generate", action="store_true", help="write the case files of --seed and stop")
+    parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--sim-args", default="")
@@ -675,9 +722,16 @@ def main(argv=None):
     parser.add_argument("--all", action="store_true",
                         help="run every trial even when enough have missed to decide the case")
     args = parser.parse_args(argv)
+    if args.generate:
+        generate(args.case, args.out, args.seed)
+        print(f"gen: {args.case} seed {args.seed}, {cases.LENGTH} length -> {args.out}")
+        return 0
+    if not args.sim:
+        parser.error("--sim is needed unless --generate")
     checks = cases.get(args.case)["checks"]
     trials = checks.get("trials", 1)
-    seeds = list(range(1, trials + 1))
+    first_seed = checks.get("first_seed", 1)
+    seeds = list(range(first_seed, first_seed + trials))
     if args.seeds:
         first, last = (int(v) for v in args.seeds.split("-"))
         seeds = list(range(first, last + 1))

@@ -2,7 +2,7 @@
 
 import copy
 
-from .cases import CASES, QAM16, case, length, segment
+from .cases import CASES, QAM16, QAM64, QPSK, case, length, segment
 
 SPACING_2K = 64e6 / 7 / 2048
 
@@ -63,6 +63,39 @@ SYNC_CASES = {
              draw={"guard": 1, "freq_offset": 64.0, "sco_ppm": 100.0, "delay": -2560.0}),
         {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15, "locked": 1, "acq_register": 1,
          "symbol_errors": 1}),
+
+    # use case 2 on a second set of seeds, with QPSK or 16-QAM drawn per trial
+    "sync_blind_2k_set2": timed(
+        case([segment("2k", "g16", QAM16, 17)], {"snr_db": 15.0}, config={"blind": 1}, min_symbols=1,
+             lead=0, tail=0,
+             draw={"guard": 1, "freq_offset": 64.0, "sco_ppm": 100.0, "delay": -2560.0}),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15, "first_seed": 17,
+         "constellations": (QPSK, QAM16), "locked": 1, "acq_register": 1, "symbol_errors": 1}),
+
+    # CFG_LOCK with LOCK 1 and LOSS 1 at a non-zero integer offset, so the
+    # confirming window is used. Guard-peak misses of the acquisition steps
+    # must not end the lock, so LOSS stays clear and delivery never breaks.
+    "sync_lock1_loss1_g16_2k": timed(
+        case([segment("2k", "g16", QPSK, 24)], {"snr_db": 30.0, "freq_offset": 23.4},
+             config={"lock": 1, "loss": 1}, min_symbols=8),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "no_loss": 1, "no_slip": 1, "locked": 1}),
+    "sync_lock1_loss1_g8_2k": timed(
+        case([segment("2k", "g8", QPSK, 24)], {"snr_db": 30.0, "freq_offset": -41.7},
+             config={"lock": 1, "loss": 1}, min_symbols=8),
+        {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "no_loss": 1, "no_slip": 1, "locked": 1}),
+
+    # known mode at guard 1/32, held to the blind limit of 14 periods, with
+    # the tuner taking each AFC word 521 samples after it changes, inside
+    # TUNER_SETTLE (13 x 1024 cycles, 579 samples)
+    "sync_afc_tuner_g32_2k": timed(
+        case([segment("2k", "g32", QAM16, 18)], {"snr_db": 30.0, "freq_offset": 3.35},
+             config={"afc_tuner": 1, "tuner_settle": 13}, min_symbols=1),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "locked": 1, "symbol_errors": 1, "acq_register": 1},
+        afc_settle=521),
+    "sync_known_g32_64qam_2k": timed(
+        case([segment("2k", "g32", QAM64, 18)], {"snr_db": 30.0, "freq_offset": -4.61, "sco_ppm": -5.0},
+             min_symbols=1),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "locked": 1, "acq_register": 1}),
 
     # integer offset at the edge of the widened search and half a carrier past
     # it, which only the retry can find; the limit is the relock bound
