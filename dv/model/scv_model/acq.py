@@ -627,6 +627,7 @@ class Trial:
         text = (f"seed {seed:3d}  {P.REGION[seg.mode]} guard 1/{P.GUARD_DIVISOR[seg.guard]:<2d}  "
                 f"{CONSTEL_NAMES[seg.constel]:<6s}  "
                 f"offset {chan.get('freq_offset', 0.0):+8.3f}  clock {chan.get('sco_ppm', 0.0):+7.2f} ppm  "
+                f"delay {chan.get('delay', 0.0):+9.1f}  "
                 f"first valid symbol {first}  ACQ {self.regs.get('ACQ', 0) & 0xFF:3d}  "
                 f"{'ok' if not self.problems else 'miss'}")
         text += f"\n    timeline (state and period of first entry): {self.timeline()}"
@@ -641,20 +642,32 @@ class Trial:
 
 
 def generate(name, folder, seed):
-    """The case generator, with the constellation drawn from the seed where the case lists several.
+    """The case generator, with the draws of the case's checks applied to it.
 
-    The draw has its own seed sequence, so the other drawn parameters of a
-    seed are those of the generator alone.
+    A case may list constellations, one of which is drawn per trial, and an
+    arrival span, within which the stream start is drawn with the signal on
+    air at enable. Each draw has its own seed sequence, so the parameters that
+    the generator draws itself are those of the seed alone.
     """
-    choices = cases.CASES[name].get("checks", {}).get("constellations")
-    if not choices:
-        return gen.generate(name, folder, seed)
-    rng = np.random.default_rng(np.random.SeedSequence([seed, 0xC57]))
-    constel = int(choices[rng.integers(len(choices))])
     original = cases.CASES[name]
-    cases.CASES[name] = copy.deepcopy(original)
-    for segment in cases.CASES[name]["segments"]:
-        segment["constel"] = constel
+    checks = original.get("checks", {})
+    if "constellations" not in checks and "arrival" not in checks:
+        return gen.generate(name, folder, seed)
+    case = copy.deepcopy(original)
+    if "constellations" in checks:
+        rng = np.random.default_rng(np.random.SeedSequence([seed, 0xC57]))
+        choices = checks["constellations"]
+        for segment in case["segments"]:
+            segment["constel"] = int(choices[rng.integers(len(choices))])
+    if "arrival" in checks:
+        # one draw in each of as many equal parts of the span as there are
+        # trials, so that a few trials still cover the whole symbol
+        rng = np.random.default_rng(np.random.SeedSequence([seed, 0xA77]))
+        trials = checks.get("trials", 1)
+        part = (seed - checks.get("first_seed", 1)) % trials + float(rng.uniform(0, 1))
+        case["channel"]["delay"] = round(-part / trials * checks["arrival"], 3)
+        case["lead"] = 0
+    cases.CASES[name] = case
     try:
         return gen.generate(name, folder, seed)
     finally:
