@@ -550,8 +550,8 @@ class Trial:
         raised = [cycle for cycle, _, irq in self.trace if irq & IRQ_LOSS]
         seen = [f"{label} {(found[0] - self.first_sample) / period:.2f}" for label, found
                 in (("LOCK", locks), ("LOSS", raised)) if found]
-        self.notes.append(f"IRQ_STATUS first seen set in periods from the first sample: {', '.join(seen) or 'none'}"
-                          f" (signal ends at {(end - self.first_sample) / period:.2f})")
+        self.notes.append(f"IRQ_STATUS first seen set, in periods from the first sample: "
+                          f"{', '.join(seen) or 'none'} (signal ends at {(end - self.first_sample) / period:.2f})")
         if raised and raised[0] - TRACE_POLL < end:
             self.problem(f"IRQ_STATUS.LOSS set at {(raised[0] - self.first_sample) / period:.2f} periods, "
                          f"while the signal is present")
