@@ -223,12 +223,14 @@ module scv_ctrl
   end
 
   assign fill_start = frame_q && boundary_tag.flags.restart;
+  assign int_wide   = (attempt_q != '0);
 
-  // Mean CPE of the branches for the entry bounds
-  logic signed [PHASE_W-1:0] cpe_mean;
-  assign cpe_mean = PHASE_W'((32'(signed'(postsync_result.cpe[0]))
-                                   + 32'(signed'(postsync_result.cpe[NUM_BRANCHES-1]))) >>> 1);
-  assign int_wide = (attempt_q != '0);
+  // Steps of our own in the NCO, tuner word or rate. The handover at lock
+  // moves no frequency, and the loops' own updates are small.
+  logic own_step;
+  assign own_step = coarse_req_q || freq_req_q || preload_req_q
+                  || (handover_req_q && (shift_int_q != '0 || handover_tuner_q))
+                  || (state_q == SEQ_SETTLE);
 
   // Lock and loss detection
   scv_ctrl_lock #(
@@ -243,7 +245,9 @@ module scv_ctrl
       .lock_symbols (cfg.lock_symbols),
       .loss_symbols (cfg.loss_symbols),
       .result_limit (result_limit),
+      .period       (period_now),
       .presync_match(presync_match),
+      .own_step     (own_step),
       .result       (postsync_result),
       .measure      (lock_measure),
       .pilots_good  (lock_good),
@@ -272,7 +276,7 @@ module scv_ctrl
       .judge_jumped     (postsync_result.jumped),
       .judge_slope_valid(postsync_result.slope_valid),
       .judge_slope      (postsync_result.slope),
-      .judge_cpe        (cpe_mean),
+      .judge_cpe        (postsync_result.cpe_combined),
       .judge_straddle   (straddle),
       .judge_again      (straddle_again),
       .veto             (window_bad),

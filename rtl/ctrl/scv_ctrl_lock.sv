@@ -4,7 +4,7 @@
 // when the pilot correlation holds a quarter of its running reference and,
 // once locked, presync has not missed the guard peak twice in a row. A run of
 // good symbols reports lock, a run of bad ones (or no result for two symbol
-// periods) reports loss. A good symbol whose mean CPE jumped (a frequency
+// periods) reports loss. A good symbol whose common CPE jumped (a frequency
 // step) counts for neither, while a bad one always counts towards loss, so
 // noise windows with random phases still end the lock. Results of windows framed before the fill are not
 // judged, because their pilots were taken before the integer offset was known.
@@ -29,7 +29,10 @@ module scv_ctrl_lock
     input logic                 [          3:0] lock_symbols,
     input logic                 [          3:0] loss_symbols,
     input logic                 [  TIMER_W-1:0] result_limit,
+    input logic                 [  TIMER_W-1:0] period,
     input logic                                 presync_match,
+    // The sequencer stepped the NCO, the tuner word or the resampler rate
+    input logic                                 own_step,
     // Only the validity and the pilot metric are judged here
     /* verilator lint_off UNUSEDSIGNAL */
     input scv_postsync_result_t                 result,
@@ -47,6 +50,9 @@ module scv_ctrl_lock
   logic [  COUNT_W-1:0] bad_q;
   logic [SYM_CNT_W-1:0] first_q;
   logic [          1:0] guard_miss_q;
+  logic [  TIMER_W-1:0] excuse_limit_q;
+  logic [  TIMER_W-1:0] excuse_timer_q;
+  logic                 excused_q;
   logic [ METRIC_W-1:0] cp_ref_q;
   logic                 cp_ref_valid_q;
   logic [  TIMER_W-1:0] result_timer_q;
@@ -85,6 +91,9 @@ module scv_ctrl_lock
       bad_q          <= '0;
       first_q        <= '0;
       guard_miss_q   <= '0;
+      excuse_limit_q <= '0;
+      excuse_timer_q <= '0;
+      excused_q      <= 1'b0;
       cp_ref_q       <= '0;
       cp_ref_valid_q <= 1'b0;
       result_timer_q <= '0;
@@ -92,16 +101,36 @@ module scv_ctrl_lock
       result_timer_q <= result.valid ? '0 : ((&result_timer_q) ? result_timer_q
                                                                : result_timer_q + 1'b1);
 
-      // Guard correlation watch
+      // Own steps excuse the guard peak
+      // A step of our own spoils the guard correlation of the window that
+      // holds it, and the next window cannot be confirmed against that one.
+      // Their reports come up to two and a half periods after the step, so a
+      // result whose interval touches the three periods after a step counts
+      // no miss.
+      excuse_limit_q <= period + (period << 1);
+      if (own_step) begin
+        excuse_timer_q <= excuse_limit_q;
+      end else if (excuse_timer_q != '0) begin
+        excuse_timer_q <= excuse_timer_q - 1'b1;
+      end
+      if (result.valid) begin
+        excused_q <= own_step || (excuse_timer_q != '0);
+      end else if (own_step || excuse_timer_q != '0) begin
+        excused_q <= 1'b1;
+      end
+
+      // Guard correlation watch, misses counted only while locked
       if (presync_match) begin
+        guard_miss_q <= '0;
+      end
+      if (track && result.valid && locked && !presync_match && !excused_q) begin
+        guard_miss_q <= (guard_miss_q == 2'd3) ? 2'd3 : guard_miss_q + 1'b1;
+      end
+      if (!locked) begin
         guard_miss_q <= '0;
       end
 
       // Pilot correlation against its running reference
-      if (track && result.valid) begin
-        guard_miss_q <= presync_match ? 2'd0
-                      : ((guard_miss_q == 2'd3) ? 2'd3 : guard_miss_q + 1'b1);
-      end
       if (counted) begin
         if (symbol_good) begin
           good_q <= count_up(good_q);
@@ -134,6 +163,14 @@ module scv_ctrl_lock
 
   a_measure_in_track :
   assert property (@(posedge clk) disable iff (!rst_n) measure |-> track && result.valid);
+
+  a_no_miss_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) !locked |=> guard_miss_q == '0);
+
+  a_excused_no_miss :
+  assert property (@(posedge clk) disable iff (!rst_n) excused_q |=> guard_miss_q <= $past(
+      guard_miss_q
+  ));
 `endif
 
 endmodule

@@ -90,7 +90,7 @@ module scv_ctrl_seq
   localparam int PRELOAD_MIN = 1024;
   // The second preload only finishes the first, so it takes half that
   localparam int PRELOAD_AGAIN_MIN = 512;
-  // Smallest mean CPE worth a frequency preload, about twice its noise at 15 dB
+  // Smallest CPE worth a frequency preload, about twice its noise at 15 dB
   localparam int FREQ_MIN = 256;
   // Results after a preload before the next clean symbol pair
   localparam int unsigned PRELOAD_GAP = 2;
@@ -178,38 +178,29 @@ module scv_ctrl_seq
       PHASE_W'(PRELOAD_AGAIN_MIN)
   ));
 
-  // Mean CPE of the branches, and the frequency it stands for in carriers.
+  // Combined CPE of the branches, and the frequency it stands for in carriers.
   // One turn per symbol is 1/(1 + guard) carrier, taken as 1 - 2^(guard - 5).
-  logic signed [PHASE_W-1:0] cpe_mean;
+  logic signed [PHASE_W-1:0] cpe_combined;
   logic signed [PHASE_W-1:0] cpe_carriers;
   logic                      cpe_large;
-  assign cpe_mean = PHASE_W'((32'(signed'(postsync_result.cpe[0]))
-                             + 32'(signed'(postsync_result.cpe[NUM_BRANCHES-1]))) >>> 1);
-  assign cpe_carriers = cpe_mean - (cpe_mean >>> (3'd5 - 3'(guard)));
-  assign cpe_large = (cpe_mean >= $signed(
+  assign cpe_combined = postsync_result.cpe_combined;
+  assign cpe_carriers = cpe_combined - (cpe_combined >>> (3'd5 - 3'(guard)));
+  assign cpe_large = (cpe_combined >= $signed(
       PHASE_W'(FREQ_MIN)
-  )) || (cpe_mean <= -$signed(
+  )) || (cpe_combined <= -$signed(
       PHASE_W'(FREQ_MIN)
   ));
 
   // The confirming pair is read at a carrier shift that the NCO does not hold
   // yet, and such a shift of k carriers turns the pilots by k Ng / N every
-  // symbol, which is no frequency error. We take it off each branch before
-  // the mean, so a value near half a turn does not average to nothing.
-  logic signed [     PHASE_W-1:0]              shift_phase;
-  logic signed [NUM_BRANCHES-1:0][PHASE_W-1:0] cpe_unshifted;
-  logic signed [     PHASE_W-1:0]              confirm_cpe;
-  logic signed [     PHASE_W-1:0]              confirm_carriers;
-  logic                                        confirm_large;
+  // symbol, which is no frequency error. We take it off modulo one turn.
+  logic signed [PHASE_W-1:0] shift_phase;
+  logic signed [PHASE_W-1:0] confirm_cpe;
+  logic signed [PHASE_W-1:0] confirm_carriers;
+  logic                      confirm_large;
 
   assign shift_phase = PHASE_W'(32'(signed'(int_offset)) <<< (5'd11 + 5'(guard)));
-  always_comb begin
-    for (int b = 0; b < NUM_BRANCHES; b++) begin
-      cpe_unshifted[b] = postsync_result.cpe[b] - shift_phase;
-    end
-  end
-  assign confirm_cpe = PHASE_W'((32'(signed'(cpe_unshifted[0]))
-                                + 32'(signed'(cpe_unshifted[NUM_BRANCHES-1]))) >>> 1);
+  assign confirm_cpe = cpe_combined - shift_phase;
   assign confirm_carriers = confirm_cpe - (confirm_cpe >>> (3'd5 - 3'(guard)));
   assign confirm_large = (confirm_cpe >= $signed(
       PHASE_W'(FREQ_MIN)
@@ -384,10 +375,10 @@ module scv_ctrl_seq
         time_req      <= postsync_result.slope_valid && loops_free;
         time_tracking <= locked_q;
         time_slope    <= postsync_result.slope;
-        // Frequency tracking on the mean CPE of the branches
+        // Frequency tracking on the combined CPE of the branches
         if (postsync_result.slope_valid && loops_free && !handover_wait_q && !handover_armed_q) begin
           track_req <= 1'b1;
-          track_cpe <= cpe_mean;
+          track_cpe <= cpe_combined;
         end
       end
 

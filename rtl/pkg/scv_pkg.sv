@@ -378,9 +378,10 @@ package scv_pkg;
     logic valid;
     logic [SYM_CNT_W-1:0] count;
     logic signed [NUM_BRANCHES-1:0][PHASE_W-1:0] cpe;
+    logic signed [PHASE_W-1:0] cpe_combined;  // angle of the pilot products summed over the branches
     logic signed [PHASE_W-1:0] slope;
     logic slope_valid;  // previous symbol read at the same offset
-    logic jumped;  // mean CPE jumped against the previous symbols, kept out of the pilot store
+    logic jumped;  // combined CPE jumped against the previous symbols, kept out of the pilot store
     logic int_valid;
     logic signed [INT_OFS_W-1:0] int_offset;
     logic [METRIC_W-1:0] int_metric;

@@ -346,19 +346,20 @@ module scv_postsync
         vector_im = VEC_W'($signed(cpe_im[b]));
       end
     end
-    // Halves, quarters and the whole band, the whole band last for its magnitude
+    // The whole band, which sums the branches' pilot products, then the
+    // halves and the quarters
     if (32'(vector_index) == NUM_BRANCHES) begin
-      vector_re = half_re[1];
-      vector_im = half_im[1];
-    end else if (32'(vector_index) == NUM_BRANCHES + 1) begin
-      vector_re = half_re[0];
-      vector_im = half_im[0];
-    end else if (32'(vector_index) == NUM_VECTORS - 1) begin
       vector_re = half_re[0] + half_re[1];
       vector_im = half_im[0] + half_im[1];
+    end else if (32'(vector_index) == NUM_BRANCHES + 1) begin
+      vector_re = half_re[1];
+      vector_im = half_im[1];
+    end else if (32'(vector_index) == NUM_BRANCHES + 2) begin
+      vector_re = half_re[0];
+      vector_im = half_im[0];
     end
     for (int q = 0; q < 4; q++) begin
-      if (32'(vector_index) == NUM_BRANCHES + 2 + q) begin
+      if (32'(vector_index) == NUM_BRANCHES + 3 + q) begin
         vector_re = VEC_W'($signed(quarter_re[q]));
         vector_im = VEC_W'($signed(quarter_im[q]));
       end
@@ -431,7 +432,7 @@ module scv_postsync
   scv_ps_phase u_phase (
       .clk     (clk),
       .rst_n   (rst_n),
-      .angles  (angles[NUM_VECTORS-2:0]),
+      .angles  (angles),
       .judge   (phase_judge),
       .judge_ok(cp_prev_ok),
       .close   (result_issue),
@@ -547,8 +548,10 @@ module scv_postsync
                 angles[v] <= vector_angle;
               end
             end
-            if (32'(vector_index) == NUM_VECTORS - 1) begin
+            if (32'(vector_index) == NUM_BRANCHES) begin
               total_magnitude <= vector_magnitude;
+            end
+            if (32'(vector_index) == NUM_VECTORS - 1) begin
               for (int b = 0; b < NUM_BRANCHES; b++) begin
                 cpe_abs[b] <= cp_prev_ok ? cpe_abs[b] + (RAMP_W'(angles[b]) << (RAMP_W - ANGLE_W))
                                          : '0;
@@ -586,6 +589,8 @@ module scv_postsync
             for (int b = 0; b < NUM_BRANCHES; b++) begin
               result.cpe[b] <= frame_ok ? PHASE_W'(angles[b] >> (ANGLE_W - PHASE_W)) : '0;
             end
+            result.cpe_combined <= frame_ok
+                                 ? PHASE_W'(angles[NUM_BRANCHES] >> (ANGLE_W - PHASE_W)) : '0;
             // The slope compares pilots with the previous symbol, like the CPE, so
             // it reads 0 where that symbol used another offset or a restart came
             result.slope <= frame_ok ? slope_word : '0;

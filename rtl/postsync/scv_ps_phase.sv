@@ -5,8 +5,8 @@
 // so their weighted differences reach twice as far and pick the turn to add,
 // and the result saturates at the PHASE_W range. A frequency step inside a
 // window spoils that symbol and the pilots that chest would interpolate from
-// it, so we also flag a symbol whose mean CPE moves by more than JUMP_FLOOR
-// plus three times the running mean of such moves.
+// it, so we also flag a symbol whose combined CPE moves by more than
+// JUMP_FLOOR plus three times the running mean of such moves.
 module scv_ps_phase
   import scv_pkg::*;
   import scv_cordic_pkg::*;
@@ -14,8 +14,8 @@ module scv_ps_phase
     input logic clk,
     input logic rst_n,
 
-    // Branch CPEs, then the upper and lower half and the four quarters
-    input logic [NUM_BRANCHES+5:0][ANGLE_W-1:0] angles,
+    // Branch CPEs, the whole band, then the upper and lower half and the four quarters
+    input logic [NUM_BRANCHES+6:0][ANGLE_W-1:0] angles,
 
     // judge: the angles are final, judge_ok: they compare with the previous
     // symbol; close: the symbol's result leaves, close_ok: it compared
@@ -42,10 +42,10 @@ module scv_ps_phase
   logic signed [ WIDE_W-1:0] slope_unwrapped;
   logic signed [ WIDE_W-1:0] slope_clamped;
 
-  assign slope_half = angles[NUM_BRANCHES] - angles[NUM_BRANCHES+1];
-  assign slope_d10  = angles[NUM_BRANCHES+3] - angles[NUM_BRANCHES+2];
-  assign slope_d21  = angles[NUM_BRANCHES+4] - angles[NUM_BRANCHES+3];
-  assign slope_d32  = angles[NUM_BRANCHES+5] - angles[NUM_BRANCHES+4];
+  assign slope_half = angles[NUM_BRANCHES+1] - angles[NUM_BRANCHES+2];
+  assign slope_d10  = angles[NUM_BRANCHES+4] - angles[NUM_BRANCHES+3];
+  assign slope_d21  = angles[NUM_BRANCHES+5] - angles[NUM_BRANCHES+4];
+  assign slope_d32  = angles[NUM_BRANCHES+6] - angles[NUM_BRANCHES+5];
 
   always_ff @(posedge clk) begin
     slope_quarters <= (WIDE_W'(slope_d10) + (WIDE_W'(slope_d21) <<< 1) + WIDE_W'(slope_d32)) >>> 1;
@@ -68,22 +68,23 @@ module scv_ps_phase
   end
 
   // Common-phase jump
-  // The branch angles are final several vectors before judge, so the chain
-  // below has settled by then.
+  // The whole-band angle is final several vectors before judge, so the chain
+  // below has settled by then. It weighs each branch by its pilot power, so a
+  // branch without signal does not turn it.
   localparam int unsigned JUDGE_W = PHASE_W + 2;
   localparam int JUMP_FLOOR = 256;
   localparam int JUMP_START = 512;
 
-  logic signed [JUDGE_W-1:0] cpe_mean_q;
-  logic signed [JUDGE_W-1:0] cpe_prev_q;
+  logic signed [PHASE_W-1:0] cpe_q;
+  logic signed [PHASE_W-1:0] cpe_prev_q;
   logic                      cpe_prev_ok_q;
   logic        [JUDGE_W-1:0] jump_q;
   logic        [JUDGE_W-1:0] jump_mean_q;
   logic        [JUDGE_W+1:0] jump_limit_q;
-  logic signed [JUDGE_W-1:0] jump_diff;
+  logic signed [PHASE_W-1:0] jump_diff;
   logic        [JUDGE_W-1:0] jump_seen;
 
-  assign jump_diff = cpe_mean_q - cpe_prev_q;
+  assign jump_diff = cpe_q - cpe_prev_q;
 
   // A jumped symbol moves the running mean as if it had just reached the
   // limit, so the loop's own corrections in the next symbols are not all
@@ -91,9 +92,8 @@ module scv_ps_phase
   assign jump_seen = jumped ? JUDGE_W'(jump_limit_q) : jump_q;
 
   always_ff @(posedge clk) begin
-    cpe_mean_q   <= (JUDGE_W'(signed'(PHASE_W'(angles[0] >> (ANGLE_W - PHASE_W))))
-                   + JUDGE_W'(signed'(PHASE_W'(angles[NUM_BRANCHES-1] >> (ANGLE_W - PHASE_W))))) >>> 1;
-    jump_q <= (jump_diff < 0) ? JUDGE_W'(-jump_diff) : JUDGE_W'(jump_diff);
+    cpe_q <= PHASE_W'(angles[NUM_BRANCHES] >> (ANGLE_W - PHASE_W));
+    jump_q <= (jump_diff < 0) ? -JUDGE_W'(jump_diff) : JUDGE_W'(jump_diff);
     jump_limit_q <= (JUDGE_W + 2)'(JUMP_FLOOR) + ((JUDGE_W + 2)'(jump_mean_q) << 1)
                   + (JUDGE_W + 2)'(jump_mean_q);
   end
@@ -109,7 +109,7 @@ module scv_ps_phase
         jumped <= judge_ok && cpe_prev_ok_q && ((JUDGE_W + 2)'(jump_q) > jump_limit_q);
       end
       if (close) begin
-        cpe_prev_q    <= cpe_mean_q;
+        cpe_prev_q    <= cpe_q;
         cpe_prev_ok_q <= close_ok;
         if (!close_ok || !cpe_prev_ok_q) begin
           jump_mean_q <= JUDGE_W'(JUMP_START);

@@ -76,6 +76,11 @@ package tb_ctrl_pkg;
     int         fill_slopes[int];
     // The search of the window after the one that found the offset fails
     bit         confirm_fails = 0;
+    // A step of the NCO or the rate spoils the guard correlation of the
+    // window that holds it, and the next window cannot be confirmed
+    bit         steps_spoil_guard = 0;
+    // Branch 1 carries no signal, so its CPE is random
+    bit         dead_branch = 0;
   endclass
 
   typedef struct {
@@ -157,6 +162,9 @@ package tb_ctrl_pkg;
     longint work_due[$];
     longint answer_due[$];
     int tps_index = 0;
+    longint last_step_cycle = -1;
+    longint last_nco = 0;
+    bit spoiled_before = 0;
     int pending_afc = 0;
     longint afc_change_cycle = 0;
     window_t read_queue[$];
@@ -181,6 +189,7 @@ package tb_ctrl_pkg;
       prev_count = 0;
       preload_cycle = -1;
       fill_count = -1;
+      spoiled_before = 0;
       work.delete();
       work_due.delete();
       answer_due.delete();
@@ -201,6 +210,7 @@ package tb_ctrl_pkg;
         vif.sample_valid = !w.starve && (w.cycle % CYCLES_PER_ADC == 0);
         track_state();
         tuner();
+        watch_steps();
         if (!vif.enable) begin
           fill_count = -1;
           preload_cycle = -1;
@@ -242,6 +252,19 @@ package tb_ctrl_pkg;
           w.delivered_cycles.push_back(w.cycle);
         end
       end
+    endfunction
+
+    // NCO steps of half a carrier or more, and rate loads
+    function automatic void watch_steps();
+      longint nco;
+      longint change;
+      nco = longint'(vif.nco_freq);
+      change = nco - last_nco;
+      if (change < 0) change = -change;
+      if (change >= nco_per_carrier(w.chan.mode) / 2 || vif.resamp_rate_load) begin
+        last_step_cycle = w.cycle;
+      end
+      last_nco = nco;
     endfunction
 
     function automatic void track_state();
@@ -287,6 +310,15 @@ package tb_ctrl_pkg;
       vif.presync_valid = 1'b1;
       vif.presync_result = '0;
       vif.presync_result.found = 1'b1;
+      if (w.chan.steps_spoil_guard && !vif.presync_cmd.search) begin
+        longint span_end;
+        bit spoiled;
+        span_end = w.cycle - longint'(p / 2) * CYCLES_PER_RSI;
+        spoiled = last_step_cycle >= 0 && last_step_cycle <= span_end
+               && last_step_cycle > span_end - longint'(p) * CYCLES_PER_RSI;
+        vif.presync_result.found = !spoiled && !spoiled_before;
+        spoiled_before = spoiled;
+      end
       vif.presync_result.mode = w.chan.mode;
       vif.presync_result.guard = w.chan.guard;
       vif.presync_result.start = RSI_W'(w.rsi - (1 << fft_log2(w.chan.mode)) - p / 2);
@@ -390,6 +422,11 @@ package tb_ctrl_pkg;
         w.result_slope = vif.postsync_result.slope_valid ? int'(vif.postsync_result.slope) : 0;
         vif.postsync_result.cpe[0] = aligned ? 16'sd300 : 16'sd3000;
         vif.postsync_result.cpe[1] = aligned ? 16'sd500 : 16'sd5000;
+        vif.postsync_result.cpe_combined = aligned ? 16'sd400 : 16'sd4000;
+        if (w.chan.dead_branch) begin
+          vif.postsync_result.cpe[1] = PHASE_W'($urandom());
+          if (aligned) vif.postsync_result.cpe_combined = PHASE_W'(300 + $urandom_range(0, 200));
+        end
         prev_int_search = win.int_search;
         prev_int_valid = vif.postsync_result.int_valid;
         prev_applied = applied;
@@ -742,6 +779,71 @@ package tb_ctrl_pkg;
         check(excursion_left, "a large slope in tracking refuses nothing");
       end
       w.chan.fill_slopes.delete();
+    endtask
+
+    // Lock and loss after one symbol each, with the guard correlation spoiled
+    // by the block's own integer-offset and preload steps. The lock must hold
+    // while the signal lasts, and the loss must still come within LOSS + 2
+    // periods of its end.
+    task automatic test_lock_one();
+      longint waited;
+      longint enabled_at;
+      longint lost_at;
+      int     unlocked_cycles;
+      int     delivered_before;
+      $display("test: lock and loss after one symbol");
+      restart_dut();
+      w.chan.present = 1;
+      w.chan.steps_spoil_guard = 1;
+      vif.cfg.lock_symbols = 4'd1;
+      vif.cfg.loss_symbols = 4'd1;
+      vif.enable = 1'b1;
+      enabled_at = w.cycle;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "locked");
+      unlocked_cycles = 0;
+      repeat (20 * symbol_cycles()) begin
+        @(negedge vif.clk);
+        if (!vif.status.locked || vif.status.state != SEQ_TRACK) unlocked_cycles++;
+      end
+      check(unlocked_cycles == 0, $sformatf(
+            "lock held while the signal lasts (%0d cycles without it)", unlocked_cycles));
+      if (unlocked_cycles != 0) print_states();
+      check(vif.status.relocks == '0, $sformatf("%0d relocks", vif.status.relocks));
+      check(w.delivered.size() >= 16, $sformatf("%0d symbols delivered", w.delivered.size()));
+      if (w.delivered.size() > 0) begin
+        check(real'(w.delivered_cycles[0] - enabled_at) / real'(symbol_cycles()) <= 14.0, $sformatf(
+              "first symbol delivered %.2f symbols after enable",
+              real'(w.delivered_cycles[0] - enabled_at) / real'(symbol_cycles())
+              ));
+      end
+      delivered_before = w.delivered.size();
+      w.chan.present = 0;
+      lost_at = w.cycle;
+      wait_state(SEQ_SEARCH, 8 * symbol_cycles(), waited);
+      check(waited >= 0 && w.cycle - lost_at <= 3 * symbol_cycles(), $sformatf(
+            "loss %.2f periods after the signal ended", real'(w.cycle - lost_at) / symbol_cycles()));
+      w.chan.steps_spoil_guard = 0;
+    endtask
+
+    // Branch 1 without signal: its CPE is random, and the combined CPE of
+    // the branches still lets the first symbols pass the entry bounds
+    task automatic test_dead_branch();
+      longint waited;
+      longint enabled_at;
+      $display("test: dead branch");
+      restart_dut();
+      w.chan.present = 1;
+      w.chan.dead_branch = 1;
+      vif.enable = 1'b1;
+      enabled_at = w.cycle;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "locked");
+      wait_cycles(14 * symbol_cycles() - (w.cycle - enabled_at));
+      check(w.delivered.size() > 0, "symbols delivered within 14 periods");
+      wait_cycles(6 * symbol_cycles());
+      check(w.delivered.size() >= 8, $sformatf("%0d symbols delivered", w.delivered.size()));
+      w.chan.dead_branch = 0;
     endtask
 
     task automatic test_search_timeout();
@@ -1320,6 +1422,8 @@ package tb_ctrl_pkg;
       if (only == "" || only == "preload_fallback") test_preload_fallback();
       if (only == "" || only == "entry_rule") test_entry_rule();
       if (only == "" || only == "tuner_relock") test_tuner_relock();
+      if (only == "" || only == "lock_one") test_lock_one();
+      if (only == "" || only == "dead_branch") test_dead_branch();
     endtask
   endclass
 endpackage

@@ -50,6 +50,10 @@ class Scenario:
         self.cmap = CarrierMap(self.mode)
         self.channels = [multipath(self.cmap, [0, 7, 19], g) for g in
                          ([1.0, 0.5j, -0.2], [0.8, -0.4, 0.3j])]
+        # A dead antenna: branch 1 carries only noise, levelled like a signal
+        self.dead = name == "2k_dead"
+        if self.dead:
+            self.channels[1] = np.zeros(self.cmap.carriers, dtype=complex)
         self.tps_state = np.ones(len(self.cmap.tps_list))
         # Symbol plan: true integer offset, tag offset, search flags, timing
         self.plan = []
@@ -58,7 +62,14 @@ class Scenario:
             self.plan.append(dict(true=true, tag_offset=tag_offset, search=search, wide=wide,
                                   restart=restart, move=move, drift=drift, slip=slip, jump=jump))
 
-        if name == "2k":
+        if name == "2k_dead":
+            add(64, 0, 1, restart=1, drift=0)
+            add(64, 0, 1, drift=0)
+            for _ in range(6):
+                add(64, 64, 0)
+            add(64, 64, 0, jump=1.2)
+            add(64, 64, 0)
+        elif name == "2k":
             add(64, 0, 1, restart=1, drift=0)
             add(64, 0, 1, drift=0)
             add(64, 64, 0)
@@ -128,7 +139,8 @@ class Scenario:
             buffers = []
             for b in range(2):
                 y = 400.0 * tx * self.channels[b] * np.exp(1j * (ramp + common_phase + 0.3 * b))
-                y += (self.rng.normal(0, 15, kc) + 1j * self.rng.normal(0, 15, kc))
+                sigma = 280 if (self.dead and b == 1) else 15
+                y += (self.rng.normal(0, sigma, kc) + 1j * self.rng.normal(0, sigma, kc))
                 buf = (self.rng.normal(0, 15, n) + 1j * self.rng.normal(0, 15, n))
                 bins = (k - c + step["true"]) % n
                 buf[bins] = y
@@ -152,10 +164,18 @@ class Scenario:
             prev_ok = (cp_state is not None and cp_state[0] == self.mode and cp_state[1] == applied
                        and not restart)
             increments = np.zeros(2)
+            combined = 0.0
+            combined_sure = True
             slope_word = 0
             if prev_ok:
-                z = sum(pilots[b] * np.conj(cp_state[2][b]) for b in range(2))
+                products = [pilots[b] * np.conj(cp_state[2][b]) for b in range(2)]
+                z = products[0] + products[1]
                 slope_word = slope_of(cm.cp_list, z, kc)
+                combined = np.angle(np.sum(z))
+                # A sum that the timing ramp has mostly cancelled turns with
+                # the rounding of every product
+                energy = sum(np.sum(np.abs(p)) for p in products)
+                combined_sure = abs(np.sum(z)) >= energy / 4
             for b in range(2):
                 if prev_ok:
                     increments[b] = np.angle(np.sum(pilots[b] * np.conj(cp_state[2][b])))
@@ -183,22 +203,23 @@ class Scenario:
             tps_prev = tps_now
             turn = 1 << 16
             cpe_words = [int(rnd(increments[b] / (2 * np.pi) * turn)) % turn for b in range(2)]
-            # Common-phase jump: -1 where the model cannot call it to the LSB
+            combined_word = int(rnd(combined / (2 * np.pi) * turn)) % turn
+            checked_word = combined_word if combined_sure else -1
+            # Common-phase jump on the combined CPE, modulo one turn: -1 where
+            # the model cannot call it to the LSB
             jumped = 0
             if prev_ok:
-                signed_words = [w - turn if w >= turn // 2 else w for w in cpe_words]
-                mean = (signed_words[0] + signed_words[1]) >> 1
                 # The first symbol after a restart has no CPE to compare with
                 if jump_state:
                     previous, running = jump_state
-                    jump = abs(mean - previous)
+                    jump = abs((combined_word - previous + turn // 2) % turn - turn // 2)
                     limit = JUMP_FLOOR + 3 * running
                     jumped = int(jump > limit)
                     jump_sure = jump_sure and abs(jump - limit) > JUMP_MARGIN
                     running += (min(jump, limit) - running) >> 2
                 else:
                     running = JUMP_START
-                jump_state = (mean, running)
+                jump_state = (combined_word, running)
                 if not jump_sure:
                     jumped = -1
             else:
@@ -213,7 +234,7 @@ class Scenario:
             if counts.min() < 0.9 * counts.max():
                 expected_phase = -1
             results.append((count, cpe_words[0], cpe_words[1], int(int_valid), applied, expected_phase,
-                            slope_word, int(prev_ok), jumped))
+                            slope_word, int(prev_ok), jumped, checked_word))
 
         with open(os.path.join(out_dir, "stim.txt"), "w") as f:
             f.write(f"{len(stim)}\n")
@@ -254,7 +275,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--scenario", choices=["2k", "8k_slip", "2k_small", "8k_small"], default="2k")
+    parser.add_argument("--scenario", choices=["2k", "2k_dead", "8k_slip", "2k_small", "8k_small"], default="2k")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     Scenario(args.seed, args.scenario).run(args.out)

@@ -41,6 +41,7 @@ package tb_postsync_pkg;
   localparam int unsigned CPE_TOL = 16;
 `endif
   localparam int unsigned SLOPE_TOL = 64;
+  localparam int unsigned NOISE_CPE_TOL = 64;
 
   // Seeded generator, so stimulus timing does not depend on the simulator
   class Lfsr;
@@ -286,6 +287,10 @@ package tb_postsync_pkg;
     int expected;
     int received;
     int max_error;
+    // Branch that carries noise alone, or -1. Its CPE is the angle of a noise
+    // sum that the model cannot match to the LSB, so its cells turn by a few
+    // units more than the model's.
+    int noise_branch = -1;
     int fd;
 
     function new(virtual ps_if vif, Scoreboard sb, string dir);
@@ -355,8 +360,14 @@ package tb_postsync_pkg;
               vif.out_cell.hdr.last
               ));
           for (int i = 0; i < 4; i++) begin
-            if (distance(got[i], y[i]) > max_error) max_error = distance(got[i], y[i]);
-            sb.check(distance(got[i], y[i]) <= CELL_TOL, $sformatf(
+            int tolerance;
+            tolerance = CELL_TOL;
+            if (i / 2 == noise_branch) begin
+              tolerance += (distance(y[i], 0) + distance(y[i^1], 0)) / 128;
+            end else if (distance(got[i], y[i]) > max_error) begin
+              max_error = distance(got[i], y[i]);
+            end
+            sb.check(distance(got[i], y[i]) <= tolerance, $sformatf(
                      "symbol %0d carrier %0d component %0d: got %0d expected %0d",
                      count,
                      carrier,
@@ -383,11 +394,16 @@ package tb_postsync_pkg;
     int tps_expected;
     int tps_received;
     int tfd;
+    int noise_branch = -1;
 
     function new(virtual ps_if vif, Scoreboard sb, string dir);
       this.vif = vif;
       this.sb  = sb;
       this.dir = dir;
+    endfunction
+
+    function int cpe_tolerance(int branch);
+      return (branch == noise_branch) ? NOISE_CPE_TOL : CPE_TOL;
     endfunction
 
     function int wrap_distance(int a, int b);
@@ -405,11 +421,13 @@ package tb_postsync_pkg;
         @(posedge vif.clk);
         if (vif.result.valid) begin
           int count, cpe0, cpe1, int_valid, offset, sp_phase, slope, slope_valid, jumped;
+          int cpe_combined;
+          int cpe_error[2];
           logic signed [INT_OFS_W-1:0] got_offset;
           got_offset = vif.result.int_offset;
           void'($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d",
               count,
               cpe0,
               cpe1,
@@ -418,7 +436,8 @@ package tb_postsync_pkg;
               sp_phase,
               slope,
               slope_valid,
-              jumped
+              jumped,
+              cpe_combined
           ));
           sb.check(jumped < 0 || int'(vif.result.jumped) == jumped, $sformatf(
                    "symbol %0d jumped got %0d expected %0d", count, vif.result.jumped, jumped));
@@ -428,14 +447,22 @@ package tb_postsync_pkg;
                    $sformatf("symbol %0d slope got %0d expected %0d", count, vif.result.slope, slope
                    ));
           sb.check(int'(vif.result.count) == count, $sformatf("result count %0d", count));
-          sb.check(wrap_distance(int'(vif.result.cpe[0]), cpe0) <= CPE_TOL && wrap_distance(
-                   int'(vif.result.cpe[1]), cpe1) <= CPE_TOL, $sformatf(
+          cpe_error[0] = wrap_distance(int'(vif.result.cpe[0]), cpe0);
+          cpe_error[1] = wrap_distance(int'(vif.result.cpe[1]), cpe1);
+          sb.check(cpe_error[0] <= cpe_tolerance(0) && cpe_error[1] <= cpe_tolerance(1), $sformatf(
                    "symbol %0d CPE got %0d %0d expected %0d %0d",
                    count,
                    vif.result.cpe[0],
                    vif.result.cpe[1],
                    cpe0,
                    cpe1
+                   ));
+          sb.check(cpe_combined < 0 || wrap_distance(int'(vif.result.cpe_combined), cpe_combined
+                   ) <= CPE_TOL, $sformatf(
+                   "symbol %0d combined CPE got %0d expected %0d",
+                   count,
+                   vif.result.cpe_combined,
+                   cpe_combined
                    ));
           sb.check(int'(vif.result.int_valid) == int_valid, $sformatf(
                    "symbol %0d int_valid %0d", count, vif.result.int_valid));
@@ -558,6 +585,7 @@ module tb_postsync;
   FftModel warmup;
   int warmup_cells;
   int buf_latency;
+  int noise_branch;
   TableDriver tables;
   CellMonitor cells;
   ResultMonitor results;
@@ -567,12 +595,15 @@ module tb_postsync;
     if (!$value$plusargs("data=%s", dir)) dir = "data";
     if (!$value$plusargs("warmup_cells=%d", warmup_cells)) warmup_cells = 300;
     if (!$value$plusargs("buf_latency=%d", buf_latency)) buf_latency = 3;
+    if (!$value$plusargs("noise_branch=%d", noise_branch)) noise_branch = -1;
     sb = new();
     fft = new(vif, sb, dir);
     fft.latency = buf_latency;
     tables = new(vif, sb, dir);
     cells = new(vif, sb, dir);
     results = new(vif, sb, dir);
+    cells.noise_branch = noise_branch;
+    results.noise_branch = noise_branch;
     vif.sym_valid = 1'b0;
     vif.sym_info = '0;
     vif.buf_req_ready = 1'b0;
