@@ -238,7 +238,7 @@ at once as a preload, and the loops then only remove what is left:
      - resampler rate
      - magnitude at least 1024
    * - residual frequency, first preload
-     - mean CPE of the same pair
+     - combined CPE of the same pair
      - r2c NCO
      - magnitude at least 256
    * - sampling rate, second preload
@@ -246,7 +246,7 @@ at once as a preload, and the loops then only remove what is left:
      - resampler rate
      - magnitude at least 512
    * - residual frequency, second preload
-     - mean CPE of that pair
+     - combined CPE of that pair
      - r2c NCO
      - magnitude at least 256
 
@@ -254,15 +254,14 @@ The first valid pair is the pair of integer-search symbols when both were read
 at one offset (an integer offset of 0 without ``AFC_TUNER``), in 2K otherwise
 the last search window and the confirming one, and in 8K or without a
 confirmation the first two symbols of the fill. The second preload comes from
-the result two symbols after the one the first came from. Slope and mean CPE are in
+the result two symbols after the one the first came from. Slope and CPE are in
 units of 2\ :sup:`-16` turn per symbol. The slope converts to the rate word
-as for the timing loop (see "Frequency and timing loops"), and the mean CPE
+as for the timing loop (see "Frequency and timing loops"), and the CPE
 converts to carriers by a factor of 1 - 2\ :sup:`g-5`, where g is the guard
 code (0 for 1/32 to 3 for 1/4), which approximates 1/(1 + guard). The confirming pair is
 read at a carrier shift that the NCO does not hold yet, and a shift of k
 carriers turns every pilot by k Ng / N turns per symbol, so that part (k
-shifted left by 11 + g, modulo one turn) is taken off each branch's CPE
-before the mean. For example, -10 carriers at guard 1/4 turn the pilots by
+shifted left by 11 + g) is taken off the combined CPE modulo one turn. For example, -10 carriers at guard 1/4 turn the pilots by
 half a turn per symbol, which is no frequency error. Presync's acquisition
 frequency loop stops with the first preload. The timing loop and the CPE
 tracking loop take their first result two symbols after the one the second
@@ -291,7 +290,20 @@ default of two comes about two periods before the first of them reaches the
 deinterleaver. A symbol is good when its continual-pilot correlation reaches a
 quarter of the running mean of the good symbols before it (the first symbol of
 a fill sets that mean). Once locked, a symbol is also bad when presync has
-missed the guard peak twice in a row. A good symbol whose mean CPE jumped
+missed the guard peak twice in a row. The misses are counted at the postsync
+results. A result counts a miss when no presync result of the current mode
+and guard with ``found`` set has come since the previous postsync result, and
+every such presync result clears the count. Only results while
+``STATUS.LOCKED`` is 1 count misses, so every lock starts with none. A result
+counts no miss either when the sequencer stepped the r2c NCO, the tuner word
+or the resampler rate within three symbol periods before the previous result
+or after it, because such a step spoils the guard correlation of the window
+that holds it and the confirmation of the next window. These steps are the
+coarse frequency, the acquisition frequency loop, the integer offset, the rate
+and frequency preloads, and a tuner handover with its settling time. For
+example, with ``CFG_LOCK`` = 0x11 in 2K the lock comes on the first result of
+the fill, and the two windows spoiled by the integer-offset and first-preload
+steps do not count against it. A good symbol whose CPE jumped
 against the previous ones (``jumped`` in the postsync result, a frequency step
 inside its window) counts for neither lock nor loss, while a bad one counts
 towards loss whether it jumped or not.
@@ -378,7 +390,7 @@ In tracking a symbol is refused only on its own evidence, which is one of:
 
 * its continual-pilot correlation is below a quarter of the running mean of
   the good symbols before it (the pilot test of "Acquisition timeline");
-* its mean CPE jumped (``jumped`` in the postsync result, see "Frequency and
+* its CPE jumped (``jumped`` in the postsync result, see "Frequency and
   timing loops");
 * the window placement found its window outside the span free of intersymbol
   interference (see "Window placement");
@@ -406,7 +418,8 @@ residuals from the pilot pass:
    * - pilot phase slope (postsync ``slope``, which must be valid)
      - magnitude below 1024
      - 15 ppm in 2K, 4 ppm in 8K
-   * - mean CPE of the two branches, (``cpe[0]`` + ``cpe[1]``) / 2
+   * - combined CPE (postsync ``cpe_combined``, see "Frequency and timing
+       loops")
      - magnitude below 1024
      - 0.1 rad per symbol, 0.016 carrier
 
@@ -956,8 +969,12 @@ Ctrl updates the loops once per symbol on one shared add-and-shift datapath.
 Until the integer offset is found, the acquisition frequency loop runs on
 presync's fractional frequency and moves the r2c NCO, with ``AFC_KP`` and
 ``AFC_KI`` each widened by two shifts. From the first symbol pair that postsync
-reads at the found offset, the mean CPE of the two branches drives a
-second-order tracking loop on the resampler's derotator instead. At that
+reads at the found offset, the combined CPE drives a second-order tracking
+loop on the resampler's derotator instead. Postsync forms it by summing the
+continual-pilot products of both branches before taking the angle. The
+products of a branch scale with its pilot power, so a faded branch weighs
+little and a branch without signal adds only noise. The preloads, the entry
+test of "Delivery" and the jump flag below take the same combined CPE. At that
 moment the whole output of the acquisition loop moves into the NCO base word,
 so the NCO does not step, and presync's frequency is not used again until the
 next search. The handover at lock likewise moves no frequency.
@@ -965,9 +982,9 @@ next search. The handover at lock likewise moves no frequency.
 The tracking loop starts in gear 1, because presync has already brought the
 frequency close, and narrows by one gear after every four symbols. Its drift
 estimate stays at zero until it leaves gear 1, because the offset left by
-presync is a step. A symbol whose mean CPE is larger than 1024 (in units of
+presync is a step. A symbol whose CPE is larger than 1024 (in units of
 2\ :sup:`-16` turn, about 0.1 rad) puts the loop back into the widest gear, so
-a frequency step or a drift during tracking is followed. A mean CPE above 4096
+a frequency step or a drift during tracking is followed. A CPE above 4096
 (about 0.4 rad) is taken as a step, which moves the derotator without changing
 the drift estimate. The shifts below are subtracted from the ``CFG_LOOPS``
 fields and stop at 0. With the reset values the widest gear corrects a step
@@ -1003,8 +1020,8 @@ about 16 symbols.
      - ``AFC_KI``
      - 1/4
 
-Postsync marks a symbol as jumped when its mean CPE differs from that of the
-previous symbol by more than 256 plus three times the running mean of such
+Postsync marks a symbol as jumped when its CPE differs from that of the
+previous symbol, modulo one turn, by more than 256 plus three times the running mean of such
 differences (same units). The running mean starts at 512 after every restart
 of the pilot history and moves by a quarter of the way to each new difference,
 or to the limit for a jumped symbol, so that the loop's own corrections after
