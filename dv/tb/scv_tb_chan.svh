@@ -173,4 +173,26 @@ class scv_chan_hooks;
       $display("%0t FEC side releases tready after %0d new-mode symbols, OUTBUF_DROPS %0d to %0d", $time,
                env.mon_check.mode_symbols[mode] - first, drops_before, drops);
   endtask
+
+  // Re-synchronization once the first symbol has left on the HP port. The ADC
+  // sample of the write goes to resync.txt, so that the checker can tell the
+  // symbols of the second acquisition from those of the first.
+  static task resync_after_first(scv_env env);
+    localparam int unsigned CTRL_ENABLE_RESYNC = 32'h5;
+    int fd;
+
+    while (env.hp_check.total_symbols == 0 && !env.adc.done) #(256 * CLK_PERIOD);
+    if (env.adc.done) begin
+      fail("chan", "no symbol delivered before the end of the samples, so no re-synchronization");
+      return;
+    end
+    env.apb.write("CTRL", CTRL_ENABLE_RESYNC);
+    fd = $fopen({env.dir, "/resync.txt"}, "w");
+    if (fd == 0) fail("chan", $sformatf("cannot write %s/resync.txt", env.dir));
+    $fdisplay(fd, "sample %0d", env.adc.index);
+    $fclose(fd);
+    $display("%0t CTRL.RESYNC written at ADC sample %0d", $time, env.adc.index);
+    env.forget_order();
+    env.start_acquisition();
+  endtask
 endclass

@@ -1407,6 +1407,7 @@ package scv_tb_pkg;
         if (run_info.get_or("hold_new_symbols", 0) > 0)
           scv_chan_hooks::hold_fec_into_mode(this, run_info.get("hold_from"), formats[$].mode,
                                              run_info.get("hold_new_symbols"));
+        if (run_info.get_or("resync_after_first", 0) != 0) scv_chan_hooks::resync_after_first(this);
       join
 
       adc.wait_done();

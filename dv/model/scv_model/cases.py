@@ -170,7 +170,9 @@ def get(name):
 
 
 from .cases_channel import CASES as CHANNEL_CASES  # noqa: E402
+from .cases_diversity import CASES as DIVERSITY_CASES  # noqa: E402
 from .cases_sync import SYNC_CASES  # noqa: E402
 
 CASES.update(CHANNEL_CASES)
+CASES.update(DIVERSITY_CASES)
 CASES.update(SYNC_CASES)

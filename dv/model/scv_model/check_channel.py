@@ -4,9 +4,10 @@ import os
 
 import numpy as np
 
-from . import fileio
+from . import fileio, rx
 from . import params as P
-from .mapping import mer_db
+from .clean import percentile_count
+from .mapping import mer_db, soft_values
 
 CELL_MER_DB = 0.3
 MER_REG_DB = 0.5
@@ -389,6 +390,168 @@ def check_monitor_drops(checker):
                        f"{int(bool(status & IRQ_MON_DROP))}")
 
 
+def true_noise(checker):
+    """Noise power of every branch per carrier, in the model's units.
+
+    The channel adds the same noise to each branch and scales only the signal
+    by its branch gain, so the branches share one noise power.
+    """
+    branches = checker.model.receiver.branches
+    return np.full(branches, 10 ** (-checker.model.case["channel"]["snr_db"] / 10))
+
+
+def mrc_cells(checker, tx):
+    """Cells and CSI power of symbol tx combined with the true noise of each branch."""
+    result, s = checker.model.result_of(tx)
+    weight = (1.0 / true_noise(checker))[:, None]
+    return rx.combine(result.Y[:, s], result.H[:, s], weight)
+
+
+def delivered_by_count(checker):
+    """Whole HP symbols placed by their symbol count, as (occurrence, tx).
+
+    The count goes through the aligned monitor symbols rather than through the
+    model's soft values, because the model's CSI after a fill follows its own
+    noise-tracking rule and may leave a symbol's soft values at 0.
+    """
+    lookup = count_to_tx(checker)
+    out = []
+    for occ in occurrences(checker.hp):
+        tx = lookup(occ[0, 0])
+        whole = occ[-1, 2] == 1 and occ[:-1, 2].sum() == 0
+        if tx is not None and tx < checker.model.counted and whole and len(occ) == checker.model.beats(tx)[0]:
+            out.append((occ, tx))
+    return out
+
+
+def check_csi_neighbours(checker):
+    """Mean data-cell CSI of every delivered symbol against that of the monitor symbols on either side."""
+    limit = checker.model.run["csi_step_pct"] / 100.0
+    tx_of = {id(occ): tx for occ, tx in checker.mon_aligned}
+    means = []
+    for occ in checker.mon_occs:
+        data = occ[:, 2] == 0
+        means.append(occ[data, 7].mean() if data.any() else None)
+
+    delivered = {tx for _, tx in delivered_by_count(checker)}
+    need = checker.model.run["min_symbols"]
+    position = {id(occ): i for i, occ in enumerate(checker.mon_occs)}
+    checked, misses, worst = 0, [], (1.0, None)
+    for occ, tx in checker.mon_aligned:
+        if tx not in delivered or means[position[id(occ)]] is None:
+            continue
+        at = position[id(occ)]
+        around = []
+        for step in (-1, 1):
+            near = at + step
+            if not 0 <= near < len(checker.mon_occs) or means[near] is None:
+                continue
+            other = checker.mon_occs[near]
+            follows = (int(other[0, 0]) - int(occ[0, 0])) % 65536 == step % 65536
+            if follows and tx_of.get(id(other), tx + step) == tx + step:
+                around.append(means[near])
+        mean = means[at]
+        if not around:
+            misses.append(f"{tx} ({mean:.1f}) has no monitor symbol on either side")
+            continue
+        checked += 1
+        ratio = mean / np.mean(around)
+        if abs(ratio - 1) >= abs(worst[0] - 1):
+            worst = (ratio, f"{tx}: {mean:.1f} against {' '.join(f'{a:.1f}' for a in around)}")
+        if abs(ratio - 1) > limit:
+            misses.append(f"{tx} reads {mean:.1f} against {' '.join(f'{a:.1f}' for a in around)}")
+
+    unseen = sorted(delivered - {tx for _, tx in checker.mon_aligned})
+    ok = checked >= need and not misses and not unseen
+    detail = (f"{checked} delivered symbols (at least {need}), worst {worst[1] or '-'} (ratio {worst[0]:.2f}, "
+              f"limit {checker.model.run['csi_step_pct']} %)")
+    if misses:
+        detail += "; " + "; ".join(misses)
+    if unseen:
+        detail += f"; delivered without a monitor symbol: {unseen}"
+    checker.report.add("CSI against the neighbours", ok, detail)
+
+
+def predicted_zeros(checker, tx, csi_share):
+    """Zero soft values of symbol tx from the model's combined cells, with CSI scaled by csi_share."""
+    result, s = checker.model.result_of(tx)
+    seg = result.segment
+    data = result.cmap.data_index[seg.phase(s)]
+    x, power = mrc_cells(checker, tx)
+    csi = np.clip(np.floor(csi_share * power[data] * 64.0 / power[data].mean() + 0.5), 0, 255)
+    return int(np.sum(soft_values(x[data], csi, seg.constel, seg.alpha, checker.soft4) == 0))
+
+
+def check_zero_soft(checker):
+    """Soft values of 0 on every delivered symbol against what the model's cells predict."""
+    run = checker.model.run
+    share = run["zero_soft_csi_pct"] / 100.0
+    ratio = run["zero_soft_ratio_pct"] / 100.0
+    if checker.hier_any:
+        return checker.report.add("zero soft values", False, "the rule covers non-hierarchical cases only")
+    symbols = delivered_by_count(checker)
+    misses, total, expected = [], 0, 0
+    for occ, tx in symbols:
+        zeros = int(np.sum(occ[:, 3:5] == 0))
+        predicted = predicted_zeros(checker, tx, share)
+        limit = percentile_count(ratio * predicted)
+        total += zeros
+        expected += predicted
+        if zeros > limit:
+            misses.append(f"{tx}: {zeros} of {occ[:, 3:5].size} (predicted {predicted}, limit {limit})")
+    ok = bool(symbols) and not misses
+    detail = (f"{total} zero soft values on {len(symbols)} delivered symbols, {expected} predicted "
+              f"with CSI at {run['zero_soft_csi_pct']} %")
+    if misses:
+        detail += "; " + "; ".join(misses)
+    checker.report.add("zero soft values", ok, detail)
+
+
+def check_mrc_mer(checker):
+    """Equalized-cell MER of the delivered symbols against combining with the true noise of each branch."""
+    margin = checker.model.run["mrc_margin_cdb"] / 100.0
+    delivered = {tx for _, tx in delivered_by_count(checker)}
+    rows = []
+    for occ, tx in checker.mon_aligned:
+        if tx not in delivered:
+            continue
+        result, s = checker.model.result_of(tx)
+        seg = result.segment
+        carriers = occ[:, 1]
+        data = result.cmap.data[seg.phase(s)][carriers]
+        cells = (occ[data, 5] + 1j * occ[data, 6]) / 512.0
+        x, _ = mrc_cells(checker, tx)
+        rows.append((tx, mer_db(cells, seg.constel, seg.alpha), mer_db(x[carriers[data]], seg.constel, seg.alpha),
+                     float(result.mer[s])))
+    if not rows:
+        return checker.report.add("MER against maximal-ratio combining", False,
+                                  f"no delivered symbol on the monitor ({len(delivered)} delivered)")
+    rtl = np.mean([r[1] for r in rows])
+    mrc = np.mean([r[2] for r in rows])
+    tracked = np.mean([r[3] for r in rows])
+    low = min(rows, key=lambda r: r[1] - r[2])
+    checker.report.add("MER against maximal-ratio combining", rtl >= mrc - margin,
+                       f"RTL {rtl:.2f} dB, true-noise combining {mrc:.2f} dB (model with its tracked noise "
+                       f"{tracked:.2f} dB) over {len(rows)} delivered symbols, limit {mrc - margin:.2f} dB; "
+                       f"lowest symbol {low[0]} at {low[1]:.2f} against {low[2]:.2f} dB")
+
+
+def check_resync(checker):
+    """The written re-synchronization leads to a second fill whose symbols are delivered."""
+    path = checker.path("resync.txt")
+    if not os.path.exists(path):
+        return checker.report.add("delivered after the re-synchronization", False, "resync.txt missing")
+    sample = fileio.read_pairs(path)["sample"]
+    seg = checker.model.segments[0]
+    at = (sample - checker.model.starts[0]) // (2 * (seg.N + seg.Ng))
+    fills = sorted(tx for tx in checker.restarts if tx > at)
+    after = sorted(tx for _, tx in delivered_by_count(checker) if tx > at)
+    need = checker.model.run["resync_delivered"]
+    checker.report.add("delivered after the re-synchronization", bool(fills) and len(after) >= need,
+                       f"CTRL.RESYNC at ADC sample {sample} in transmitted symbol {at}, fills starting "
+                       f"{fills or 'none'}, {len(after)} delivered after it (at least {need})")
+
+
 def finish(checker):
     run = checker.model.run
     log = symbol_log(checker)
@@ -419,3 +582,11 @@ def finish(checker):
         check_tps_across_drops(checker)
     if run.get("hold_new_symbols", 0):
         check_overflow_mode_change(checker)
+    if run.get("csi_step_pct", 0):
+        check_csi_neighbours(checker)
+    if run.get("zero_soft_ratio_pct", 0):
+        check_zero_soft(checker)
+    if run.get("mrc_margin_cdb", 0):
+        check_mrc_mer(checker)
+    if run.get("resync_after_first", 0):
+        check_resync(checker)

@@ -16,9 +16,9 @@ ROOT = os.path.dirname(os.path.dirname(MODEL))
 SCRATCH = os.path.join(ROOT, "build", "model", "selftest")
 sys.path.insert(0, MODEL)
 
-from scv_model import cases, emulate, fileio, gen, tuner  # noqa: E402
+from scv_model import cases, check_channel, emulate, fileio, gen, tuner  # noqa: E402
 from scv_model import params as P  # noqa: E402
-from scv_model.check import Checker  # noqa: E402
+from scv_model.check import Checker, Report  # noqa: E402
 from scv_model.interleave import deinterleave, interleave  # noqa: E402
 from scv_model.tables import Tables  # noqa: E402
 
@@ -359,6 +359,54 @@ def checker_first_fill_symbol():
     rows, _ = run_checker(folder)
     expect(rows.get("first fill symbol refused") is False, "delivered first fill symbol not found")
 
+
+@test
+def checker_diversity_rows():
+    # Each fault is applied in place to a checked folder and only its own row is
+    # run again, which saves a model run per fault
+    def rerun(checker, row):
+        checker.report = Report()
+        row(checker)
+        return checker.report.rows[0][1]
+
+    folder = os.path.join(SCRATCH, "faded")
+    shutil.rmtree(folder, ignore_errors=True)
+    gen.generate("faded_branch_2k_g32", folder, seed=1)
+    emulate.emulate(folder)
+    checker = Checker(folder)
+    report = checker.run()
+    rows = {name: ok for name, ok, _ in report.rows}
+    if rows.get("MER against maximal-ratio combining") is not True:
+        report.print(folder)
+    expect(rows.get("MER against maximal-ratio combining") is True, "model cells must pass the combining row")
+    rng = np.random.default_rng(3)
+    checker.mon[:, 5] += np.round(rng.standard_normal(len(checker.mon)) * 10).astype(np.int64)
+    expect(not rerun(checker, check_channel.check_mrc_mer), "2 dB of added cell noise not found")
+
+    # The model's own CSI dips after a fill, so the emulated streams get a flat
+    # CSI and soft values without zeros before the faults go in
+    folder = os.path.join(SCRATCH, "two_paths_csi")
+    shutil.rmtree(folder, ignore_errors=True)
+    gen.generate("two_paths_csi_2k_g4", folder, seed=1)
+    emulate.emulate(folder)
+    edit_rows(folder, "mon.txt", 8, lambda rows: np.column_stack([rows[:, :7], np.full(len(rows), 64)]))
+    edit_rows(folder, "hp.txt", 5, lambda rows: np.column_stack([rows[:, :3], np.where(rows[:, 3:5] < 0, -3, 3)]))
+    checker = Checker(folder)
+    report = checker.run()
+    rows = {name: ok for name, ok, _ in report.rows}
+    if not (rows.get("CSI against the neighbours") and rows.get("zero soft values")):
+        report.print(folder)
+    expect(rows.get("CSI against the neighbours") is True, "flat CSI must pass the neighbour row")
+    expect(rows.get("zero soft values") is True, "soft values without zeros must pass")
+
+    second = np.unique(checker.hp[:, 0])[1]
+    dip = checker.mon[:, 0] == second
+    checker.mon[dip, 7] = 40
+    expect(not rerun(checker, check_channel.check_csi_neighbours), "CSI dip on one delivered symbol not found")
+    checker.mon[dip, 7] = 64
+    erase = np.nonzero(checker.hp[:, 0] == second)[0][::8]
+    checker.hp[erase, 3] = 0
+    expect(not rerun(checker, check_channel.check_zero_soft), "zero soft values on one symbol not found")
 
 @test
 def checker_drops_and_hierarchy():
