@@ -65,6 +65,7 @@ module scv_postsync
   localparam int unsigned OUT_DEPTH = 16;
   localparam int unsigned NUM_VECTORS = NUM_BRANCHES + 7;
   localparam int signed SEARCH_RANGE = 128;
+  localparam int unsigned WEIGHT_W = 4;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -235,20 +236,21 @@ module scv_postsync
   // ---------------------------------------------------------------------------
   // Estimators
   // ---------------------------------------------------------------------------
-  logic                                      est_clear;
-  logic                                      search_done;
-  logic signed [   INT_OFS_W-1:0]            best_shift;
-  logic        [    METRIC_W-1:0]            best_metric;
-  logic                                      search_half;
-  logic                                      peak_clear;
-  logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] cpe_re;
-  logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] cpe_im;
-  logic signed [             3:0][SUM_W-1:0] quarter_re;
-  logic signed [             3:0][SUM_W-1:0] quarter_im;
-  logic                                      pilot_done;
-  logic                                      drain_done;
-  logic        [             1:0]            sp_phase;
-  logic                                      tps_prev_ok;
+  logic                                         est_clear;
+  logic                                         search_done;
+  logic signed [   INT_OFS_W-1:0]               best_shift;
+  logic        [    METRIC_W-1:0]               best_metric;
+  logic                                         search_half;
+  logic                                         peak_clear;
+  logic signed [NUM_BRANCHES-1:0][   SUM_W-1:0] cpe_re;
+  logic signed [NUM_BRANCHES-1:0][   SUM_W-1:0] cpe_im;
+  logic signed [             3:0][   SUM_W-1:0] quarter_re;
+  logic signed [             3:0][   SUM_W-1:0] quarter_im;
+  logic                                         pilot_done;
+  logic                                         drain_done;
+  logic        [NUM_BRANCHES-1:0][WEIGHT_W-1:0] weight_shift;
+  logic        [             1:0]               sp_phase;
+  logic                                         tps_prev_ok;
 
   assign est_clear = (state == ST_SETUP) && (setup_step == 3'd0);
 
@@ -285,7 +287,8 @@ module scv_postsync
   scv_ps_pilots #(
       .CP_DEPTH (CP_LIST_8K),
       .TPS_DEPTH(TPS_DEPTH),
-      .SUM_W    (SUM_W)
+      .SUM_W    (SUM_W),
+      .WEIGHT_W (WEIGHT_W)
   ) u_pilots (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -298,6 +301,7 @@ module scv_postsync
       .in_sp         (post_hdr.map.sp),
       .in_index      (post_hdr.store_index),
       .in_y          (rot_y),
+      .weight_shift  (weight_shift),
       .tps_prev_valid(tps_prev_ok),
       .count         (tag.count),
       .cpe_re        (cpe_re),
@@ -440,6 +444,62 @@ module scv_postsync
       .slope   (slope_word),
       .jumped  (jumped_q)
   );
+
+  // Branch weights of the combined pilot sums
+  // In the last symbol that compared with its previous one, a branch whose
+  // whole-band pilot vector had its leading one d >= 2 bits below that of
+  // the strongest branch is scaled down by 2^-d in the next symbol's sums, so
+  // the noise of a dead or deeply faded antenna does not turn the combined
+  // CPE and slope. Branches closer than that keep equal weights.
+  localparam int unsigned MSB_W = $clog2(VEC_W + 1);
+
+  logic [NUM_BRANCHES-1:0][VEC_W:0] branch_magnitude;
+  logic [NUM_BRANCHES-1:0][MSB_W-1:0] branch_msb;
+  logic [MSB_W-1:0] strongest_msb;
+
+  function automatic logic [MSB_W-1:0] leading_one(logic [VEC_W:0] value);
+    logic [MSB_W-1:0] position;
+    position = '0;
+    for (int i = 0; i <= VEC_W; i++) begin
+      if (value[i]) begin
+        position = MSB_W'(i);
+      end
+    end
+    return position;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    logic [MSB_W-1:0] strongest;
+    strongest = '0;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (state == ST_ANGLES && vector_done && 32'(vector_index) == b) begin
+        branch_magnitude[b] <= vector_magnitude;
+      end
+      branch_msb[b] <= leading_one(branch_magnitude[b]);
+      if (branch_msb[b] > strongest) begin
+        strongest = branch_msb[b];
+      end
+    end
+    strongest_msb <= strongest;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_shift <= '0;
+    end else if (result_issue && frame_ok) begin
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        logic [MSB_W-1:0] below;
+        below = strongest_msb - branch_msb[b];
+        if (below < MSB_W'(2)) begin
+          weight_shift[b] <= '0;
+        end else if (below > MSB_W'((1 << WEIGHT_W) - 1)) begin
+          weight_shift[b] <= '1;
+        end else begin
+          weight_shift[b] <= WEIGHT_W'(below);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -701,6 +761,11 @@ module scv_postsync
 
   a_drain_done_awaited :
   assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> state == ST_DRAIN);
+
+  // The strongest branch always keeps its full weight
+  a_strongest_unweighted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (weight_shift[0] == '0) || (weight_shift[NUM_BRANCHES-1] == '0));
 
   a_busy_while_held :
   assert property (@(posedge clk) disable iff (!rst_n) (state != ST_IDLE) |-> (busy_modes != '0));

@@ -7,29 +7,31 @@ module scv_ps_pilots
 #(
     parameter int unsigned CP_DEPTH = CP_LIST_8K,
     parameter int unsigned TPS_DEPTH = 128,
-    parameter int unsigned SUM_W = 30
+    parameter int unsigned SUM_W = 30,
+    parameter int unsigned WEIGHT_W = 4
 ) (
-    input  logic                                                        clk,
-    input  logic                                                        rst_n,
-    input  logic                                                        clear,
-    input  logic                                                        in_valid,
-    input  logic                                                        in_pilot,
-    input  logic                                                        in_tps,
-    input  logic                                                        in_last,
-    input  logic          [                             1:0]            in_quarter,
-    input  logic          [                             3:0]            in_sp,
-    input  logic          [$clog2(CP_DEPTH + TPS_DEPTH)-1:0]            in_index,
-    input  scv_cell_val_t [                NUM_BRANCHES-1:0]            in_y,
-    input  logic                                                        tps_prev_valid,
-    input  logic          [                   SYM_CNT_W-1:0]            count,
-    output logic signed   [                NUM_BRANCHES-1:0][SUM_W-1:0] cpe_re,
-    output logic signed   [                NUM_BRANCHES-1:0][SUM_W-1:0] cpe_im,
-    output logic signed   [                             3:0][SUM_W-1:0] quarter_re,
-    output logic signed   [                             3:0][SUM_W-1:0] quarter_im,
-    output logic                                                        pilot_done,
-    output logic                                                        drain_done,
-    output logic          [                             1:0]            sp_phase,
-    output scv_tps_cell_t                                               tps_cell
+    input  logic                                                           clk,
+    input  logic                                                           rst_n,
+    input  logic                                                           clear,
+    input  logic                                                           in_valid,
+    input  logic                                                           in_pilot,
+    input  logic                                                           in_tps,
+    input  logic                                                           in_last,
+    input  logic          [                             1:0]               in_quarter,
+    input  logic          [                             3:0]               in_sp,
+    input  logic          [$clog2(CP_DEPTH + TPS_DEPTH)-1:0]               in_index,
+    input  scv_cell_val_t [                NUM_BRANCHES-1:0]               in_y,
+    input  logic          [                NUM_BRANCHES-1:0][WEIGHT_W-1:0] weight_shift,
+    input  logic                                                           tps_prev_valid,
+    input  logic          [                   SYM_CNT_W-1:0]               count,
+    output logic signed   [                NUM_BRANCHES-1:0][   SUM_W-1:0] cpe_re,
+    output logic signed   [                NUM_BRANCHES-1:0][   SUM_W-1:0] cpe_im,
+    output logic signed   [                             3:0][   SUM_W-1:0] quarter_re,
+    output logic signed   [                             3:0][   SUM_W-1:0] quarter_im,
+    output logic                                                           pilot_done,
+    output logic                                                           drain_done,
+    output logic          [                             1:0]               sp_phase,
+    output scv_tps_cell_t                                                  tps_cell
 );
 
   localparam int unsigned STORE_DEPTH = CP_DEPTH + TPS_DEPTH;
@@ -140,6 +142,7 @@ module scv_ps_pilots
   end
 
   // Branch combination for the quarter-band sums and the TPS value
+  // The quarter sums take each branch at its weight, the TPS value plainly
   logic signed [ SUM_W-1:0] comb_re;
   logic signed [ SUM_W-1:0] comb_im;
   logic signed [PROD_W+2:0] tps_sum;
@@ -154,8 +157,8 @@ module scv_ps_pilots
     sum_im  = '0;
     sum_tps = '0;
     for (int b = 0; b < NUM_BRANCHES; b++) begin
-      sum_re  = sum_re + SUM_W'($signed(z_re[b]) >>> DROP);
-      sum_im  = sum_im + SUM_W'($signed(z_im[b]) >>> DROP);
+      sum_re  = sum_re + SUM_W'($signed(z_re[b]) >>> (DROP + 32'(weight_shift[b])));
+      sum_im  = sum_im + SUM_W'($signed(z_im[b]) >>> (DROP + 32'(weight_shift[b])));
       sum_tps = sum_tps + (PROD_W + 3)'($signed(z_re[b]));
     end
     comb_re   <= sum_re;

@@ -15,6 +15,11 @@ CP_LIST = {"2k": 64, "8k": 256, "2k_small": 2, "8k_small": 4}
 JUMP_FLOOR = 256
 JUMP_START = 512
 JUMP_MARGIN = 64
+# Branch weights: CORDIC magnitude gain, largest weight shift, and the margin
+# in log2 within which the model cannot tell the block's leading one
+CORDIC_GAIN = 1.646760
+WEIGHT_MAX = 15
+MSB_MARGIN = 0.03
 # Timing slip per symbol of a 200 ppm clock offset at 8K, guard 1/4
 SLIP_200PPM = 200e-6 * (8192 + 2048)
 
@@ -25,6 +30,18 @@ def rnd(x):
 
 def wrap(turns):
     return (turns + 0.5) % 1.0 - 0.5
+
+
+def weight_shifts(msbs):
+    """Shift of each branch from the leading ones of its pilot-vector magnitude."""
+    strongest = max(msbs)
+    return tuple(0 if strongest - m < 2 else min(strongest - m, WEIGHT_MAX) for m in msbs)
+
+
+def block_magnitude(pilots, prev):
+    """Whole-band pilot vector of one branch as the block forms it from its cells."""
+    z = np.round(pilots) * np.conj(np.round(prev))
+    return CORDIC_GAIN * abs(np.sum(np.floor(z.real / 64)) + 1j * np.sum(np.floor(z.imag / 64)))
 
 
 def slope_of(carriers, z, kc):
@@ -118,6 +135,9 @@ class Scenario:
         cpe_abs = np.zeros(2)
         jump_state = None        # (previous mean CPE, running mean jump), None after a restart
         jump_sure = True
+        # Weight shifts of the branches, and whether the model is sure of them
+        shifts = (0, 0)
+        shifts_sure = True
         drift_acc = 0
         common_phase = 0.0
         win_offset = 0
@@ -167,15 +187,26 @@ class Scenario:
             combined = 0.0
             combined_sure = True
             slope_word = 0
+            weights_sure = shifts_sure
             if prev_ok:
                 products = [pilots[b] * np.conj(cp_state[2][b]) for b in range(2)]
-                z = products[0] + products[1]
+                z = products[0] * 2.0 ** -shifts[0] + products[1] * 2.0 ** -shifts[1]
                 slope_word = slope_of(cm.cp_list, z, kc)
                 combined = np.angle(np.sum(z))
                 # A sum that the timing ramp has mostly cancelled turns with
                 # the rounding of every product
                 energy = sum(np.sum(np.abs(p)) for p in products)
-                combined_sure = abs(np.sum(z)) >= energy / 4
+                combined_sure = weights_sure and abs(np.sum(z)) >= energy / 4
+                # Weights of the next symbol. A magnitude next to a power of two
+                # leaves the block's leading one open, and the model is sure only
+                # when either choice gives the same shifts.
+                logs = [np.log2(max(block_magnitude(pilots[b], cp_state[2][b]), 1.0))
+                        for b in range(2)]
+                choices = [{int(np.floor(v))} | ({int(np.floor(v)) - 1, int(np.floor(v)) + 1}
+                           if abs(v - np.round(v)) < MSB_MARGIN else set()) for v in logs]
+                options = {weight_shifts((m0, m1)) for m0 in choices[0] for m1 in choices[1]}
+                shifts = weight_shifts([int(np.floor(v)) for v in logs])
+                shifts_sure = len(options) == 1
             for b in range(2):
                 if prev_ok:
                     increments[b] = np.angle(np.sum(pilots[b] * np.conj(cp_state[2][b])))
@@ -209,6 +240,7 @@ class Scenario:
             # the model cannot call it to the LSB
             jumped = 0
             if prev_ok:
+                jump_sure = jump_sure and weights_sure
                 # The first symbol after a restart has no CPE to compare with
                 if jump_state:
                     previous, running = jump_state
@@ -233,6 +265,8 @@ class Scenario:
             counts = cm.sp.sum(axis=1)
             if counts.min() < 0.9 * counts.max():
                 expected_phase = -1
+            if not weights_sure:
+                slope_word = -1
             results.append((count, cpe_words[0], cpe_words[1], int(int_valid), applied, expected_phase,
                             slope_word, int(prev_ok), jumped, checked_word))
 
