@@ -970,14 +970,23 @@ Until the integer offset is found, the acquisition frequency loop runs on
 presync's fractional frequency and moves the r2c NCO, with ``AFC_KP`` and
 ``AFC_KI`` each widened by two shifts. From the first symbol pair that postsync
 reads at the found offset, the combined CPE drives a second-order tracking
-loop on the resampler's derotator instead. Postsync forms it by summing the
-continual-pilot products of both branches before taking the angle. The
-products of a branch scale with its pilot power, so a faded branch weighs
-little and a branch without signal adds only noise. The preloads, the entry
-test of "Delivery" and the jump flag below take the same combined CPE. At that
-moment the whole output of the acquisition loop moves into the NCO base word,
-so the NCO does not step, and presync's frequency is not used again until the
-next search. The handover at lock likewise moves no frequency.
+loop on the resampler's derotator instead. At that moment the whole output of
+the acquisition loop moves into the NCO base word, so the NCO does not step,
+and presync's frequency is not used again until the next search. The
+handover at lock likewise moves no frequency.
+
+Postsync forms the combined CPE by summing the continual-pilot products of
+both branches before taking the angle, so each branch counts with its pilot
+power. A branch that carries mostly noise is weighed down further. When the
+summed products of a branch had the leading one of their magnitude d >= 2
+bits below that of the other branch, in the last symbol that compared with
+its previous one, they enter the next symbol's sums scaled by
+2\ :sup:`-d` (at most 2\ :sup:`-15`). For example, an antenna that receives
+only noise, raised to the target level by the AGC, sums to about a twelfth
+of a live branch over the 45 continual pilots of a DVB-T 2K map and enters
+with 2\ :sup:`-3` or 2\ :sup:`-4`. The pilot phase slope and the pilot
+correlation of the lock rule come from the same weighted sums. The preloads,
+the entry test of "Delivery" and the jump flag below take the combined CPE.
 
 The tracking loop starts in gear 1, because presync has already brought the
 frequency close, and narrows by one gear after every four symbols. Its drift
