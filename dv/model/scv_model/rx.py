@@ -17,8 +17,10 @@ BLANK_MARGIN = 2
 # The block's noise levels start at one cell LSB squared (2^-9 units)
 LEVEL_FLOOR = 2.0 ** -18
 
-# A noise state weighs only above the higher branch mean plus 4 (12 dB), in log2 units
-WEIGHT_FLOOR = 4.0
+# A noise state is not taken below its branch level plus 4 (12 dB), in log2 units
+STATE_FLOOR = 4.0
+# The branch means settle to this gain once enough cells have restarted them
+MEAN_SHIFT = 8
 # symbols on either side of a segment boundary whose pilots the temporal interpolation can reach
 PILOT_REACH = 4
 
@@ -356,9 +358,15 @@ class Receiver:
         tps = np.full(S, -1, dtype=np.int64)
         for s in range(S):
             data = data_mask[s]
-            # a restart symbol is scaled by its own mean
-            own = s == 0 or s in restarts
-            mean = combined[s][data].mean() if own else combined[s - 1][data_mask[s - 1]].mean()
+            # the restart symbol and the one after it are scaled by their own
+            # running mean over the data cells up to each cell
+            if s == 0 or s in restarts or s - 1 in restarts:
+                sums = np.cumsum(np.where(data, combined[s], 0.0))
+                counts = np.cumsum(data)
+                first = np.argmax(data)
+                mean = np.where(counts > 0, sums / np.maximum(counts, 1), combined[s][first])
+            else:
+                mean = combined[s - 1][data_mask[s - 1]].mean()
             csi[s] = np.clip(np.floor(combined[s] * 64.0 / mean + 0.5), 0, 255)
             mer[s] = mer_db(x[s, data], seg.constel, seg.alpha)
             if s > 0:
@@ -392,36 +400,35 @@ class Receiver:
     def track_noise(self, seg, cmap, Y, H, data_mask, restarts):
         """Per-carrier, per-branch noise states in the log domain, and the combining they give.
 
-        A symbol is combined with the states left by the one before it, and a
-        state weighs only by its excess over the higher branch mean plus WEIGHT_FLOOR. Its data and TPS residuals
-        against the deciding branch's decisions then move the states by 2^-noise_shift of the
-        log2 difference, and every measured cell moves the branch mean by 1/256.
-        A restart symbol takes its own levels and equal weights, and its pilot
-        carriers take the level measured last below them.
+        A symbol is combined with the states left by the one before it. Against
+        the lower branch level L, a state weighs by its excess over L plus
+        STATE_FLOOR, but never by less than its own branch level's excess over
+        L. Its data and TPS residuals against the deciding branch's decisions
+        then move the states by 2^-noise_shift of the log2 difference, and every
+        measured cell moves the branch means. The restart symbol and the one
+        after it take their own levels and restart the means, because the
+        restart symbol's estimate comes from an incomplete pilot grid. Such a
+        symbol is weighed by the branch levels alone, as the means stand before
+        each cell, and its pilot carriers take the level measured last below
+        them.
         """
         B, S, K = Y.shape
         x = np.empty((S, K), dtype=complex)
         combined = np.empty((S, K))
         weights = np.empty((S, B, K))
         floor_level = np.log2(LEVEL_FLOOR)
+        fresh_symbols = set(restarts) | {r + 1 for r in restarts}
         state = None
         mean = np.full(B, floor_level)
         for s in range(S):
-            fresh = state is None or s in restarts
-            if fresh:
-                weight = np.ones((B, K))
-            else:
-                weight = 2.0 ** -np.maximum(state - (mean.max() + WEIGHT_FLOOR), 0.0)
-            weights[s] = weight
-            combined[s] = np.sum(np.abs(H[:, s]) ** 2 * weight, axis=0)
-            x[s] = np.sum(np.conj(H[:, s]) * Y[:, s] * weight, axis=0) / np.maximum(combined[s], 1e-30)
-
-            # every branch is measured against the decision of the branch whose
-            # cell the states rate the more reliable, or its own in a fresh symbol
+            fresh = state is None or s in fresh_symbols
             data = data_mask[s]
             measured = data | cmap.tps
             power = np.abs(H[:, s]) ** 2
             own = np.conj(H[:, s]) * Y[:, s]
+
+            # every branch is measured against the decision of the branch whose
+            # cell the states rate the more reliable, or its own in a fresh symbol
             decision = np.zeros((B, K), dtype=complex)
             for b in range(B):
                 decision[b, data] = nearest_point(own[b, data] / np.maximum(power[b, data], 1e-30),
@@ -435,11 +442,26 @@ class Receiver:
                 deciding = np.argmax(score, axis=0)
                 reference = decision[deciding, np.arange(K)][None, :]
             level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2, LEVEL_FLOOR))
-
             cells = level[:, measured]
-            start = cells[:, 0] if fresh else mean
-            mean = lfilter([1 / 256], [1, -(1 - 1 / 256)], cells, axis=1,
-                           zi=(start * (1 - 1 / 256))[:, None])[0][:, -1]
+
+            if fresh:
+                track = self.restarted_means(cells)
+                # each carrier sees the means after the measured cells below it
+                below = np.cumsum(measured) - measured
+                seen = np.where(below > 0, track[:, np.maximum(below - 1, 0)], 0.0)
+                offset = seen - seen.min(axis=0)
+                weight = 2.0 ** -np.where(below > 0, offset, 0.0)
+                mean = track[:, -1]
+            else:
+                lowest = mean.min()
+                excess = np.maximum(state - lowest - STATE_FLOOR, (mean - lowest)[:, None])
+                weight = 2.0 ** -excess
+                mean = lfilter([2.0 ** -MEAN_SHIFT], [1, -(1 - 2.0 ** -MEAN_SHIFT)], cells, axis=1,
+                               zi=(mean * (1 - 2.0 ** -MEAN_SHIFT))[:, None])[0][:, -1]
+            weights[s] = weight
+            combined[s] = np.sum(power * weight, axis=0)
+            x[s] = np.sum(own * weight, axis=0) / np.maximum(combined[s], 1e-30)
+
             if fresh:
                 # pilots carry the level of the nearest measured carrier below them
                 below = np.maximum.accumulate(np.where(measured, np.arange(K), -1))
@@ -451,6 +473,21 @@ class Receiver:
                 state = np.where(measured, moved, state)
         return x, combined, weights
 
+    @staticmethod
+    def restarted_means(cells):
+        """Branch means after each measured cell of a symbol that restarts them.
+
+        The first cell sets the mean, and cell n after it moves the mean by
+        2^-k of its difference, with k the bit length of n, at most MEAN_SHIFT,
+        so the mean starts as a plain average and settles to a 2^-MEAN_SHIFT one.
+        """
+        B, count = cells.shape
+        track = np.empty((B, count))
+        track[:, 0] = cells[:, 0]
+        for n in range(1, count):
+            gain = 2.0 ** -min(int(n).bit_length(), MEAN_SHIFT)
+            track[:, n] = track[:, n - 1] + (cells[:, n] - track[:, n - 1]) * gain
+        return track
 
 def combine(Y, H, weight):
     """Maximal-ratio combining over the branch axis (first axis) with per-carrier branch weights."""
