@@ -4,7 +4,7 @@
 // when the pilot correlation holds a quarter of its running reference and,
 // once locked, presync has not missed the guard peak twice in a row. A run of
 // good symbols reports lock, a run of bad ones (or no result for two symbol
-// periods) reports loss. A good symbol whose common CPE jumped (a frequency
+// periods) reports loss. A good symbol whose combined CPE jumped (a frequency
 // step) counts for neither, while a bad one always counts towards loss, so
 // noise windows with random phases still end the lock. Results of windows framed before the fill are not
 // judged, because their pilots were taken before the integer offset was known.

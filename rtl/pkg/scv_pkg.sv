@@ -378,7 +378,7 @@ package scv_pkg;
     logic valid;
     logic [SYM_CNT_W-1:0] count;
     logic signed [NUM_BRANCHES-1:0][PHASE_W-1:0] cpe;
-    logic signed [PHASE_W-1:0] cpe_combined;  // angle of the pilot products summed over the branches
+    logic signed [PHASE_W-1:0] cpe_combined;  // angle of the branches' weighted pilot product sum
     logic signed [PHASE_W-1:0] slope;
     logic slope_valid;  // previous symbol read at the same offset
     logic jumped;  // combined CPE jumped against the previous symbols, kept out of the pilot store
