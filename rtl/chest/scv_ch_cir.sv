@@ -571,6 +571,7 @@ module scv_ch_cir
       auto_set        <= 2'd3;
       centre          <= '0;
     end else if (abort) begin
+      auto_set        <= 2'd3;
       centre          <= '0;
       state           <= CIR_IDLE;
       cir_start_valid <= 1'b0;
@@ -850,6 +851,10 @@ module scv_ch_cir
   a_start_hold :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
     (cir_start_valid && !cir_start_ready) |=> cir_start_valid);
+
+  a_flush_defaults :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort |=> (auto_set == 2'd3) && (centre == '0));
 
   a_grid_room :
   assert property (@(posedge clk) disable iff (!rst_n)
