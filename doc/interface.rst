@@ -602,7 +602,7 @@ reduced build of the proofs. There w = 0 and the missing taps read zero.
 
 c is the centre of the last impulse response that chest measured when the
 symbol starts to leave the delay. Until the first impulse response after a
-reset or a flush c is 0. The set s is ``CFG_CHEST.FI_SET`` of the symbol, or
+reset or a flush c is 0, and the set that ``FI_AUTO`` selects is set 3. The set s is ``CFG_CHEST.FI_SET`` of the symbol, or
 with ``FI_AUTO`` the set that the measured spread selects against
 ``CFG_SPREAD01`` and ``CFG_SPREAD2``. Those registers reset to 0, which
 selects set 3 for every spread, so firmware that sets ``FI_AUTO`` writes the
@@ -1745,7 +1745,10 @@ values to be within 8 or 15 % of the model's, whichever is larger.
 
 Equalized cells are x = sum\ :sub:`b` conj(H\ :sub:`b`) Y\ :sub:`b` /
 s\ :sub:`b` divided by sum\ :sub:`b` abs(H\ :sub:`b`)\ :sup:`2` /
-s\ :sub:`b`. A top-level test compares them with the reference model as an
+s\ :sub:`b`, with s\ :sub:`b` the noise of branch b on the cell's carrier as
+the weights of noise tracking give it. It is never taken below 12 dB above the
+branch's mean noise, so a branch whose noise is higher as a whole weighs less
+on every carrier. A top-level test compares them with the reference model as an
 error vector: the MER of the RTL cells, measured against the model's cells,
 must exceed the model's own MER by 10 dB or more, and the RTL's MER must be
 within 0.3 dB of the model's. The model's cells are computed for the block's
@@ -1798,34 +1801,56 @@ log2(1 + (f + 0.5)/128)). P = 0 gives l = 0, and l is clamped to 0 to 4095.
 
 The state moves by N = N + floor((l - N + 2\ :sup:`S-1`) / 2\ :sup:`S`) per
 symbol, with S = ``CFG_CHEST.NOISE_SHIFT`` (S = 0 takes l). A symbol starts the
-states afresh (N = l) when its tag has the restart flag, and also after a reset
-or after a symbol that started afresh was cut short. Such a symbol is combined
-with weight 1 on every branch. Note that the first cell of a symbol is taken
-only after every state of the previous symbol has been written, about 22
-cycles.
+states afresh (N = l) when its own tag or the tag of the symbol before it has
+the restart flag, after a reset, and after a symbol that started afresh was cut
+short. The symbol with the restart flag is the first stored symbol of a fill,
+which leaves chest before an impulse response from a complete pilot grid
+exists. Its residuals can lie well above the noise, so the states and means it
+leaves are discarded and the next symbol starts them again. Note that the first
+cell of a symbol is taken only after every state of the previous symbol has
+been written, about 22 cycles.
 
-The weights are taken against a floor F common to both branches, because a
-single measurement in plain noise scatters by several dB and would otherwise
-move the weights and CSI with it. Each branch keeps a mean level M\ :sub:`b`
-(in 1/256 of a state unit) that moves with every measured cell as M = M + l -
-floor(M / 256), and the first measured cell of a symbol that starts afresh sets
-M = 256 l. When a symbol's first cell enters, F = max\ :sub:`b`\ (M\
-:sub:`b` / 256) + 512 (12 dB), clamped to 4095. Because the mean of the logs
-lies 0.83 (in log2) below the log of the mean power, a single measurement in
-plain noise exceeds F only when it is 9 times the mean power, in about one cell
-of 8,000.
+Each branch keeps a mean level M\ :sub:`b` in 1/256 of a state unit. The
+first measured cell of a symbol that starts afresh sets M = 256 l and a count
+n = 1. Every later measured cell moves the mean by M = M + floor((256 l - M) /
+2\ :sup:`k`), where k is the bit length of n before the cell, at most 8, and
+n then counts up to 255. The mean is therefore close to a plain average over
+the first cells of the symbol and settles to a 2\ :sup:`-8` average after 128
+cells.
 
-A carrier's excess on branch b is r\ :sub:`b` = max(N\ :sub:`b` - F, 0), and
-its weight is w\ :sub:`b` = G(r\ :sub:`b` mod 128) / 256 / 2\ :sup:`floor(r_b
-/ 128)`, with G(f) = round(256 x 2\ :sup:`-f/128`). Each weighted term is
-floor(v G / 2\ :sup:`8 + floor(r_b / 128)`) for v the real and imaginary parts
-of conj(H\ :sub:`b`) Y\ :sub:`b` and for abs(H\ :sub:`b`)\ :sup:`2`, and the
-sums over the branches give x and the CSI power. In plain noise every weight is
-therefore exactly 1, and a carrier whose state lies more than 12 dB above the
-branch means is down-weighted on that branch by 2\ :sup:`-r/128`, which also
-lowers its CSI. For example, a CW interferer 30 dB above the noise on carrier k
-of branch 0 raises that state by about 1276 (30 dB in 1/128 of log2), so r is
-about 1276 - 512 = 764 and branch 0 weighs about 2\ :sup:`-6` on carrier k.
+The weights follow each branch's noise over its whole range. When a symbol's
+first cell enters, the branch levels L\ :sub:`b` = floor(M\ :sub:`b` / 256)
+are taken, with L the lower of them. A state is not taken below its own branch
+level plus 512 (12 dB), because a single measurement in plain noise scatters
+by several dB and would otherwise move the weights and CSI with it. Because the
+mean of the logs lies 0.83 (in log2) below the log of the mean power, a single
+measurement in plain noise exceeds that floor only when it is 9 times the mean
+power, in about one cell of 8,000. A carrier's excess on branch b is
+
+    r\ :sub:`b` = max(N\ :sub:`b` - L - 512, L\ :sub:`b` - L),
+
+and its weight is w\ :sub:`b` = G(r\ :sub:`b` mod 128) / 256 /
+2\ :sup:`floor(r_b / 128)`, with G(f) = round(256 x 2\ :sup:`-f/128`). Each
+weighted term is floor(v G / 2\ :sup:`8 + floor(r_b / 128)`) for v the real and
+imaginary parts of conj(H\ :sub:`b`) Y\ :sub:`b` and for
+abs(H\ :sub:`b`)\ :sup:`2`, and the sums over the branches give x and the CSI
+power. In plain noise the branch with the lower level therefore weighs exactly
+1 on every carrier and the other weighs 2\ :sup:`-(L_b - L)/128`, and a carrier
+whose state lies more than 12 dB above its branch level is down-weighted on
+that branch as its state says, which also lowers its CSI. For example, when
+branch 1 receives the signal 16 dB below branch 0 with noise of the same power,
+the AGC raises branch 1 until its noise lies about 16 dB (680) above branch 0's,
+and branch 1 weighs about 2\ :sup:`-5.3` on every carrier. A CW interferer 30 dB
+above the noise on carrier k of branch 0, with both branches at one level,
+raises that state by about 1276, so r is about 764 and branch 0 weighs about
+2\ :sup:`-6` on carrier k.
+
+A symbol that starts afresh has no states and is weighed by the branch levels
+alone, r\ :sub:`b` = L\ :sub:`b` - L, taken for each cell from the means as
+they stand when the cell enters. These include branch 0 of every measured cell
+of the symbol accepted 13 or more cycles before it and branch 1 of those
+accepted 14 or more cycles before it. Until the symbol's first measured cell
+has restarted the means, r\ :sub:`b` is 0 on both branches.
 
 ``NOISE_SHIFT`` is read from the active configuration, so a change takes effect
 within one symbol. With S above 4 the average moves in steps coarser than 0.2 dB

@@ -108,24 +108,33 @@ module scv_eq
   end
 
   // Header and valid pipeline
-  scv_cell_hdr_t             hdr_q    [1:LATENCY];
+  scv_cell_hdr_t             hdr_q         [1:LATENCY];
   logic          [LATENCY:1] valid_q;
   logic          [      3:1] init_q;
   logic                      init_sym;
   logic                      init_now;
+  logic                      after_restart;
 
   assign pipe_busy = (|valid_q) || noise_busy;
   assign just_taken = valid_q[1];
 
-  // A symbol starts the noise states afresh after a restart or before any
-  // symbol has been tracked, and is combined with equal weights
-  assign init_now = in_cell.hdr.first ? (in_cell.hdr.tag.flags.restart || !noise_ready) : init_sym;
+  // A symbol starts the noise states afresh when it or the symbol before it
+  // has the restart flag, or before any symbol has been tracked, and is
+  // combined by the branch levels alone. The first symbol of a fill is
+  // estimated without a complete pilot grid, so its residuals must not seed
+  // the states or the means of the symbols that are delivered.
+  assign init_now = in_cell.hdr.first ?
+      (in_cell.hdr.tag.flags.restart || after_restart || !noise_ready) : init_sym;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_sym <= 1'b1;
+      init_sym      <= 1'b1;
+      after_restart <= 1'b0;
     end else if (in_fire) begin
       init_sym <= init_now;
+      if (in_cell.hdr.first) begin
+        after_restart <= in_cell.hdr.tag.flags.restart;
+      end
     end
   end
 
@@ -205,6 +214,8 @@ module scv_eq
   // Noise state of the cell's carrier
   logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] noise_state;
   logic          [NOISE_STATE_W-1:0]                    noise_floor;
+  logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] held_offset;
+  logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] live_offset;
   scv_cell_val_t [ NUM_BRANCHES-1:0]                    y_3;
   scv_chan_val_t [ NUM_BRANCHES-1:0]                    h_3;
 
@@ -248,12 +259,16 @@ module scv_eq
       .busy          (noise_busy),
       .write_next    (noise_write_next),
       .symbol_start  (in_fire && in_cell.hdr.first),
-      .floor_level   (noise_floor)
+      .symbol_init   (init_now),
+      .floor_level   (noise_floor),
+      .held_offset   (held_offset),
+      .live_offset   (live_offset)
   );
 
-  // Branch weights 2^-(r / 128), r being the state's excess over the floor
-  // The stage holds both branches for two cycles, while the weight
-  // multipliers take branch 0 and then branch 1.
+  // Branch weights 2^-(r / 128)
+  // r is the state's excess over the floor, but never less than the branch's
+  // own level above the lower branch. The stage holds both branches for two
+  // cycles, while the weight multipliers take branch 0 and then branch 1.
   logic        [NUM_BRANCHES-1:0][NOISE_GAIN_W-1:0] gain_4;
   logic        [NUM_BRANCHES-1:0][ NOISE_INT_W-1:0] shift_4;
   logic signed [       NUM_W-1:0]                   num_re_4[NUM_BRANCHES];
@@ -264,14 +279,16 @@ module scv_eq
     if (valid_q[3]) begin
       for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
         logic [NOISE_STATE_W-1:0] excess;
-        excess = (noise_state[b] > noise_floor) ? noise_state[b] - noise_floor : '0;
         if (init_q[3]) begin
-          gain_4[b]  <= NOISE_GAIN_W'(1 << NOISE_GAIN_FRAC);
-          shift_4[b] <= '0;
+          excess = live_offset[b];
+        end else if (noise_state[b] > noise_floor
+                     && noise_state[b] - noise_floor > held_offset[b]) begin
+          excess = noise_state[b] - noise_floor;
         end else begin
-          gain_4[b]  <= NOISE_GAIN[excess[NOISE_FRAC-1:0]];
-          shift_4[b] <= excess[NOISE_STATE_W-1:NOISE_FRAC];
+          excess = held_offset[b];
         end
+        gain_4[b]  <= NOISE_GAIN[excess[NOISE_FRAC-1:0]];
+        shift_4[b] <= excess[NOISE_STATE_W-1:NOISE_FRAC];
       end
       num_re_4[0] <= num_re_3;
       num_im_4[0] <= num_im_3;

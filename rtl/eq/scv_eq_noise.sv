@@ -40,9 +40,12 @@ module scv_eq_noise
     output logic                                          ready,
     output logic                                          busy,
     output logic                                          write_next,
-    // Level below which states weigh 1, frozen at each symbol start
+    // Branch levels and the weight floor, frozen at each symbol start
     input  logic                                          symbol_start,
-    output logic          [     STATE_W-1:0]              floor_level
+    input  logic                                          symbol_init,
+    output logic          [     STATE_W-1:0]              floor_level,
+    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] held_offset,
+    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] live_offset
 );
 
   localparam int unsigned SCALE_W = 12;
@@ -63,11 +66,12 @@ module scv_eq_noise
   localparam int unsigned COMPARE_W = NUM_W + SCALE_W + 1;
   localparam int unsigned ITEM_STAGES = 10;
   localparam int signed STATE_MAX = (1 << STATE_W) - 1;
-  // The branch mean moves by 2^-8 per measured cell. States up to FLOOR_MARGIN
-  // (12 dB) above the higher branch mean weigh 1, so the scatter of single
-  // measurements in plain noise does not reach the weights or CSI.
+  // The branch mean settles to a 2^-8 average per measured cell. A state is
+  // not taken below its branch mean plus FLOOR_MARGIN (12 dB), so the scatter
+  // of single measurements in plain noise does not reach the weights or CSI.
   localparam int unsigned MEAN_SHIFT = 8;
   localparam int unsigned MEAN_W = STATE_W + MEAN_SHIFT;
+  localparam int unsigned MEAN_COUNT_W = 8;
   localparam int unsigned FLOOR_MARGIN = 4 << NOISE_FRAC;
 
   typedef struct packed {
@@ -476,48 +480,112 @@ module scv_eq_noise
 
   // Mean level of each branch over the measured cells, restarted by the first
   // measured cell of a symbol that starts afresh
-  logic [NUM_BRANCHES-1:0][MEAN_W-1:0] mean_acc;
-  logic                                mean_fresh;
+  // The step is 2^-k, with k the bit length of the cells counted since the
+  // restart and at most 8. That is close to a plain average over the first
+  // cells, so the means are usable a few dozen cells into a symbol that weighs
+  // its cells by them.
+  logic        [NUM_BRANCHES-1:0][MEAN_W-1:0] mean_acc;
+  logic                                       mean_fresh;
+  logic                                       mean_restart;
+  logic                                       mean_started;
+  logic        [MEAN_COUNT_W-1:0]             mean_count;
+  logic        [             3:0]             mean_step;
+  logic signed [        MEAN_W:0]             mean_old;
+  logic signed [        MEAN_W:0]             mean_delta;
+  // The step never takes the mean below 0, so the sign bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [        MEAN_W:0]             mean_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mean_restart = mean_fresh || (item_q[8].first && item_q[8].init);
+  assign mean_old     = $signed({1'b0, mean_acc[branch_8]});
+  assign mean_delta   = $signed({1'b0, MEAN_W'(level_8) << MEAN_SHIFT}) - mean_old;
+  assign mean_next    = mean_old + (mean_delta >>> mean_step);
+
+  always_comb begin
+    mean_step = 4'(MEAN_SHIFT);
+    for (int i = int'(MEAN_COUNT_W) - 1; i >= 0; i--) begin
+      if (mean_count < MEAN_COUNT_W'(1 << i)) begin
+        mean_step = 4'(i);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mean_acc   <= '0;
-      mean_fresh <= 1'b0;
-    end else if (item_valid_q[8]) begin
-      if (pilot_8) begin
-        if (item_q[8].first && item_q[8].init) begin
-          mean_fresh <= 1'b1;
-        end
-      end else begin
-        if (branch_8) begin
-          mean_fresh <= 1'b0;
-        end
-        if (mean_fresh || (item_q[8].first && item_q[8].init)) begin
-          mean_acc[branch_8] <= MEAN_W'(level_8) << MEAN_SHIFT;
+      mean_acc     <= '0;
+      mean_fresh   <= 1'b0;
+      mean_count   <= '0;
+      mean_started <= 1'b0;
+    end else begin
+      if (symbol_start && symbol_init) begin
+        mean_started <= 1'b0;
+      end
+      if (item_valid_q[8]) begin
+        if (pilot_8) begin
+          if (item_q[8].first && item_q[8].init) begin
+            mean_fresh <= 1'b1;
+          end
         end else begin
-          mean_acc[branch_8] <= mean_acc[branch_8] + MEAN_W'(level_8)
-              - (mean_acc[branch_8] >> MEAN_SHIFT);
+          if (mean_restart) begin
+            mean_acc[branch_8] <= MEAN_W'(level_8) << MEAN_SHIFT;
+          end else begin
+            mean_acc[branch_8] <= MEAN_W'(mean_next);
+          end
+          if (branch_8) begin
+            mean_fresh <= 1'b0;
+            if (mean_restart) begin
+              mean_count   <= MEAN_COUNT_W'(1);
+              mean_started <= 1'b1;
+            end else if (mean_count != '1) begin
+              mean_count <= mean_count + 1'b1;
+            end
+          end
         end
       end
     end
   end
 
-  // The floor is common to the branches, the higher mean plus the margin
+  // Branch levels, the lower one and each branch's excess over it
+  logic [NUM_BRANCHES-1:0][STATE_W-1:0] mean_level;
+  logic [NUM_BRANCHES-1:0][STATE_W-1:0] held_level;
+  logic [     STATE_W-1:0]              mean_low;
+  logic [     STATE_W-1:0]              held_low;
+
+  always_comb begin
+    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+      mean_level[b] = STATE_W'(mean_acc[b] >> MEAN_SHIFT);
+    end
+    mean_low = mean_level[0];
+    held_low = held_level[0];
+    for (int b = 1; b < int'(NUM_BRANCHES); b++) begin
+      if (mean_level[b] < mean_low) begin
+        mean_low = mean_level[b];
+      end
+      if (held_level[b] < held_low) begin
+        held_low = held_level[b];
+      end
+    end
+  end
+
+  // Live offsets serve a symbol that starts afresh, and read 0 until its
+  // first measured cell has restarted the means
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      held_level  <= '0;
+      held_offset <= '0;
+      live_offset <= '0;
       floor_level <= '0;
-    end else if (symbol_start) begin
-      logic [MEAN_W-MEAN_SHIFT:0] raised;
-      raised = '0;
-      for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-        logic [MEAN_W-MEAN_SHIFT:0] mean;
-        mean = (MEAN_W - MEAN_SHIFT + 1)'(mean_acc[b] >> MEAN_SHIFT)
-            + (MEAN_W - MEAN_SHIFT + 1)'(FLOOR_MARGIN);
-        if (mean > raised) begin
-          raised = mean;
-        end
+    end else begin
+      if (symbol_start) begin
+        held_level <= mean_level;
       end
-      floor_level <= (32'(raised) > STATE_MAX) ? STATE_W'(STATE_MAX) : STATE_W'(raised);
+      for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+        held_offset[b] <= held_level[b] - held_low;
+        live_offset[b] <= mean_started ? mean_level[b] - mean_low : '0;
+      end
+      floor_level <= (32'(held_low) + FLOOR_MARGIN > STATE_MAX) ? STATE_W'(STATE_MAX)
+          : held_low + STATE_W'(FLOOR_MARGIN);
     end
   end
 
@@ -577,6 +645,13 @@ module scv_eq_noise
 
   a_capture_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) capture_valid |-> !valid_q[1]);
+
+  a_lower_branch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (held_offset[0] == '0) || (held_offset[1] == '0));
+
+  a_live_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !mean_started |=> live_offset == '0);
 
   a_lookup_range :
   assert property (@(posedge clk) disable iff (!rst_n)

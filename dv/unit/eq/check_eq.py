@@ -33,8 +33,8 @@ def read_table(path):
 
 def main():
     args = [a for a in sys.argv[1:] if not a.startswith("--")]
-    stim, outs, mons, phase_split, summary = args[0], args[1], args[2], int(args[3]), args[4]
-    noise_shift = int(args[5]) if len(args) > 5 else 3
+    stim, outs, mons, phase_split, summary, fires = args[0], args[1], args[2], int(args[3]), args[4], args[5]
+    noise_shift = int(args[6]) if len(args) > 6 else 3
     # The gain on the interfered carriers is its own test, unit-eq-cw, and so is
     # their CSI, unit-eq-hit-csi
     weighting = "--weighting" in sys.argv
@@ -48,7 +48,11 @@ def main():
     if len(out) != len(rows):
         print(f"FAIL: {len(out)} cells out, {len(rows)} in")
         return 1
-    ref = reference(rows, noise_shift, small)
+    fire = [row[0] for row in read_table(fires)]
+    if len(fire) != len(rows):
+        print(f"FAIL: {len(fire)} cells accepted, {len(rows)} in")
+        return 1
+    ref = reference(rows, noise_shift, fire, small)
 
     errs = []
     csi_errs = []

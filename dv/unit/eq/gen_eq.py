@@ -15,7 +15,11 @@ GAIN_FRAC = 8
 NOISE_FRAC = 7
 STATE_MAX = 4095
 MEAN_SHIFT = 8
+MEAN_COUNT_MAX = 255
 FLOOR_MARGIN = 4 << NOISE_FRAC
+# A cell's level of branch 0 (1) reaches the live branch levels of a cell
+# accepted 13 (14) or more cycles after it
+LIVE_LAG = (13, 14)
 FFT_LOG2 = {0: 11, 1: 13}
 
 
@@ -150,12 +154,57 @@ def deciding_branch(row, st):
     return 1 if score[1] > score[0] else 0
 
 
-def weights(state, floor, init):
-    """Gain and shift per branch from the state's excess over the common floor."""
+def weights(state, floor, offset, init):
+    """Gain and shift per branch: the branch offset, or the state's excess over the floor where larger."""
     if init:
-        return [256, 256], [0, 0]
-    excess = [max(v - floor, 0) for v in state]
+        excess = list(offset)
+    else:
+        excess = [max(v - floor, o) for v, o in zip(state, offset)]
     return [GAIN[e & 127] for e in excess], [e >> NOISE_FRAC for e in excess]
+
+
+class BranchMeans:
+    """Mean level of each branch, restarted by a symbol that starts afresh, with the step 2^-k for
+    k the bit length of the cells counted since the restart, at most 8."""
+
+    def __init__(self):
+        self.acc = [0, 0]
+        self.count = 0
+        self.fresh = False
+        self.started = False
+        self.pending = []
+
+    def add(self, visible, branch, pilot, restart_cell, level):
+        self.pending.append((visible, branch, pilot, restart_cell, level))
+
+    def settle(self, cycle=None):
+        """Apply every update visible by cycle, or all of them."""
+        while self.pending and (cycle is None or self.pending[0][0] <= cycle):
+            _, b, pilot, restart_cell, level = self.pending.pop(0)
+            if pilot:
+                self.fresh = self.fresh or restart_cell
+                continue
+            restart = self.fresh or restart_cell
+            if restart:
+                self.acc[b] = level << MEAN_SHIFT
+            else:
+                step = min(self.count.bit_length(), MEAN_SHIFT)
+                self.acc[b] += ((level << MEAN_SHIFT) - self.acc[b]) >> step
+            if b == 1:
+                self.fresh = False
+                if restart:
+                    self.count = 1
+                    self.started = True
+                else:
+                    self.count = min(self.count + 1, MEAN_COUNT_MAX)
+
+    def levels(self):
+        return [a >> MEAN_SHIFT for a in self.acc]
+
+
+def offsets(levels):
+    low = min(levels)
+    return [v - low for v in levels]
 
 
 def blank_count(count, blank, mode, small=False):
@@ -165,8 +214,12 @@ def blank_count(count, blank, mode, small=False):
     return (count * keep) >> log2
 
 
-def reference(rows, noise_shift, small=False):
-    """MRC with tracked noise weights, CSI against the previous symbol's mean, and the states."""
+def reference(rows, noise_shift, fire, small=False):
+    """MRC with tracked noise weights, CSI against the previous symbol's mean, and the states.
+
+    fire holds the cycle in which each cell was accepted, which decides how far
+    the live branch levels of a symbol that starts afresh have come.
+    """
     out = []
     state = {}
     ready = False
@@ -174,18 +227,27 @@ def reference(rows, noise_shift, small=False):
     run_sum = run_cnt = 0
     running = True
     init = True
+    after_restart = False
     recent = [0, 0]
-    mean_acc = [0, 0]
-    fresh = False
+    means = BranchMeans()
     floor = 0
-    for r in rows:
+    held = [0, 0]
+    for r, accepted in zip(rows, fire):
         if r["first"]:
-            init = bool(r["restart"]) or not ready
+            init = bool(r["restart"]) or after_restart or not ready
+            after_restart = bool(r["restart"])
             if init:
                 ready = False
-            floor = min(STATE_MAX, max((a >> MEAN_SHIFT) + FLOOR_MARGIN for a in mean_acc))
+            means.settle()
+            levels_held = means.levels()
+            floor = min(STATE_MAX, min(levels_held) + FLOOR_MARGIN)
+            held = offsets(levels_held)
+            if init:
+                means.started = False
+        means.settle(accepted)
+        live = offsets(means.levels()) if means.started else [0, 0]
         st = state.get(r["carrier"], [0, 0])
-        gain, shift = weights(st, floor, init)
+        gain, shift = weights(st, floor, live if init else held, init)
         num = 0
         den = 0
         for b in range(2):
@@ -228,15 +290,8 @@ def reference(rows, noise_shift, small=False):
                 step = delta if noise_shift == 0 else (delta + (1 << (noise_shift - 1))) >> noise_shift
                 new.append(st[b] + step)
         pilot = r["kind"] in (KIND_SP, KIND_CP)
-        if pilot:
-            fresh = fresh or bool(r["first"] and init)
-        else:
-            for b in range(2):
-                if fresh or (r["first"] and init):
-                    mean_acc[b] = levels_now[b] << MEAN_SHIFT
-                else:
-                    mean_acc[b] = mean_acc[b] + levels_now[b] - (mean_acc[b] >> MEAN_SHIFT)
-            fresh = False
+        for b in range(2):
+            means.add(accepted + LIVE_LAG[b], b, pilot, bool(r["first"] and init), levels_now[b])
         state[r["carrier"]] = new
         if r["last"]:
             ready = True

@@ -182,6 +182,16 @@ module tb_eq;
       .cfg              (cfg)
   );
 
+  // Cycle of every accepted cell, which places the running branch levels
+  int fd_fire;
+  bit record_fire;
+
+  always @(posedge clk) begin
+    if (rst_n && record_fire && vif.in_valid && vif.in_ready) begin
+      $fdisplay(fd_fire, "%0d", cycle);
+    end
+  end
+
   // A symbol inside the equalizer keeps its mode busy
   a_busy_out :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,6 +210,7 @@ module tb_eq;
     string    out_path;
     string    mon_path;
     string    summary;
+    string    fire_path;
     int       split;
     int       fd;
     int       reset_at;
@@ -214,6 +225,9 @@ module tb_eq;
     if (!$value$plusargs("mon=%s", mon_path)) $fatal(1, "missing +mon");
     if (!$value$plusargs("summary=%s", summary)) $fatal(1, "missing +summary");
     if (!$value$plusargs("split=%d", split)) $fatal(1, "missing +split");
+    if (!$value$plusargs("fire=%s", fire_path)) $fatal(1, "missing +fire");
+    fd_fire = $fopen(fire_path, "w");
+    if (fd_fire == 0) $fatal(1, "cannot open %s", fire_path);
 
     driver = new(vif);
     driver.load(stim);
@@ -239,6 +253,7 @@ module tb_eq;
     end
 
     sink.recording = 1'b1;
+    record_fire = 1'b1;
     fork
       driver.run();
     join_none
@@ -250,6 +265,7 @@ module tb_eq;
     if (vif.busy_modes != 2'b00)
       $fatal(1, "busy_modes %b with the equalizer empty", vif.busy_modes);
     sink.close();
+    $fclose(fd_fire);
     fd = $fopen(summary, "w");
     $fdisplay(fd, "%0d %0d %0d", sink.cells_out, sink.mon_beats, sink.drop_pulses);
     $fclose(fd);
