@@ -1739,8 +1739,10 @@ datapath.
 CSI is sum\ :sub:`b` abs(H\ :sub:`b`)\ :sup:`2` / s\ :sub:`b` for the cell's
 carrier, where H is the channel estimate and s the tracked noise power of
 branch b (see noise tracking below), scaled so that the mean over the previous
-symbol's data cells reads 64, and saturated at 255. The first symbol after
-acquisition uses its own running mean. A top-level test requires at least 95 % of the data cells' CSI
+symbol's data cells reads 64, and saturated at 255. The first symbol after a
+reset, the symbol with the restart flag and the symbol after it are scaled by
+their own running mean over the data cells up to the cell, because the restart
+symbol's estimate comes from an incomplete pilot grid. A top-level test requires at least 95 % of the data cells' CSI
 values to be within 8 or 15 % of the model's, whichever is larger.
 
 Equalized cells are x = sum\ :sub:`b` conj(H\ :sub:`b`) Y\ :sub:`b` /

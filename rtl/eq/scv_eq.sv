@@ -356,12 +356,15 @@ module scv_eq
 
   // CSI normalization sum
   // A symbol without a usable previous mean is scaled by its own running mean
-  // over the data cells up to this cell.
+  // over the data cells up to this cell. That includes the symbol after a
+  // restart, because the restart symbol's channel estimate comes from an
+  // incomplete pilot grid and its mean can be far off.
   logic                        data_7;
   logic                        first_7;
   logic                        last_7;
   logic                        running_now;
   logic                        running_sym;
+  logic                        restart_before;
   logic      [      SUM_W-1:0] sum_acc;
   logic      [    COUNT_W-1:0] cnt_acc;
   logic      [      SUM_W-1:0] sum_prev;
@@ -394,7 +397,8 @@ module scv_eq
   assign data_7 = valid_q[7] && (hdr_q[7].kind == CELL_DATA);
   assign first_7 = valid_q[7] && hdr_q[7].first;
   assign last_7 = valid_q[7] && hdr_q[7].last;
-  assign running_now = first_7 ? (hdr_q[7].tag.flags.restart || !prev_valid) : running_sym;
+  assign running_now = first_7 ?
+      (hdr_q[7].tag.flags.restart || restart_before || !prev_valid) : running_sym;
   assign base_sum = first_7 ? '0 : sum_acc;
   assign base_cnt = first_7 ? '0 : cnt_acc;
   assign run_sum = base_sum + SUM_W'(den_7);
@@ -404,16 +408,20 @@ module scv_eq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_sym <= 1'b1;
-      sum_acc     <= '0;
-      cnt_acc     <= '0;
-      sum_prev    <= '0;
-      cnt_prev    <= '0;
-      prev_valid  <= 1'b0;
+      running_sym    <= 1'b1;
+      restart_before <= 1'b0;
+      sum_acc        <= '0;
+      cnt_acc        <= '0;
+      sum_prev       <= '0;
+      cnt_prev       <= '0;
+      prev_valid     <= 1'b0;
     end else if (valid_q[7]) begin
       running_sym <= running_now;
-      sum_acc     <= total_sum;
-      cnt_acc     <= total_cnt;
+      if (first_7) begin
+        restart_before <= hdr_q[7].tag.flags.restart;
+      end
+      sum_acc <= total_sum;
+      cnt_acc <= total_cnt;
       if (last_7 && (total_cnt != '0) && (total_sum != '0)) begin
         sum_prev   <= total_sum;
         cnt_prev   <= total_cnt;

@@ -228,6 +228,7 @@ def reference(rows, noise_shift, fire, small=False):
     running = True
     init = True
     after_restart = False
+    csi_after_restart = False
     recent = [0, 0]
     means = BranchMeans()
     floor = 0
@@ -256,7 +257,8 @@ def reference(rows, noise_shift, fire, small=False):
             den += (pw * gain[b]) >> (GAIN_FRAC + shift[b])
         x = 0j if den == 0 else num / den
         if r["first"]:
-            running = bool(r["restart"]) or prev is None
+            running = bool(r["restart"]) or csi_after_restart or prev is None
+            csi_after_restart = bool(r["restart"])
             run_sum = run_cnt = 0
         if running:
             total, cells = run_sum + den, run_cnt + 1
