@@ -191,8 +191,9 @@ def main():
             branch = old_p["count"] % 2
             grids.append((old_p["count"], [v[branch] for v in values]))
             fi_set = auto_set if old_p["fi_auto"] else old_p["fi_set"]
-            # Until the first impulse response of a fill is measured the
-            # channel is not centred, so both variants are written. The
+            # Until the first impulse response after a reset or a flush is
+            # measured the channel is not centred and the automatic set is
+            # set 3, so both variants are written. The
             # measured centre may sit one sample either side of the model's,
             # where leakage puts a neighbour bin of a path above the
             # threshold, and a narrow set then moves the estimate by several
@@ -200,7 +201,8 @@ def main():
             # grid of the small build smears one path over most of its
             # impulse response, so there every centre of the interval is
             # offered.
-            plain = frequency_interp(old_cells, values, coeffs, fi_set, 0, cm.fft_size)
+            plain = frequency_interp(old_cells, values, coeffs, 3 if old_p["fi_auto"] else fi_set, 0,
+                                     cm.fft_size)
             centred = [frequency_interp(old_cells, values, coeffs, fi_set, centre + shift,
                                         cm.fft_size) for shift in shifts]
             for index, (cell, h) in enumerate(zip(old_cells, plain)):
