@@ -1748,8 +1748,8 @@ values to be within 8 or 15 % of the model's, whichever is larger.
 Equalized cells are x = sum\ :sub:`b` conj(H\ :sub:`b`) Y\ :sub:`b` /
 s\ :sub:`b` divided by sum\ :sub:`b` abs(H\ :sub:`b`)\ :sup:`2` /
 s\ :sub:`b`, with s\ :sub:`b` the noise of branch b on the cell's carrier as
-the weights of noise tracking give it. It is never taken below 12 dB above the
-branch's mean noise, so a branch whose noise is higher as a whole weighs less
+the weights of noise tracking give it. It is never taken below a floor about
+12 dB above the branch's mean noise, so a branch whose noise is higher as a whole weighs less
 on every carrier. A top-level test compares them with the reference model as an
 error vector: the MER of the RTL cells, measured against the model's cells,
 must exceed the model's own MER by 10 dB or more, and the RTL's MER must be
@@ -1822,14 +1822,18 @@ cells.
 
 The weights follow each branch's noise over its whole range. When a symbol's
 first cell enters, the branch levels L\ :sub:`b` = floor(M\ :sub:`b` / 256)
-are taken, with L the lower of them. A state is not taken below its own branch
-level plus 512 (12 dB), because a single measurement in plain noise scatters
-by several dB and would otherwise move the weights and CSI with it. Because the
+are taken, with L the lower of them, and each branch's offset is
+o\ :sub:`b` = max(L\ :sub:`b` - L - 32, 0). The 32 (0.75 dB) keeps the
+scatter of the means between symbols, about 0.35 dB, out of the CSI scale, and
+costs the combining at most 0.03 dB. A state is not taken below its branch
+floor L + 512 + o\ :sub:`b`, about 12 dB above the branch's own level, because
+a single measurement in plain noise scatters by several dB and would otherwise
+move the weights and CSI with it. Because the
 mean of the logs lies 0.83 (in log2) below the log of the mean power, a single
 measurement in plain noise exceeds that floor only when it is 9 times the mean
 power, in about one cell of 8,000. A carrier's excess on branch b is
 
-    r\ :sub:`b` = max(N\ :sub:`b` - L - 512, L\ :sub:`b` - L),
+    r\ :sub:`b` = max(N\ :sub:`b` - L - 512, o\ :sub:`b`),
 
 and its weight is w\ :sub:`b` = G(r\ :sub:`b` mod 128) / 256 /
 2\ :sup:`floor(r_b / 128)`, with G(f) = round(256 x 2\ :sup:`-f/128`). Each
@@ -1837,21 +1841,22 @@ weighted term is floor(v G / 2\ :sup:`8 + floor(r_b / 128)`) for v the real and
 imaginary parts of conj(H\ :sub:`b`) Y\ :sub:`b` and for
 abs(H\ :sub:`b`)\ :sup:`2`, and the sums over the branches give x and the CSI
 power. In plain noise the branch with the lower level therefore weighs exactly
-1 on every carrier and the other weighs 2\ :sup:`-(L_b - L)/128`, and a carrier
-whose state lies more than 12 dB above its branch level is down-weighted on
-that branch as its state says, which also lowers its CSI. For example, when
-branch 1 receives the signal 16 dB below branch 0 with noise of the same power,
-the AGC raises branch 1 until its noise lies about 16 dB (680) above branch 0's,
-and branch 1 weighs about 2\ :sup:`-5.3` on every carrier. A CW interferer 30 dB
-above the noise on carrier k of branch 0, with both branches at one level,
-raises that state by about 1276, so r is about 764 and branch 0 weighs about
-2\ :sup:`-6` on carrier k.
+1 on every carrier and the other weighs 2\ :sup:`-o_b/128`, and a carrier whose
+state lies above its branch floor is down-weighted on that branch as its state
+says, which also lowers its CSI. For
+example, when branch 1 receives the signal 16 dB below branch 0 with noise of
+the same power, the AGC raises branch 1 until its noise lies about 16 dB (680)
+above branch 0's, so o\ :sub:`1` is about 648 and branch 1 weighs about
+2\ :sup:`-5.1` on every carrier. A CW interferer 30 dB above the noise on
+carrier k of branch 0, with both branches at one level, raises that state by
+about 1276, so r is about 764 and branch 0 weighs about 2\ :sup:`-6` on
+carrier k.
 
-A symbol that starts afresh has no states and is weighed by the branch levels
-alone, r\ :sub:`b` = L\ :sub:`b` - L, taken for each cell from the means as
-they stand when the cell enters. These include branch 0 of every measured cell
-of the symbol accepted 13 or more cycles before it and branch 1 of those
-accepted 14 or more cycles before it. Until the symbol's first measured cell
+A symbol that starts afresh has no states and is weighed by the branch offsets
+alone, r\ :sub:`b` = o\ :sub:`b`, with the levels taken for each cell from the
+means as they stand when the cell enters. These include branch 0 of every
+measured cell of the symbol accepted 13 or more cycles before it and branch 1
+of those accepted 14 or more cycles before it. Until the symbol's first measured cell
 has restarted the means, r\ :sub:`b` is 0 on both branches.
 
 ``NOISE_SHIFT`` is read from the active configuration, so a change takes effect

@@ -73,6 +73,10 @@ module scv_eq_noise
   localparam int unsigned MEAN_W = STATE_W + MEAN_SHIFT;
   localparam int unsigned MEAN_COUNT_W = 8;
   localparam int unsigned FLOOR_MARGIN = 4 << NOISE_FRAC;
+  // Branch levels closer than LEVEL_DEAD (0.75 dB) weigh alike. The means
+  // scatter by about 0.35 dB between symbols, and following that would move
+  // every symbol's CSI scale by a few percent for no gain in combining.
+  localparam int unsigned LEVEL_DEAD = 32;
 
   typedef struct packed {
     logic [SCALE_W-1:0]     scale;
@@ -568,6 +572,10 @@ module scv_eq_noise
     end
   end
 
+  function automatic logic [STATE_W-1:0] past_dead(input logic [STATE_W-1:0] offset);
+    return (offset > STATE_W'(LEVEL_DEAD)) ? offset - STATE_W'(LEVEL_DEAD) : '0;
+  endfunction
+
   // Live offsets serve a symbol that starts afresh, and read 0 until its
   // first measured cell has restarted the means
   always_ff @(posedge clk or negedge rst_n) begin
@@ -581,8 +589,8 @@ module scv_eq_noise
         held_level <= mean_level;
       end
       for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-        held_offset[b] <= held_level[b] - held_low;
-        live_offset[b] <= mean_started ? mean_level[b] - mean_low : '0;
+        held_offset[b] <= past_dead(held_level[b] - held_low);
+        live_offset[b] <= mean_started ? past_dead(mean_level[b] - mean_low) : '0;
       end
       floor_level <= (32'(held_low) + FLOOR_MARGIN > STATE_MAX) ? STATE_W'(STATE_MAX)
           : held_low + STATE_W'(FLOOR_MARGIN);

@@ -17,6 +17,7 @@ STATE_MAX = 4095
 MEAN_SHIFT = 8
 MEAN_COUNT_MAX = 255
 FLOOR_MARGIN = 4 << NOISE_FRAC
+LEVEL_DEAD = 32
 # A cell's level of branch 0 (1) reaches the live branch levels of a cell
 # accepted 13 (14) or more cycles after it
 LIVE_LAG = (13, 14)
@@ -204,7 +205,7 @@ class BranchMeans:
 
 def offsets(levels):
     low = min(levels)
-    return [v - low for v in levels]
+    return [max(v - low - LEVEL_DEAD, 0) for v in levels]
 
 
 def blank_count(count, blank, mode, small=False):
