@@ -417,6 +417,11 @@ class Receiver:
         combined = np.empty((S, K))
         weights = np.empty((S, B, K))
         floor_level = np.log2(LEVEL_FLOOR)
+
+        # The block's AGC and r2c bring every branch to one power, and its
+        # weights depend on which branch lies lower in that scale, so levels are
+        # taken on each branch divided by its mean power over the segment
+        scale = 1.0 / np.mean(np.abs(Y) ** 2, axis=(1, 2))
         fresh_symbols = set(restarts) | {r + 1 for r in restarts}
         state = None
         mean = np.full(B, floor_level)
@@ -441,7 +446,7 @@ class Receiver:
                     score = np.log2(power) - state
                 deciding = np.argmax(score, axis=0)
                 reference = decision[deciding, np.arange(K)][None, :]
-            level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2, LEVEL_FLOOR))
+            level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2 * scale[:, None], LEVEL_FLOOR))
             cells = level[:, measured]
 
             if fresh:
@@ -458,6 +463,7 @@ class Receiver:
                 weight = 2.0 ** -excess
                 mean = lfilter([2.0 ** -MEAN_SHIFT], [1, -(1 - 2.0 ** -MEAN_SHIFT)], cells, axis=1,
                                zi=(mean * (1 - 2.0 ** -MEAN_SHIFT))[:, None])[0][:, -1]
+            weight = weight * scale[:, None]
             weights[s] = weight
             combined[s] = np.sum(power * weight, axis=0)
             x[s] = np.sum(own * weight, axis=0) / np.maximum(combined[s], 1e-30)
