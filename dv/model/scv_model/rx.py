@@ -19,6 +19,8 @@ LEVEL_FLOOR = 2.0 ** -18
 
 # A noise state is not taken below its branch level plus 4 (12 dB), in log2 units
 STATE_FLOOR = 4.0
+# Branch levels within a quarter (0.75 dB) of the lower one weigh alike
+BRANCH_DEAD_ZONE = 0.25
 # The branch means settle to this gain once enough cells have restarted them
 MEAN_SHIFT = 8
 # symbols on either side of a segment boundary whose pilots the temporal interpolation can reach
@@ -403,7 +405,7 @@ class Receiver:
         A symbol is combined with the states left by the one before it. Against
         the lower branch level L, a state weighs by its excess over L plus
         STATE_FLOOR, but never by less than its own branch level's excess over
-        L. Its data and TPS residuals against the deciding branch's decisions
+        L beyond BRANCH_DEAD_ZONE. Its data and TPS residuals against the deciding branch's decisions
         then move the states by 2^-noise_shift of the log2 difference, and every
         measured cell moves the branch means. The restart symbol and the one
         after it take their own levels and restart the means, because the
@@ -454,12 +456,13 @@ class Receiver:
                 # each carrier sees the means after the measured cells below it
                 below = np.cumsum(measured) - measured
                 seen = np.where(below > 0, track[:, np.maximum(below - 1, 0)], 0.0)
-                offset = seen - seen.min(axis=0)
+                offset = np.maximum(seen - seen.min(axis=0) - BRANCH_DEAD_ZONE, 0.0)
                 weight = 2.0 ** -np.where(below > 0, offset, 0.0)
                 mean = track[:, -1]
             else:
                 lowest = mean.min()
-                excess = np.maximum(state - lowest - STATE_FLOOR, (mean - lowest)[:, None])
+                offset = np.maximum(mean - lowest - BRANCH_DEAD_ZONE, 0.0)
+                excess = np.maximum(state - lowest - STATE_FLOOR, offset[:, None])
                 weight = 2.0 ** -excess
                 mean = lfilter([2.0 ** -MEAN_SHIFT], [1, -(1 - 2.0 ** -MEAN_SHIFT)], cells, axis=1,
                                zi=(mean * (1 - 2.0 ** -MEAN_SHIFT))[:, None])[0][:, -1]
