@@ -19,6 +19,8 @@ LEVEL_FLOOR = 2.0 ** -18
 
 # A noise state is not taken below its branch level plus 4 (12 dB), in log2 units
 STATE_FLOOR = 4.0
+# Branch levels within a quarter (0.75 dB) of the lower one weigh alike
+BRANCH_DEAD_ZONE = 0.25
 # The branch means settle to this gain once enough cells have restarted them
 MEAN_SHIFT = 8
 # symbols on either side of a segment boundary whose pilots the temporal interpolation can reach
@@ -416,7 +418,7 @@ class Receiver:
         A symbol is combined with the states left by the one before it. Against
         the lower branch level L, a state weighs by its excess over L plus
         STATE_FLOOR, but never by less than its own branch level's excess over
-        L. Its data and TPS residuals against the deciding branch's decisions
+        L beyond BRANCH_DEAD_ZONE. Its data and TPS residuals against the deciding branch's decisions
         then move the states by 2^-noise_shift of the log2 difference, and every
         measured cell moves the branch means. The restart symbol and the one
         after it take their own levels and restart the means, because the
@@ -430,6 +432,11 @@ class Receiver:
         combined = np.empty((S, K))
         weights = np.empty((S, B, K))
         floor_level = np.log2(LEVEL_FLOOR)
+
+        # The block's AGC and r2c bring every branch to one power, and its
+        # weights depend on which branch lies lower in that scale, so levels are
+        # taken on each branch divided by its mean power over the segment
+        scale = 1.0 / np.mean(np.abs(Y) ** 2, axis=(1, 2))
         fresh_symbols = set(restarts) | {r + 1 for r in restarts}
         state = None
         mean = np.full(B, floor_level)
@@ -454,7 +461,7 @@ class Receiver:
                     score = np.log2(power) - state
                 deciding = np.argmax(score, axis=0)
                 reference = decision[deciding, np.arange(K)][None, :]
-            level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2, LEVEL_FLOOR))
+            level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2 * scale[:, None], LEVEL_FLOOR))
             cells = level[:, measured]
 
             if fresh:
@@ -462,15 +469,17 @@ class Receiver:
                 # each carrier sees the means after the measured cells below it
                 below = np.cumsum(measured) - measured
                 seen = np.where(below > 0, track[:, np.maximum(below - 1, 0)], 0.0)
-                offset = seen - seen.min(axis=0)
+                offset = np.maximum(seen - seen.min(axis=0) - BRANCH_DEAD_ZONE, 0.0)
                 weight = 2.0 ** -np.where(below > 0, offset, 0.0)
                 mean = track[:, -1]
             else:
                 lowest = mean.min()
-                excess = np.maximum(state - lowest - STATE_FLOOR, (mean - lowest)[:, None])
+                offset = np.maximum(mean - lowest - BRANCH_DEAD_ZONE, 0.0)
+                excess = np.maximum(state - lowest - STATE_FLOOR, offset[:, None])
                 weight = 2.0 ** -excess
                 mean = lfilter([2.0 ** -MEAN_SHIFT], [1, -(1 - 2.0 ** -MEAN_SHIFT)], cells, axis=1,
                                zi=(mean * (1 - 2.0 ** -MEAN_SHIFT))[:, None])[0][:, -1]
+            weight = weight * scale[:, None]
             weights[s] = weight
             combined[s] = np.sum(power * weight, axis=0)
             x[s] = np.sum(own * weight, axis=0) / np.maximum(combined[s], 1e-30)
