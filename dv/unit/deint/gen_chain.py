@@ -50,7 +50,8 @@ def reference(symbols, tables):
             rows.append(dict(count=s["count"], carrier=i, first=int(i == 0), last=int(i == n - 1), restart=0,
                              kind=int(s["kinds"][i]), constel=s["constel"], alpha=s["alpha"], ref=0,
                              y=s["y"][:, i], h=s["h"][:, i]))
-    eq_out = gen_eq.reference(rows, NOISE_SHIFT)
+    # chest delivers one cell every four cycles
+    eq_out = gen_eq.reference(rows, NOISE_SHIFT, [4 * index for index in range(len(rows))])
     streams = []
     pos = 0
     for s in symbols:
