@@ -1427,17 +1427,32 @@ whose gain starts at 2\ :sup:`-12` when the receiver is enabled and halves each
 time the number of samples since then doubles, from 2\ :sup:`13` samples on,
 down to 2\ :sup:`-(17 - DC_TRIM)`. The count restarts when the receiver is
 enabled again or reset, and the estimate holds on samples the blanker zeroes
-(it still counts them). With ``DC_TRIM`` at 0 the last gain
-2\ :sup:`-17` applies from 2\ :sup:`17` samples on, and the estimate is then
-close to a running mean of everything received, so it takes little of the
-centre carriers' own content. Until the gain reaches its last gear, the loop
-also takes part of the carriers within about two carrier spacings of 0 Hz,
-which can cost a decision per symbol at high SNR. A larger ``DC_TRIM`` stops
-the gears earlier and follows a drifting offset faster (values above 5 act as
-5, which keeps the loop
-at 2\ :sup:`-12`). Note that at a frequency offset of exactly zero the centre
-carrier falls on 0 Hz of the ADC, and the mean of its scattered pilot (a third
-of a carrier's amplitude) is removed with the offset.
+(it still counts them). With ``DC_TRIM`` at 0 the last gain 2\ :sup:`-17`
+applies from 2\ :sup:`17` samples on. A larger ``DC_TRIM`` stops the gears
+earlier and follows a drifting offset faster (values above 5 act as 5, which
+keeps the loop at 2\ :sup:`-12`).
+
+At zero IF the estimate also carries the content of the carriers next to the
+ADC's 0 Hz, because their modulation has power there, and the error comes back
+on those carriers as an additive term. Up to the last gear the loop is close to
+a running mean since enable, and after M useful periods (Tu) of averaging the
+error is at most about 1/M of one carrier's power. The last gear
+2\ :sup:`-17` averages about 2\ :sup:`18` samples, which keeps the error near
+-20 dB of a carrier in 2K (the carrier offset and the guard move it by a few
+dB) and 6 dB higher in 8K, whose carriers lie four times closer. Most of it
+lands on the carrier nearest 0 Hz and less on the one on the other side (in 2K
+carriers 852 and 851 for a carrier offset between 0 and 0.5 of a spacing).
+Another gear schedule would not help, because no estimate that ignores the
+data averages better than the running mean. Eq's noise states take the error
+as noise, so those two carriers are weighted down until it has fallen. On the
+monitor stream of ``top-two_paths_csi_2k_g4`` (first acquisition, 30 dB,
+carrier offset 0.36) carrier 852 reads a CSI of 3 to 6 and carrier 851 16 to
+36 over the first 13 delivered symbols, while the other carriers read about
+65, and up to 4 soft values per symbol round to 0 on those two carriers.
+
+Note that at a frequency offset of exactly zero the centre carrier falls on 0
+Hz of the ADC, and the mean of its scattered pilot (a third of a carrier's
+amplitude) is removed with the offset.
 
 With ``IQ_ENABLE`` at zero IF the front corrects a gain mismatch of up to
 +-1 dB and a phase error of up to +-5 degrees between the I and Q arms of

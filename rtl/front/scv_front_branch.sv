@@ -33,9 +33,9 @@ module scv_front_branch
   localparam int unsigned MIN_SPACING = 16;
   // The DC loop starts at a gain of 2^-12 and halves its gain each time the
   // sample count since enable doubles, from 2^13 samples on, down to
-  // 2^-(17 - dc_trim). It then averages like a running mean over everything
-  // seen so far, because any faster gear leaves the centre carriers' own
-  // content in the estimate.
+  // 2^-(17 - dc_trim). Until the last gear this is close to a running mean,
+  // the best a data-blind estimate can do against the content of the carriers
+  // next to 0 Hz.
   localparam int unsigned DC_SHIFT = 17;
   localparam int unsigned DC_FAST_SHIFT = 12;
   localparam int unsigned DC_GEARS = DC_SHIFT - DC_FAST_SHIFT;
