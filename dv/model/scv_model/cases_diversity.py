@@ -22,7 +22,9 @@ AUTO_SET = {"fi_auto": 1, "fi_set": 0, "noise_shift": 4,
 # A symbol's mean data-cell CSI may differ from the mean of its neighbours' by
 # the 15 % that the CSI row allows a single cell against the model. Once its
 # noise states have settled, the model keeps that mean within 1 % from symbol to
-# symbol in a static channel.
+# symbol in a static channel. Under Doppler the channel power itself moves from
+# symbol to symbol, so a fading case divides the block's ratio by the model's
+# ratio over the same symbols and allows the 15 % on that quotient.
 CSI_STEP_PCT = 15
 
 # Zero soft values per delivered symbol are predicted from the model's cells
@@ -43,6 +45,7 @@ MRC_MARGIN_CDB = int(np.ceil(100 * (CELL_MER_DB + SCATTER_LOSS_DB)))
 
 CSI_RUN = {"csi_step_pct": CSI_STEP_PCT, "zero_soft_csi_pct": ZERO_SOFT_CSI_PCT,
            "zero_soft_ratio_pct": ZERO_SOFT_RATIO_PCT}
+FADING_CSI_RUN = {**CSI_RUN, "csi_follow_model": 1}
 MRC_RUN = {"mrc_margin_cdb": MRC_MARGIN_CDB}
 
 
@@ -64,6 +67,13 @@ CASES = {
                                        {"snr_db": 30.0, "freq_offset": 0.36, "paths": [[0.0, 0.0], [409.6, 0.0]]},
                                        config=AUTO_SET, run=dict(CSI_RUN), min_symbols=6),
                                   CSI_ROWS),
+
+    # first acquisition on a -6 dB echo at 78 % of the guard, every path fading at 28.9 Hz
+    "doppler_echo_csi_2k_g4": judged(case([segment("2k", "g4", QAM16, 20)],
+                                          {"snr_db": 30.0, "freq_offset": 0.29, "paths": [[0.0, 0.0], [400.8, -6.0]],
+                                           "doppler_hz": 28.9},
+                                          config=AUTO_SET, run=dict(FADING_CSI_RUN), min_symbols=6),
+                                     CSI_ROWS),
 
     # branch 1 in a fade: its signal 16 dB down, its noise as on branch 0
     "faded_branch_2k_g32": judged(case([segment("2k", "g32", QPSK, 20)],

@@ -424,9 +424,22 @@ def delivered_by_count(checker):
     return out
 
 
+def model_csi_mean(checker, occ, tx):
+    """The model's mean CSI over the data cells of one monitor symbol."""
+    result, s = checker.model.result_of(tx)
+    carriers = occ[:, 1]
+    data = result.cmap.data[result.segment.phase(s)][carriers]
+    return float(result.csi[s, carriers[data]].mean()) if data.any() else None
+
+
 def check_csi_neighbours(checker):
-    """Mean data-cell CSI of every delivered symbol against that of the monitor symbols on either side."""
+    """Mean data-cell CSI of every delivered symbol against that of the monitor symbols on either side.
+
+    In a fading case the block's ratio is divided by the model's ratio over the
+    same symbols, because the channel power moves between them.
+    """
     limit = checker.model.run["csi_step_pct"] / 100.0
+    follow = checker.model.run.get("csi_follow_model", 0)
     tx_of = {id(occ): tx for occ, tx in checker.mon_aligned}
     means = []
     for occ in checker.mon_occs:
@@ -441,7 +454,7 @@ def check_csi_neighbours(checker):
         if tx not in delivered or means[position[id(occ)]] is None:
             continue
         at = position[id(occ)]
-        around = []
+        around, model_around = [], []
         for step in (-1, 1):
             near = at + step
             if not 0 <= near < len(checker.mon_occs) or means[near] is None:
@@ -450,20 +463,29 @@ def check_csi_neighbours(checker):
             follows = (int(other[0, 0]) - int(occ[0, 0])) % 65536 == step % 65536
             if follows and tx_of.get(id(other), tx + step) == tx + step:
                 around.append(means[near])
+                if follow:
+                    model_around.append(model_csi_mean(checker, other, tx + step))
         mean = means[at]
         if not around:
             misses.append(f"{tx} ({mean:.1f}) has no monitor symbol on either side")
             continue
         checked += 1
         ratio = mean / np.mean(around)
+        text = f"{tx}: {mean:.1f} against {' '.join(f'{a:.1f}' for a in around)}"
+        if follow:
+            model_mean = model_csi_mean(checker, occ, tx)
+            expected = model_mean / np.mean(model_around)
+            ratio /= expected
+            text += f", model {model_mean:.1f} against {' '.join(f'{a:.1f}' for a in model_around)}"
         if abs(ratio - 1) >= abs(worst[0] - 1):
-            worst = (ratio, f"{tx}: {mean:.1f} against {' '.join(f'{a:.1f}' for a in around)}")
+            worst = (ratio, text)
         if abs(ratio - 1) > limit:
-            misses.append(f"{tx} reads {mean:.1f} against {' '.join(f'{a:.1f}' for a in around)}")
+            misses.append(text)
 
     unseen = sorted(delivered - {tx for _, tx in checker.mon_aligned})
     ok = checked >= need and not misses and not unseen
-    detail = (f"{checked} delivered symbols (at least {need}), worst {worst[1] or '-'} (ratio {worst[0]:.2f}, "
+    detail = (f"{checked} delivered symbols (at least {need}), worst {worst[1] or '-'} "
+              f"({'ratio against the model' if follow else 'ratio'} {worst[0]:.2f}, "
               f"limit {checker.model.run['csi_step_pct']} %)")
     if misses:
         detail += "; " + "; ".join(misses)
@@ -473,12 +495,19 @@ def check_csi_neighbours(checker):
 
 
 def predicted_zeros(checker, tx, csi_share):
-    """Zero soft values of symbol tx from the model's combined cells, with CSI scaled by csi_share."""
+    """Zero soft values of symbol tx from the model's combined cells, with CSI scaled by csi_share.
+
+    A fading case takes the model's own CSI of the symbol, because the branch
+    weights and the CSI scale follow the channel from symbol to symbol.
+    """
     result, s = checker.model.result_of(tx)
     seg = result.segment
     data = result.cmap.data_index[seg.phase(s)]
     x, power = mrc_cells(checker, tx)
-    csi = np.clip(np.floor(csi_share * power[data] * 64.0 / power[data].mean() + 0.5), 0, 255)
+    if checker.model.run.get("csi_follow_model", 0):
+        csi = np.floor(csi_share * result.csi[s, data] + 0.5)
+    else:
+        csi = np.clip(np.floor(csi_share * power[data] * 64.0 / power[data].mean() + 0.5), 0, 255)
     return int(np.sum(soft_values(x[data], csi, seg.constel, seg.alpha, checker.soft4) == 0))
 
 
