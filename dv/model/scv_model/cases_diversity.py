@@ -27,11 +27,11 @@ AUTO_SET = {"fi_auto": 1, "fi_set": 0, "noise_shift": 4,
 # ratio over the same symbols and allows the 15 % on that quotient.
 CSI_STEP_PCT = 15
 
-# Zero soft values per delivered symbol are predicted from the model's cells
-# with maximal-ratio CSI lowered by the same 15 %, because a lower CSI widens the
-# band of cells that round to 0. The count may reach the 99th percentile of a
-# Poisson count with 1.3 times that prediction as its mean, the factor that the
-# BER row allows against the model.
+# Zero soft values per delivered symbol are predicted from the model's own
+# cells and CSI, with the CSI lowered by the same 15 %, because a lower CSI
+# widens the band of cells that round to 0. The count may reach the 99th
+# percentile of a Poisson count with 1.3 times that prediction as its mean, the
+# factor that the BER row allows against the model.
 ZERO_SOFT_CSI_PCT = 100 - CSI_STEP_PCT
 ZERO_SOFT_RATIO_PCT = 130
 

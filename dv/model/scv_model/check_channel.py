@@ -495,20 +495,12 @@ def check_csi_neighbours(checker):
 
 
 def predicted_zeros(checker, tx, csi_share):
-    """Zero soft values of symbol tx from the model's combined cells, with CSI scaled by csi_share.
-
-    A fading case takes the model's own CSI of the symbol, because the branch
-    weights and the CSI scale follow the channel from symbol to symbol.
-    """
+    """Zero soft values of symbol tx from the model's own cells and CSI, with the CSI scaled by csi_share."""
     result, s = checker.model.result_of(tx)
     seg = result.segment
     data = result.cmap.data_index[seg.phase(s)]
-    x, power = mrc_cells(checker, tx)
-    if checker.model.run.get("csi_follow_model", 0):
-        csi = np.floor(csi_share * result.csi[s, data] + 0.5)
-    else:
-        csi = np.clip(np.floor(csi_share * power[data] * 64.0 / power[data].mean() + 0.5), 0, 255)
-    return int(np.sum(soft_values(x[data], csi, seg.constel, seg.alpha, checker.soft4) == 0))
+    csi = np.floor(csi_share * result.csi[s, data] + 0.5)
+    return int(np.sum(soft_values(result.x[s, data], csi, seg.constel, seg.alpha, checker.soft4) == 0))
 
 
 def check_zero_soft(checker):
