@@ -6,11 +6,11 @@ from .cases import QAM16, QPSK, case, segment
 from .check_channel import CELL_MER_DB
 from .fi_tables import FI_SPREAD_THR
 
-# Rows that decide these cases. The model keeps its own noise-tracking rule, so
-# the rows that compare cells, CSI and soft values with it are printed only.
-# After a fill that rule can leave a whole symbol of model soft values at 0,
-# which the HP rows need for alignment, so the CSI cases place HP symbols by
-# their counts and leave the whole-symbol and order rules to the testbench.
+# Rows that decide these cases. The rows that compare cells, CSI and soft
+# values with the model cell by cell are printed only. A delivered symbol whose
+# CSI has collapsed has too many soft values at 0 to be aligned by them, so the
+# CSI cases place HP symbols by their counts and leave the whole-symbol and
+# order rules to the testbench.
 STREAM_ROWS = ("files", "tuner", "HP whole symbols", "HP order", "LP idle", "symbols delivered")
 CSI_ROWS = ("files", "tuner", "LP idle", "CSI against the neighbours", "zero soft values")
 MRC_ROWS = STREAM_ROWS + ("MER against maximal-ratio combining",)

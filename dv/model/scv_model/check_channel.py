@@ -411,8 +411,8 @@ def delivered_by_count(checker):
     """Whole HP symbols placed by their symbol count, as (occurrence, tx).
 
     The count goes through the aligned monitor symbols rather than through the
-    model's soft values, because the model's CSI after a fill follows its own
-    noise-tracking rule and may leave a symbol's soft values at 0.
+    soft values, because a symbol whose CSI has collapsed has too many soft
+    values at 0 to be aligned by them.
     """
     lookup = count_to_tx(checker)
     out = []
