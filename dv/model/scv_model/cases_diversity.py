@@ -6,11 +6,11 @@ from .cases import QAM16, QPSK, case, segment
 from .check_channel import CELL_MER_DB
 from .fi_tables import FI_SPREAD_THR
 
-# Rows that decide these cases. The model keeps its own noise-tracking rule, so
-# the rows that compare cells, CSI and soft values with it are printed only.
-# After a fill that rule can leave a whole symbol of model soft values at 0,
-# which the HP rows need for alignment, so the CSI cases place HP symbols by
-# their counts and leave the whole-symbol and order rules to the testbench.
+# Rows that decide these cases. The rows that compare cells, CSI and soft
+# values with the model cell by cell are printed only. A delivered symbol whose
+# CSI has collapsed has too many soft values at 0 to be aligned by them, so the
+# CSI cases place HP symbols by their counts and leave the whole-symbol and
+# order rules to the testbench.
 STREAM_ROWS = ("files", "tuner", "HP whole symbols", "HP order", "LP idle", "symbols delivered")
 CSI_ROWS = ("files", "tuner", "LP idle", "CSI against the neighbours", "zero soft values")
 MRC_ROWS = STREAM_ROWS + ("MER against maximal-ratio combining",)
@@ -22,14 +22,16 @@ AUTO_SET = {"fi_auto": 1, "fi_set": 0, "noise_shift": 4,
 # A symbol's mean data-cell CSI may differ from the mean of its neighbours' by
 # the 15 % that the CSI row allows a single cell against the model. Once its
 # noise states have settled, the model keeps that mean within 1 % from symbol to
-# symbol in a static channel.
+# symbol in a static channel. Under Doppler the channel power itself moves from
+# symbol to symbol, so a fading case divides the block's ratio by the model's
+# ratio over the same symbols and allows the 15 % on that quotient.
 CSI_STEP_PCT = 15
 
-# Zero soft values per delivered symbol are predicted from the model's cells
-# with maximal-ratio CSI lowered by the same 15 %, because a lower CSI widens the
-# band of cells that round to 0. The count may reach the 99th percentile of a
-# Poisson count with 1.3 times that prediction as its mean, the factor that the
-# BER row allows against the model.
+# Zero soft values per delivered symbol are predicted from the model's own
+# cells and CSI, with the CSI lowered by the same 15 %, because a lower CSI
+# widens the band of cells that round to 0. The count may reach the 99th
+# percentile of a Poisson count with 1.3 times that prediction as its mean, the
+# factor that the BER row allows against the model.
 ZERO_SOFT_CSI_PCT = 100 - CSI_STEP_PCT
 ZERO_SOFT_RATIO_PCT = 130
 
@@ -43,6 +45,7 @@ MRC_MARGIN_CDB = int(np.ceil(100 * (CELL_MER_DB + SCATTER_LOSS_DB)))
 
 CSI_RUN = {"csi_step_pct": CSI_STEP_PCT, "zero_soft_csi_pct": ZERO_SOFT_CSI_PCT,
            "zero_soft_ratio_pct": ZERO_SOFT_RATIO_PCT}
+FADING_CSI_RUN = {**CSI_RUN, "csi_follow_model": 1}
 MRC_RUN = {"mrc_margin_cdb": MRC_MARGIN_CDB}
 
 
@@ -64,6 +67,13 @@ CASES = {
                                        {"snr_db": 30.0, "freq_offset": 0.36, "paths": [[0.0, 0.0], [409.6, 0.0]]},
                                        config=AUTO_SET, run=dict(CSI_RUN), min_symbols=6),
                                   CSI_ROWS),
+
+    # first acquisition on a -6 dB echo at 78 % of the guard, every path fading at 28.9 Hz
+    "doppler_echo_csi_2k_g4": judged(case([segment("2k", "g4", QAM16, 20)],
+                                          {"snr_db": 30.0, "freq_offset": 0.29, "paths": [[0.0, 0.0], [400.8, -6.0]],
+                                           "doppler_hz": 28.9},
+                                          config=AUTO_SET, run=dict(FADING_CSI_RUN), min_symbols=6),
+                                     CSI_ROWS),
 
     # branch 1 in a fade: its signal 16 dB down, its noise as on branch 0
     "faded_branch_2k_g32": judged(case([segment("2k", "g32", QPSK, 20)],
