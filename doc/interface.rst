@@ -998,6 +998,34 @@ with 2\ :sup:`-3` or 2\ :sup:`-4`. The pilot phase slope and the pilot
 correlation of the lock rule come from the same weighted sums. The preloads,
 the entry test of "Delivery" and the jump flag below take the combined CPE.
 
+Every CPE that postsync reports (``cpe`` of each branch and ``cpe_combined``)
+is the phase at the band centre, carrier (K - 1)/2. A pilot sum turns with the
+phase at the centroid of the pilots it holds, and a sampling-rate offset turns
+each pilot in proportion to its distance from the centre. Postsync therefore
+takes the slope's share at the centroid off the angle of every sum::
+
+    CPE = angle - slope x (C - (K - 1)/2) / (U - L)
+
+Here C is the mean carrier index of the continual pilots that the pilot pass
+reads, and L and U are the means of those at or below the centre and of those
+above it, the two halves that the slope is measured between. The ratio is
+formed anew in every pilot pass from the list as loaded, and it reads 0 when either
+half holds no pilot. The branch weights scale whole branches, so they do not
+move the centroid. For example, a 2K list with C = 678.9, L = 330.2 and
+U = 1273.8 gives a ratio of -0.183, and without the correction a slope of 6554
+(0.1 turn) would shift the CPE by -1202. The correction uses the slope exactly
+as the result reports it, so a saturated slope leaves part of the share in. When
+``slope_valid`` is 0, both CPEs and the slope read 0.
+
+The rule is linear in the slope. For a pure sampling-rate offset, a pure
+frequency offset or both, every reported CPE must stay within 160 of the
+applied common phase up to a slope of 0.12 turn (7864), in units of
+2\ :sup:`-16` turn (``unit-postsync``, scenarios ``2k_rate`` and
+``8k_rate``). Beyond that the spread of the pilot phases across the band adds
+an error that grows with the cube of the slope. The ratio assumes pilots of
+equal power, so a strongly frequency-selective channel moves the true centroid
+and leaves part of the share in.
+
 The tracking loop starts in gear 1, because presync has already brought the
 frequency close, and narrows by one gear after every four symbols. Its drift
 estimate stays at zero until it leaves gear 1, because the offset left by
@@ -1039,9 +1067,11 @@ about 16 symbols.
      - ``AFC_KI``
      - 1/4
 
-Postsync marks a symbol as jumped when its CPE differs from that of the
-previous symbol, modulo one turn, by more than 256 plus three times the running mean of such
-differences (same units). The running mean starts at 512 after every restart
+Postsync marks a symbol as jumped when the angle of its combined pilot sum
+differs from that of the previous symbol, modulo one turn, by more than 256
+plus three times the running mean of such differences (same units). The angle
+is taken without the centre correction above, because the flag is decided
+before the slope is final. The running mean starts at 512 after every restart
 of the pilot history and moves by a quarter of the way to each new difference,
 or to the limit for a jumped symbol, so that the loop's own corrections after
 a step are not all taken for further jumps. A jumped symbol is a frequency
@@ -1051,9 +1081,11 @@ flag).
 
 The sampling-rate error comes from the pilot phase slope, the phase difference
 between the lower and the upper half of the continual pilots from one symbol
-to the next. The quarter bands of the same pilots resolve the turn, so the
-slope reads right up to 2.4 samples of timing drift per symbol (for example
-+-234 ppm at 8K, guard 1/4) and saturates beyond that. The first valid slope
+to the next. It reads true up to half a turn, which an 8K symbol reaches at
+about 1.2 samples of timing drift (about 117 ppm at guard 1/4). The quarter
+bands of the same pilots resolve the turn, so up to 2.4 samples of drift per
+symbol (for example +-234 ppm at 8K, guard 1/4) the slope saturates with the
+right sign instead of wrapping. The first valid slope
 after the integer search preloads the resampler rate. The preload gain takes
 one turn of slope per symbol as 2\ :sup:`32`/N rate LSB, which leaves a few ppm
 at large clock offsets, for example about 9 ppm of 117 ppm in 8K guard 1/4. A

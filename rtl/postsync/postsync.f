@@ -8,4 +8,5 @@ rtl/postsync/scv_ps_tables.sv
 rtl/postsync/scv_ps_reader.sv
 rtl/postsync/scv_ps_datapath.sv
 rtl/postsync/scv_ps_phase.sv
+rtl/postsync/scv_ps_centroid.sv
 rtl/postsync/scv_postsync.sv

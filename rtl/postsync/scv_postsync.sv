@@ -314,6 +314,26 @@ module scv_postsync
       .tps_cell      (tps_cell)
   );
 
+  // Centroid of the summed pilots against the band centre
+  localparam int unsigned RATIO_FRAC = 16;
+
+  logic                         centroid_ready;
+  logic signed [RATIO_FRAC+1:0] centroid_ratio;
+
+  scv_ps_centroid #(
+      .RATIO_FRAC(RATIO_FRAC)
+  ) u_centroid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (est_clear),
+      .in_valid  (post_valid && post_hdr.pass == PASS_PILOT),
+      .in_carrier(post_hdr.carrier),
+      .centre    (centre),
+      .start     (pilot_done),
+      .ready     (centroid_ready),
+      .ratio     (centroid_ratio)
+  );
+
   // ---------------------------------------------------------------------------
   // Angles of the pilot sums
   // ---------------------------------------------------------------------------
@@ -444,6 +464,29 @@ module scv_postsync
       .slope   (slope_word),
       .jumped  (jumped_q)
   );
+
+  // CPE at the band centre
+  // The pilot sums turn with the phase at the pilot centroid, which a
+  // sampling-rate offset moves off the phase at the centre by the slope times
+  // the centroid ratio. We take that share off every reported CPE, using the
+  // slope exactly as the result reports it.
+  localparam int unsigned CORRECTION_W = PHASE_W + RATIO_FRAC + 2;
+  localparam int unsigned CORRECTION_SHIFT = RATIO_FRAC - (ANGLE_W - PHASE_W);
+
+  logic signed [CORRECTION_W-1:0] correction_product;
+  logic        [     ANGLE_W-1:0] correction;
+
+  always_ff @(posedge clk) begin
+    correction_product <= slope_word * centroid_ratio;
+    correction <= ANGLE_W'((correction_product + (CORRECTION_W'(1) <<< (CORRECTION_SHIFT - 1)))
+                           >>> CORRECTION_SHIFT);
+  end
+
+  function automatic logic [PHASE_W-1:0] centre_phase(logic [ANGLE_W-1:0] angle);
+    logic [ANGLE_W-1:0] corrected;
+    corrected = angle - correction;
+    return PHASE_W'(corrected >> (ANGLE_W - PHASE_W));
+  endfunction
 
   // Branch weights of the combined pilot sums
   // In the last symbol that compared with its previous one, a branch whose
@@ -647,10 +690,9 @@ module scv_postsync
             result.valid <= 1'b1;
             result.count <= tag.count;
             for (int b = 0; b < NUM_BRANCHES; b++) begin
-              result.cpe[b] <= frame_ok ? PHASE_W'(angles[b] >> (ANGLE_W - PHASE_W)) : '0;
+              result.cpe[b] <= frame_ok ? centre_phase(angles[b]) : '0;
             end
-            result.cpe_combined <= frame_ok
-                                 ? PHASE_W'(angles[NUM_BRANCHES] >> (ANGLE_W - PHASE_W)) : '0;
+            result.cpe_combined <= frame_ok ? centre_phase(angles[NUM_BRANCHES]) : '0;
             // The slope compares pilots with the previous symbol, like the CPE, so
             // it reads 0 where that symbol used another offset or a restart came
             result.slope <= frame_ok ? slope_word : '0;
@@ -766,6 +808,14 @@ module scv_postsync
   a_strongest_unweighted :
   assert property (@(posedge clk) disable iff (!rst_n)
     (weight_shift[0] == '0) || (weight_shift[NUM_BRANCHES-1] == '0));
+
+  // The centroid is known before the angles are final, and the correction
+  // settles in the slope pipeline long before the result leaves
+  a_centroid_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_judge |-> centroid_ready);
+
+  a_correction_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_judge |=> !result_issue [* 12]);
 
   a_busy_while_held :
   assert property (@(posedge clk) disable iff (!rst_n) (state != ST_IDLE) |-> (busy_modes != '0));

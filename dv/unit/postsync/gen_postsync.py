@@ -22,6 +22,12 @@ WEIGHT_MAX = 15
 MSB_MARGIN = 0.03
 # Timing slip per symbol of a 200 ppm clock offset at 8K, guard 1/4
 SLIP_200PPM = 200e-6 * (8192 + 2048)
+# Slope in turns up to which the band-centre CPE must match the applied phase
+TRUTH_SLOPE = 0.12
+# Rate scenarios: slope in turns across the half-band centroids, CPE in turns
+RATE_STEPS = [(0.0, 0.0), (0.05, 0.0), (-0.05, 0.0), (0.1, 0.0), (-0.1, 0.0), (0.0, 0.03),
+              (0.0, -0.05), (0.1, 0.03), (-0.1, -0.05), (0.07, 0.1), (-0.03, -0.12),
+              (0.2, 0.0), (-0.2, 0.02), (0.3, -0.02)]
 
 
 def rnd(x):
@@ -44,6 +50,21 @@ def block_magnitude(pilots, prev):
     return CORDIC_GAIN * abs(np.sum(np.floor(z.real / 64)) + 1j * np.sum(np.floor(z.imag / 64)))
 
 
+def centroid_ratio(carriers, kc):
+    """Offset of the pilot centroid from the band centre over the half-centroid spacing."""
+    c = (kc - 1) // 2
+    upper = carriers > c
+    if upper.all() or not upper.any():
+        return 0.0
+    spacing = carriers[upper].mean() - carriers[~upper].mean()
+    return (carriers.mean() - c) / spacing
+
+
+def half_spacing(carriers, kc):
+    upper = carriers > (kc - 1) // 2
+    return carriers[upper].mean() - carriers[~upper].mean()
+
+
 def slope_of(carriers, z, kc):
     """Half-band phase slope in 2^-16 turn, unwrapped by the quarter bands and saturated."""
     c, low, high = (kc - 1) // 2, (kc - 1) // 4, 3 * (kc - 1) // 4
@@ -64,9 +85,13 @@ class Scenario:
     def __init__(self, seed, name):
         self.rng = np.random.default_rng(seed)
         self.mode = name if name.endswith("small") else ("8k" if name.startswith("8k") else "2k")
-        self.cmap = CarrierMap(self.mode)
+        self.rate = name.endswith("rate")
+        self.cmap = CarrierMap(self.mode, lower_share=0.7 if self.rate else None)
         self.channels = [multipath(self.cmap, [0, 7, 19], g) for g in
                          ([1.0, 0.5j, -0.2], [0.8, -0.4, 0.3j])]
+        # The rate scenarios use flat channels, whose pilots all weigh the same
+        if self.rate:
+            self.channels = [np.full(self.cmap.carriers, g) for g in (1.0, 0.7j)]
         # A dead antenna: branch 1 carries only noise, levelled like a signal
         self.dead = name == "2k_dead"
         if self.dead:
@@ -75,9 +100,11 @@ class Scenario:
         # Symbol plan: true integer offset, tag offset, search flags, timing
         self.plan = []
 
-        def add(true, tag_offset, search, wide=0, restart=0, move=0, drift=37, slip=0.0, jump=0.0):
+        def add(true, tag_offset, search, wide=0, restart=0, move=0, drift=37, slip=0.0, jump=0.0,
+                turn=None):
             self.plan.append(dict(true=true, tag_offset=tag_offset, search=search, wide=wide,
-                                  restart=restart, move=move, drift=drift, slip=slip, jump=jump))
+                                  restart=restart, move=move, drift=drift, slip=slip, jump=jump,
+                                  turn=turn))
 
         if name == "2k_dead":
             add(64, 0, 1, restart=1, drift=0)
@@ -109,6 +136,14 @@ class Scenario:
             # match to the LSB.
             add(-129, 0, 1, restart=1)
             add(-129, 0, 1, restart=1)
+        elif self.rate:
+            # Pure rate offsets, pure frequency offsets and both together. A
+            # slip of tau samples per symbol turns the pilots by tau / N turn per
+            # carrier, and no common phase is added but the given one.
+            spacing = half_spacing(self.cmap.cp_list, self.cmap.carriers)
+            add(64, 64, 0, restart=1, drift=0, turn=0.0)
+            for slope, turn in RATE_STEPS:
+                add(64, 64, 0, drift=0, slip=slope * self.cmap.fft_size / spacing, turn=turn)
         elif name.endswith("small"):
             # Small build: no search, the window moves and the drift turns the ramp
             add(0, 0, 0, restart=1, drift=0)
@@ -124,6 +159,7 @@ class Scenario:
     def run(self, out_dir):
         cm = self.cmap
         n, kc, c = cm.fft_size, cm.carriers, (cm.carriers - 1) // 2
+        ratio = centroid_ratio(cm.cp_list, kc)
         ref = REF[self.mode]
         mode_bit = 1 if self.mode.startswith("8k") else 0
         slip = 0.0
@@ -148,7 +184,11 @@ class Scenario:
             win_offset += step["move"]
             timing_drift = step["drift"]
             slip += step["slip"]
-            common_phase += self.rng.normal(0, 0.15) + step["jump"]
+            if step["turn"] is None:
+                phase_step = self.rng.normal(0, 0.15) + step["jump"]
+            else:
+                phase_step = 2 * np.pi * step["turn"]
+            common_phase += phase_step
             bits = self.rng.integers(0, 2, len(cm.tps_list))
             self.tps_state = self.tps_state * (1 - 2 * bits)
             tx = symbol_cells(cm, sp_phase, self.tps_state, self.rng)
@@ -159,7 +199,7 @@ class Scenario:
             buffers = []
             for b in range(2):
                 y = 400.0 * tx * self.channels[b] * np.exp(1j * (ramp + common_phase + 0.3 * b))
-                sigma = 280 if (self.dead and b == 1) else 15
+                sigma = 280 if (self.dead and b == 1) else (5 if self.rate else 15)
                 y += (self.rng.normal(0, sigma, kc) + 1j * self.rng.normal(0, sigma, kc))
                 buf = (self.rng.normal(0, 15, n) + 1j * self.rng.normal(0, 15, n))
                 bins = (k - c + step["true"]) % n
@@ -233,9 +273,20 @@ class Scenario:
                     tps_out.append((count, int(np.floor(value / 4)), int(i == len(cm.tps_list) - 1)))
             tps_prev = tps_now
             turn = 1 << 16
-            cpe_words = [int(rnd(increments[b] / (2 * np.pi) * turn)) % turn for b in range(2)]
+            # Reported CPEs are the phase at the band centre: the slope's share
+            # at the pilot centroid comes off the angle of each pilot sum
+            slope_signed = (slope_word + turn // 2) % turn - turn // 2
+            share = slope_signed * ratio / turn
+            cpe_words = [int(rnd((increments[b] / (2 * np.pi) - share) * turn)) % turn
+                         for b in range(2)] if prev_ok else [0, 0]
+            centre_word = int(rnd((combined / (2 * np.pi) - share) * turn)) % turn if prev_ok else 0
+            checked_word = centre_word if combined_sure else -1
+            # The applied common phase, where the linear rule holds
+            truth_word = -1
+            if self.rate and prev_ok and abs(slope_signed) <= TRUTH_SLOPE * turn:
+                truth_word = int(rnd(wrap(phase_step / (2 * np.pi)) * turn)) % turn
+            # The jump rule compares the angles of the pilot sums as they are
             combined_word = int(rnd(combined / (2 * np.pi) * turn)) % turn
-            checked_word = combined_word if combined_sure else -1
             # Common-phase jump on the combined CPE, modulo one turn: -1 where
             # the model cannot call it to the LSB
             jumped = 0
@@ -268,7 +319,7 @@ class Scenario:
             if not weights_sure:
                 slope_word = -1
             results.append((count, cpe_words[0], cpe_words[1], int(int_valid), applied, expected_phase,
-                            slope_word, int(prev_ok), jumped, checked_word))
+                            slope_word, int(prev_ok), jumped, checked_word, truth_word))
 
         with open(os.path.join(out_dir, "stim.txt"), "w") as f:
             f.write(f"{len(stim)}\n")
@@ -309,7 +360,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--scenario", choices=["2k", "2k_dead", "8k_slip", "2k_small", "8k_small"], default="2k")
+    parser.add_argument("--scenario", choices=["2k", "2k_dead", "8k_slip", "2k_rate", "8k_rate",
+                                                     "2k_small", "8k_small"], default="2k")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     Scenario(args.seed, args.scenario).run(args.out)

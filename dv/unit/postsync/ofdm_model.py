@@ -21,7 +21,7 @@ PILOT_BOOST = 4.0 / 3.0
 class CarrierMap:
     """Carrier map and continual-pilot list of one mode."""
 
-    def __init__(self, mode, seed=7):
+    def __init__(self, mode, seed=7, lower_share=None):
         log2, carriers, num_cp, num_tps = SIZES[mode]
         rng = np.random.default_rng(seed)
         self.log2 = log2
@@ -31,7 +31,15 @@ class CarrierMap:
         self.sp = np.zeros((4, carriers), dtype=bool)
         for phase in range(4):
             self.sp[phase] = (k % 12) == 3 * phase
-        inner = rng.choice(np.arange(1, carriers - 1), size=num_cp - 2, replace=False)
+        if lower_share is None:
+            inner = rng.choice(np.arange(1, carriers - 1), size=num_cp - 2, replace=False)
+        else:
+            # A list crowded into the lower half puts its centroid well off the centre
+            centre = (carriers - 1) // 2
+            lower = int(round(lower_share * (num_cp - 2)))
+            inner = np.concatenate((
+                rng.choice(np.arange(1, centre + 1), size=lower, replace=False),
+                rng.choice(np.arange(centre + 1, carriers - 1), size=num_cp - 2 - lower, replace=False)))
         self.cp_list = np.sort(np.concatenate(([0, carriers - 1], inner))).astype(int)
         self.cp = np.zeros(carriers, dtype=bool)
         self.cp[self.cp_list] = True

@@ -41,6 +41,9 @@ package tb_postsync_pkg;
   localparam int unsigned CPE_TOL = 16;
 `endif
   localparam int unsigned SLOPE_TOL = 64;
+  // Band-centre CPE against the phase the model applied, for slopes within
+  // the linear range of the centroid rule
+  localparam int unsigned TRUTH_TOL = 160;
   localparam int unsigned NOISE_CPE_TOL = 64;
 
   // Seeded generator, so stimulus timing does not depend on the simulator
@@ -393,6 +396,7 @@ package tb_postsync_pkg;
     int received;
     int tps_expected;
     int tps_received;
+    int truth_checks;
     int tfd;
     int noise_branch = -1;
 
@@ -421,13 +425,13 @@ package tb_postsync_pkg;
         @(posedge vif.clk);
         if (vif.result.valid) begin
           int count, cpe0, cpe1, int_valid, offset, sp_phase, slope, slope_valid, jumped;
-          int cpe_combined;
+          int cpe_combined, truth;
           int cpe_error[2];
           logic signed [INT_OFS_W-1:0] got_offset;
           got_offset = vif.result.int_offset;
           void'($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d",
               count,
               cpe0,
               cpe1,
@@ -437,7 +441,8 @@ package tb_postsync_pkg;
               slope,
               slope_valid,
               jumped,
-              cpe_combined
+              cpe_combined,
+              truth
           ));
           sb.check(jumped < 0 || int'(vif.result.jumped) == jumped, $sformatf(
                    "symbol %0d jumped got %0d expected %0d", count, vif.result.jumped, jumped));
@@ -464,6 +469,25 @@ package tb_postsync_pkg;
                    vif.result.cpe_combined,
                    cpe_combined
                    ));
+          if (truth >= 0) begin
+            for (int b = 0; b < 2; b++) begin
+              sb.check(b == noise_branch || wrap_distance(int'(vif.result.cpe[b]), truth
+                       ) <= TRUTH_TOL, $sformatf(
+                       "symbol %0d CPE %0d got %0d, applied phase %0d",
+                       count,
+                       b,
+                       vif.result.cpe[b],
+                       truth
+                       ));
+            end
+            sb.check(wrap_distance(int'(vif.result.cpe_combined), truth) <= TRUTH_TOL, $sformatf(
+                     "symbol %0d combined CPE got %0d, applied phase %0d",
+                     count,
+                     vif.result.cpe_combined,
+                     truth
+                     ));
+            truth_checks++;
+          end
           sb.check(int'(vif.result.int_valid) == int_valid, $sformatf(
                    "symbol %0d int_valid %0d", count, vif.result.int_valid));
           sb.check(int'(got_offset) == offset, $sformatf(
@@ -684,9 +708,9 @@ module tb_postsync;
     sb.check(results.tps_received == results.tps_expected, $sformatf(
              "TPS cells received %0d of %0d", results.tps_received, results.tps_expected));
     $display(
-        "postsync: %0d symbols, %0d cells, %0d TPS cells, largest cell error %0d LSB, longest table wait %0d, %0d cycles",
-        fft.symbols_done, cells.received, results.tps_received, cells.max_error, tables.max_wait,
-        cycles);
+        "postsync: %0d symbols, %0d cells, %0d TPS cells, %0d CPEs against the applied phase, largest cell error %0d LSB, longest table wait %0d, %0d cycles",
+        fft.symbols_done, cells.received, results.tps_received, results.truth_checks,
+        cells.max_error, tables.max_wait, cycles);
     if (sb.errors != 0) begin
       $fatal(1, "postsync: FAIL, %0d of %0d checks failed", sb.errors, sb.checks);
     end
