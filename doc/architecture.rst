@@ -208,7 +208,12 @@ The offset found is applied at once as a carrier-index shift in the drain of
 that symbol, but only when its peak reaches three times the mean over all
 shifts, so an offset outside the window is not mistaken for one inside. The
 phase slope and the CPE read 0 for a symbol whose previous symbol was read at
-another offset, because their pilots do not belong together.
+another offset, because their pilots do not belong together. The pilot sums
+turn with the phase at the centroid of the pilot list, which rarely sits at the
+band centre, so we take the slope's share at the centroid off every reported
+CPE (Interface specification, "Frequency and timing loops"). The centroid comes
+from the pilots the pass actually reads, so a firmware-loaded list needs no
+constant.
 
 ``scv_chest`` keeps a three-symbol data delay per branch. We take the one-symbol
 wait that CPE needs in the FFT buffer, which holds the symbol anyway, and write
