@@ -138,7 +138,7 @@ module scv_ps_centroid
     end else if (busy) begin
       step <= step + 1'b1;
 
-      // The products settle three cycles after the start
+      // The sums are final at the start, and the products three cycles later
       if (32'(step) == 3) begin
         negative  <= numerator[DEN_W-1];
         remainder <= numerator[DEN_W-1] ? (DEN_W + 1)'(-numerator) : (DEN_W + 1)'(numerator);
