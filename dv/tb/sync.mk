@@ -2,11 +2,13 @@
 
 # ROOT in common.mk is taken from the last makefile read, which is this one
 ROOT       := $(abspath $(TB_DIR)/../..)
-TRIAL_JOBS ?= 2
+# On two cores or fewer the runner already fills every core with tests, so a
+# case runs its trials one at a time and starts none once its verdict is known
+TRIAL_JOBS ?= $(if $(filter 1 2,$(shell nproc)),1,2)
 # TRIAL_ALL=1 runs every trial of a case, also once the trials run have decided it
 TRIAL_ALL  ?= 0
 # Cases whose README figure needs every trial
-FULL_CASES := sync_blind_2k sync_blind_2k_set2
+FULL_CASES := sync_blind_2k sync_blind_2k_set2 sync_blind_2k_set3
 
 define timed_result
 	@name=$(@:result-%=%); dir=$(RUNS)/$$name; mkdir -p $(RESULTS); rm -rf $$dir; \
