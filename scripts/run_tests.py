@@ -51,14 +51,14 @@ def read_seconds(path):
     return seconds
 
 
-def write_seconds(path, results, jobs):
+def write_seconds(path, results):
     """Update the times of the tests that ran and keep the others, so that --only can refresh a few."""
     seconds = read_seconds(path)
     seconds.update({name: (wall, cpu) for name, _, wall, cpu in results})
     with open(path, 'w') as handle:
-        handle.write(f'# wall seconds per test from {jobs}-job runs, to start the longest tests first,\n'
-                     '# and CPU seconds (user and system of the whole process tree)\n')
-        for name, (wall, cpu) in sorted(seconds.items(), key=lambda item: -item[1][0]):
+        handle.write('# wall and CPU seconds per test (user and system of the whole process tree)\n'
+                     '# from the latest run that timed it, to start the costliest tests first\n')
+        for name, (wall, cpu) in sorted(seconds.items(), key=lambda item: -(item[1][1] or item[1][0])):
             handle.write(f'{name:28s} {wall:7.1f}' + (f' {cpu:7.1f}' if cpu is not None else '') + '\n')
 
 
@@ -228,7 +228,7 @@ def main():
         failed = True
 
     if args.write_seconds:
-        write_seconds(args.seconds, results, jobs)
+        write_seconds(args.seconds, results)
 
     # CPU time is steadier than wall time on a shared machine, so it gives the
     # estimate for a run on this many otherwise idle cores
