@@ -2146,12 +2146,12 @@ length.
      - 20
      - 81
      - 349
-     - 7.3
+     - 7.2
    * - ``bad_adjacent_lowif_2k``, ``impulse_lowif_2k``
      - 20
      - 82
      - 350
-     - 7.4
+     - 7.3
    * - ``impulse_8k_g32``, ``cw_8k_g32``
      - 20
      - 27
@@ -2161,22 +2161,22 @@ length.
      - 20
      - 70
      - 294
-     - 5 by design, not measured
+     - 7.3
    * - ``sync_freq_step_2k``, ``sync_freq_drift_2k``
      - 19
      - 26
      - 52
-     - 10.6 and 11.2
+     - 10.0 and 10.6
    * - ``sync_8k_pre300_m200ppm``
      - 20
      - 38, at least 12 delivered
      - 46, at least 20 delivered
-     - 20.8 (model count)
+     - 14.3 (model count)
    * - ``mobile_8k_g4``, ``mobile_8k_g4_seed2``
      - 28
      - 30, 12 after the first delivered
      - 48, 30 after the first delivered
-     - not measured, no symbol is delivered on this revision
+     - 49,670 (model count, seed 1)
    * - ``reconfig_load``
      - 20
      - 12 + 6 + 12

@@ -3,7 +3,7 @@
 # ROOT in common.mk is taken from the last makefile read, which is this one
 ROOT       := $(abspath $(TB_DIR)/../..)
 # On two cores or fewer the runner already fills every core with tests, so a
-# case runs its trials one at a time and starts none once its verdict is known
+# case runs its trials one at a time
 TRIAL_JOBS ?= $(if $(filter 1 2,$(shell nproc)),1,2)
 # TRIAL_ALL=1 runs every trial of a case, also once the trials run have decided it
 TRIAL_ALL  ?= 0
