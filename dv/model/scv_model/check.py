@@ -66,12 +66,11 @@ class Report:
 
 def occurrences(rows, count_col, last_col):
     """Split beats into symbols: a new symbol starts after tlast or on a count change."""
-    out, start = [], 0
-    for i in range(1, len(rows) + 1):
-        if i == len(rows) or rows[i - 1, last_col] or rows[i, count_col] != rows[i - 1, count_col]:
-            out.append(rows[start:i])
-            start = i
-    return out
+    if len(rows) == 0:
+        return []
+    cuts = np.flatnonzero((rows[:-1, last_col] != 0) | (rows[1:, count_col] != rows[:-1, count_col])) + 1
+    bounds = [0] + cuts.tolist() + [len(rows)]
+    return [rows[start:stop] for start, stop in zip(bounds, bounds[1:])]
 
 
 def soft_error_bits(values, bits):

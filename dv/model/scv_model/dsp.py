@@ -2,7 +2,6 @@
 
 import numpy as np
 from scipy import special
-from scipy.signal import lfilter
 
 TAPS = 32
 BETA = 9.0
@@ -26,7 +25,7 @@ def kernel_table():
     return _table
 
 
-def interpolate(x, positions, chunk=1 << 16):
+def interpolate(x, positions, chunk=1 << 11):
     """Band-limited value of x at fractional sample positions (zero outside)."""
     positions = np.asarray(positions, dtype=float)
     table = kernel_table()
@@ -35,13 +34,18 @@ def interpolate(x, positions, chunk=1 << 16):
     offsets = np.arange(-half + 1, half + 1)
     windows = np.lib.stride_tricks.sliding_window_view(padded, TAPS)
     out = np.empty(len(positions), dtype=complex)
+    # Chunks of 2048 positions keep the taps and weights in cache
     for start in range(0, len(positions), chunk):
         pos = positions[start:start + chunk]
         base = np.floor(pos).astype(np.int64)
         scaled = (pos - base) * PHASES
         lower = np.minimum(np.floor(scaled).astype(np.int64), PHASES - 1)
         mix = (scaled - lower)[:, None]
-        weight = (1 - mix) * table[lower] + mix * table[lower + 1]
+        weight = table[lower]
+        weight *= 1 - mix
+        upper = table[lower + 1]
+        upper *= mix
+        weight += upper
         # Away from the ends every window lies inside padded and is picked as a
         # whole row, which reads the same samples as the clipped index
         first = base + offsets[0] + half + 1
@@ -86,6 +90,10 @@ def dc_removal(x, restarts=(0,), hold=None, trim=0):
     and the estimate starts at zero. Where hold is set the estimate keeps its
     value, while the count goes on.
     """
+    # Imported here because scipy.signal takes over a second to load and the
+    # case generator never runs this loop
+    from scipy.signal import lfilter
+
     x = np.asarray(x)
     x = x.astype(complex if np.iscomplexobj(x) else float)
     out = x.copy()

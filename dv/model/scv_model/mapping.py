@@ -82,4 +82,7 @@ def mer_against(cells, reference):
     signal = np.sum(np.abs(reference) ** 2)
     if error <= 0:
         return 99.0
+    # a silent reference scores as low as possible, without the log10 warning
+    if signal <= 0:
+        return np.float64(-np.inf)
     return 10 * np.log10(signal / error)
