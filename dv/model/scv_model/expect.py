@@ -66,16 +66,10 @@ class Expected:
         seg = self.segments[index]
         result = self.results[index]
 
-        # The grids share points, and each offset is scored once
-        scores = {}
-
         def score(offset):
-            key = float(offset)
-            if key not in scores:
-                Y = self.receiver.spectrum(index, s, offset)
-                x, _ = rx.combine(Y, result.H[:, s], result.weights[s])
-                scores[key] = mer_against(cells, x[carriers])
-            return scores[key]
+            Y = self.receiver.spectrum(index, s, offset)
+            x, _ = rx.combine(Y, result.H[:, s], result.weights[s])
+            return mer_against(cells, x[carriers])
 
         # A window step can move the window by up to a guard between two
         # symbols, so the coarse grid is always scored, and a guess only adds
