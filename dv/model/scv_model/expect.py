@@ -10,6 +10,9 @@ from .mapping import mer_against
 from .gen import build_segments, counted_symbols
 from .tables import Tables
 
+AGC_BLOCK = 256
+SETTLED_DB = 6
+
 
 class Expected:
     """Every transmitted symbol in order, with the model's view of it."""
@@ -41,7 +44,7 @@ class Expected:
         trim = self.config.get("dc_trim", 0)
         adc_i = dsp.dc_removal(rows[:, [0, 2]], restarts, hold, trim)
         adc_q = dsp.dc_removal(rows[:, [1, 3]], restarts, hold, trim)
-        pre = tuner.undo(adc_i, adc_q, rows[:, 4:6], rows[:, 6], self.zero_if)
+        pre = self.undo_tuner(adc_i, adc_q, rows)
         fi_set = None if self.config.get("fi_auto", 0) else self.config.get("fi_set", 3)
         self.receiver = rx.Receiver(pre, self.genie, self.segments, self.starts, self.tables,
                                     [t["cells"] for t in self.tx], fi_set=fi_set,
@@ -51,6 +54,37 @@ class Expected:
                                     thresholds=[self.config.get(f"spread_thr{i}", 0) for i in range(3)])
         self.offsets = [np.zeros(seg.symbols) for seg in self.segments]
         self.results = self.receiver.run(self.offsets)
+
+    def undo_tuner(self, adc_i, adc_q, rows):
+        """Pre-tuner estimate that keeps the steps of agc_word, as the block sees them."""
+        # Divide out one gain per branch only, at the median word of the run.
+        # The block's level normalization moves by 2^-24 of its error per
+        # sample, so an AGC step reaches its channel estimate and noise states.
+        words = rows[:, 4:6].astype(float)
+        reference = np.median(words, axis=0)
+
+        # The AGC's first settling is divided out sample by sample. The block
+        # acquires only after it, but the model's noise states start at the
+        # first symbol and would carry the settling for several symbols.
+        settled = np.repeat(self.agc_settled(rows, reference), AGC_BLOCK, axis=0)[:len(rows)]
+        words = np.where(settled, reference, words)
+        return tuner.undo(adc_i, adc_q, words, rows[:, 6], self.zero_if)
+
+    def agc_settled(self, rows, reference):
+        """Per AGC block and branch, whether the AGC has reached its level yet.
+
+        It has from the first block whose power lies within a quarter of the
+        target while the word is within SETTLED_DB of the run's median.
+        """
+        blocks = len(rows) // AGC_BLOCK + 1
+        padded = np.zeros((blocks * AGC_BLOCK, 4))
+        padded[:len(rows)] = rows[:, :4]
+        power = (padded ** 2).reshape(blocks, AGC_BLOCK, 2, 2).sum(axis=3).mean(axis=1)
+        words = np.append(rows[::AGC_BLOCK, 4:6], rows[-1:, 4:6], axis=0)[:blocks]
+        target = (8.0 * self.config["agc_target"]) ** 2
+        level = np.abs(power - target) <= target / 4
+        near = level & (np.abs(words - reference) <= SETTLED_DB * tuner.GAIN_STEPS_PER_DB)
+        return np.maximum.accumulate(near, axis=0)
 
     def blanked(self, samples):
         """ADC samples of the impulse bursts, on which the DC loop holds."""

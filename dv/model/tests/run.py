@@ -19,6 +19,7 @@ sys.path.insert(0, MODEL)
 from scv_model import cases, check_channel, emulate, fileio, gen, tuner  # noqa: E402
 from scv_model import params as P  # noqa: E402
 from scv_model.check import Checker, Report  # noqa: E402
+from scv_model.expect import Expected  # noqa: E402
 from scv_model.interleave import deinterleave, interleave  # noqa: E402
 from scv_model.tables import Tables  # noqa: E402
 
@@ -90,6 +91,29 @@ def tuner_round_trip():
     expect(abs(tuner.gain_linear(2048 + 32 * 6) - 10 ** (6 / 20)) < 1e-12, "gain law")
     phase = tuner.nco_phase(np.array([1 << 22, 1 << 22, 0]))
     expect(np.allclose(phase, [0, 0.25, 0.5]), "frequency word accumulates from the next sample")
+
+
+@test
+def model_keeps_gain_steps():
+    rng = np.random.default_rng(3)
+    n = 8000
+    rf = 3000 * (rng.standard_normal((n, 2)) + 1j * rng.standard_normal((n, 2)))
+    agc = np.full((n, 2), 1460)
+    agc[n // 2:, 0] += 32
+    agc[:n // 8, 1] -= 320
+    afc = rng.integers(-5000, 5000, n)
+    i, q = tuner.drive(rf, agc, afc, True)
+    rows = np.column_stack([i[:, 0], q[:, 0], i[:, 1], q[:, 1], agc, afc])
+    model = Expected.__new__(Expected)
+    model.zero_if, model.config = True, {"agc_target": 0x40}
+    ratio = model.undo_tuner(i, q, rows) / rf
+    first, second = ratio[n // 8:n // 2].mean(axis=0), ratio[n // 2:].mean(axis=0)
+    step = np.abs(second / first)
+    expect(abs(step[0] - 10 ** (1 / 20)) < 0.01, f"1 dB AGC step kept as {20 * np.log10(step[0]):.2f} dB")
+    expect(abs(step[1] - 1) < 0.01, f"steady branch moved by {20 * np.log10(step[1]):.2f} dB")
+    settling = np.abs(ratio[:n // 8, 1].mean() / second[1])
+    expect(abs(settling - 1) < 0.01, f"AGC settling left in as {20 * np.log10(settling):.2f} dB")
+    expect(np.abs(np.angle(np.concatenate([first, second]))).max() < 0.01, "frequency words undone")
 
 
 # model against its own transmitter
