@@ -9,7 +9,7 @@ SHIPPED_F := rtl/scv_demod.f
 SMALL_F   := rtl/scv_demod_small.f
 UNITS     := front r2c resamp presync fft postsync chest eq demap deint ctrl regs
 
-.PHONY: all lint lint-verilator lint-slang test test-units test-top test-model elab coverage formal mutants synth pnr gl clean
+.PHONY: all lint lint-verilator lint-slang test test-seeds test-units test-top test-model elab coverage formal mutants synth pnr gl clean
 
 all: lint test elab
 
@@ -29,7 +29,11 @@ lint-slang:
 
 # Self-checking unit and top-level tests, known issues excepted
 test:
-	$(PYTHON) scripts/run_tests.py --list dv/tests.txt --known README.rst
+	$(PYTHON) scripts/run_tests.py --list dv/tests.txt --other dv/tests_seeds.txt --known README.rst
+
+# Further seeds and trial sets of cases that CI runs on one seed or set
+test-seeds:
+	$(PYTHON) scripts/run_tests.py --list dv/tests_seeds.txt --other dv/tests.txt --known README.rst
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net
 elab:

@@ -97,6 +97,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--list', required=True)
     parser.add_argument('--known', required=True)
+    parser.add_argument('--other', nargs='*', default=[],
+                        help='further test lists whose names the known-issues list may also hold')
     parser.add_argument('--only', nargs='*')
     parser.add_argument('--seconds', default=SECONDS_FILE,
                         help='test times of an earlier run, to start the longest tests first')
@@ -113,7 +115,8 @@ def main():
     tests = read_tests(args.list)
     known = read_known(args.known)
     names = {name for name, _, _ in tests}
-    stale = sorted(known - names)
+    listed = names.union(*({name for name, _, _ in read_tests(path)} for path in args.other))
+    stale = sorted(known - listed)
     if args.only:
         unknown = sorted(set(args.only) - names)
         if unknown:
@@ -224,7 +227,7 @@ def main():
         print('%-28s %-34s %8.1f %8.1f%s' % (name, outcome, seconds, cpu, note))
 
     for name in stale:
-        print(f'known-issues list names {name}, which is not in {args.list}')
+        print(f'known-issues list names {name}, which is in no test list')
         failed = True
 
     if args.write_seconds:
