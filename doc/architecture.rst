@@ -259,7 +259,9 @@ moves, and the average restarts only with a new pilot-store fill, a flush or
 a mode change. Because the grid repeats the CIR every N/3 samples, two paths d
 apart look like two paths N/3 - d apart. Chest forms two placements of the
 N/3 interval, after the two largest gaps between paths, and keeps the one
-whose span centre lies nearer the middle of presync's plateau. The plateau
+whose power-weighted centre lies nearer the middle of presync's plateau. The
+weighting keeps the right placement when one of two paths has faded, because
+the plateau middle then moves towards the strong path. The plateau
 belongs to a symbol some periods after the one whose grid is transformed, so
 chest subtracts the symbol's window-start index, brings the difference into
 one symbol period by whole periods while the grid is captured, then adds the

@@ -494,16 +494,30 @@ counting as paths and widening the interpolator.
 Because the grid repeats the response every N/3 samples, two paths d apart
 read the same as two paths N/3 - d apart. Chest therefore forms two placements
 of the N/3 interval, each starting at the path that follows one of the two
-largest gaps between counted paths, and takes the one whose span centre lies
-nearer the middle of presync's plateau (halfway between its leading and
-trailing edges), compared modulo N/3 in the acquisition frame. The plateau
-middle is used because the noise moves both edges outward by similar amounts,
-whereas the leading edge alone lies 130 to 300 samples ahead of the first path
-at 2K guard 1/4 and 20 dB. For example, two equal paths at 0 and 409.6 samples
-in 2K leave gaps of 409.6 and 273 samples, and the two placements put the span
-centre at 204.8 and at 546 samples. A plateau middle near 205 picks the first,
-which reads the paths 409.6 samples apart. In use case 1 (8K, paths 1638
-samples apart on a circle of 2731) the centres differ by N/6 = 1365 samples.
+largest gaps between counted paths. For each placement it takes the centre of
+the counted bins weighted by their averaged power, with the bins before the
+placement's start read one interval later, and it keeps the placement whose
+centre lies nearer the middle of presync's plateau (halfway between its
+leading and trailing edges), compared modulo N/3 in the acquisition frame.
+The plateau middle is used because the noise moves both edges outward by
+similar amounts, whereas the leading edge alone lies 130 to 300 samples ahead
+of the first path at 2K guard 1/4 and 20 dB.
+
+For example, two equal paths at 0 and 409.6 samples in 2K leave gaps of 409.6
+and 273 samples, and the two placements put the centre at 204.8 and at 546
+samples. A plateau middle near 205 picks the first, which reads the paths
+409.6 samples apart. In use case 1 (8K, paths 1638 samples apart on a circle
+of 2731) the centres of two equal paths differ by N/6 = 1365 samples.
+
+The weighting matters when one path has faded. The plateau middle then moves
+towards the strong path, and it stops only a little short of it on the side
+of the weak one. With the first path of use case 1 8 dB down, the plateau
+middle lay 89 samples before the strong second path, which is 730 samples
+from the span centre of the right placement and 635 from that of the wrong
+one. The weighted centres lie 130 and 235 samples from it, so the right
+placement is kept. As the weak path fades further both weighted centres
+approach the strong path, and the choice matters less for the window.
+
 The largest gap alone reads every span up to N/6 right, so a second gap
 shorter than a quarter of the largest gives no placement, and neither does a
 gap of zero bins, which lies inside one path.
@@ -518,8 +532,8 @@ chosen interval.
 
 Once the average holds a placement, a later result keeps the placement that
 starts at the same path (within N/192 samples, 11 in 2K) unless the other
-one's centre lies nearer the plateau middle by more than N/12 samples, half
-the distance between the two centres of two paths. A path that has faded from
+one's weighted centre lies nearer the plateau middle by more than N/12
+samples, half the distance between the two centres of two equal paths. A path that has faded from
 presync's plateau but not yet from the average (the echo of
 ``top-echo_fade_2k_g4`` during its fade) therefore does not flip the interval.
 
@@ -2054,7 +2068,8 @@ own algorithm in floating point. It interpolates with the taps of
 centre and the set by the rules of "Window placement" and "Frequency
 interpolation". The one stand-in is the plateau middle, for which the model
 takes the true middle of the paths present in the symbol, where the middle of
-an unbiased plateau lies. A window placed on the wrong side of the grid
+an unbiased plateau lies, and compares it with the span centre of each
+placement rather than with the power-weighted centre. A window placed on the wrong side of the grid
 ambiguity or a wrong set therefore shows as a window outside the span or as a
 MER difference.
 

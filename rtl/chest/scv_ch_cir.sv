@@ -3,9 +3,9 @@
 // its power is averaged into a circular power-delay profile of N/3 samples in
 // the acquisition frame. A first scan finds the two largest gaps between
 // significant bins, and we place the N/3 interval after whichever of the two
-// puts the path span's centre nearer the middle of presync's guard-correlation
-// plateau. A second scan from that interval's start gives the first path, the
-// delay spread and the window target.
+// puts the power-weighted centre of its paths nearer the middle of presync's
+// guard-correlation plateau. A second scan from that interval's start gives
+// the first path, the delay spread and the window target.
 module scv_ch_cir
   import scv_pkg::*;
 #(
@@ -61,6 +61,10 @@ module scv_ch_cir
   // 2/3 in Q16: one grid bin of the CIR is N/(3M) = 2/3 sample
   localparam logic [16:0] TWO_THIRDS = 17'd43691;
   localparam int unsigned PERIOD_W = MAX_FFT_LOG2 + 2;
+  localparam int unsigned MOMENT_W = SUM_W + BIN_W;
+  localparam int unsigned QUOTIENT_W = BIN_W + 1;
+  localparam int unsigned DIVIDEND_W = MOMENT_W + 1;
+  localparam int unsigned STEP_W = $clog2(QUOTIENT_W + 1);
 
   typedef enum logic [3:0] {
     CIR_IDLE,
@@ -72,6 +76,7 @@ module scv_ch_cir
     CIR_FLOOR,
     CIR_GAPS,
     CIR_PICK,
+    CIR_CENTROID,
     CIR_SCAN,
     CIR_RESULT
   } cir_state_e;
@@ -350,6 +355,46 @@ module scv_ch_cir
       .best_end     (best_end)
   );
 
+  // Weighted sums of the significant bins for the candidates' centres. The
+  // weight sum trails the bins by one cycle, so when a gap reaches the
+  // two-largest compare it holds exactly the weight before the gap's next bin.
+  logic                   weight_valid;
+  logic [      PDP_W-1:0] weight;
+  logic [      BIN_W-1:0] weight_index;
+  logic [      SUM_W-1:0] weight_sum;
+  logic                   moment_valid;
+  logic [PDP_W+BIN_W-1:0] moment;
+  logic [   MOMENT_W-1:0] moment_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_valid <= 1'b0;
+      weight       <= '0;
+      weight_index <= '0;
+      weight_sum   <= '0;
+      moment_valid <= 1'b0;
+      moment       <= '0;
+      moment_sum   <= '0;
+    end else if (state == CIR_READ) begin
+      weight_valid <= 1'b0;
+      weight_sum   <= '0;
+      moment_valid <= 1'b0;
+      moment_sum   <= '0;
+    end else begin
+      weight_valid <= value_valid && !second_pass && (value >= threshold);
+      weight       <= value;
+      weight_index <= value_index;
+      moment_valid <= weight_valid;
+      moment       <= (PDP_W + BIN_W)'(weight * weight_index);
+      if (weight_valid) begin
+        weight_sum <= weight_sum + SUM_W'(weight);
+      end
+      if (moment_valid) begin
+        moment_sum <= moment_sum + MOMENT_W'(moment);
+      end
+    end
+  end
+
   // Gaps between significant bins, with the bin that follows each. The two
   // largest are kept, and the gap across the wrap is fed in after the scan.
   logic             any_path;
@@ -364,6 +409,9 @@ module scv_ch_cir
   logic [BIN_W-1:0] gap2_next;
   logic             gap_clear;
   logic             gap_wrap;
+  logic             gap_wrap_q;
+  logic [SUM_W-1:0] gap1_prefix;
+  logic [SUM_W-1:0] gap2_prefix;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,8 +425,11 @@ module scv_ch_cir
       gap_next    <= '0;
       gap1_length <= '0;
       gap1_next   <= '0;
+      gap1_prefix <= '0;
       gap2_length <= '0;
       gap2_next   <= '0;
+      gap2_prefix <= '0;
+      gap_wrap_q  <= 1'b0;
     end else if (gap_clear) begin
       quiet_sum   <= '0;
       quiet_count <= '0;
@@ -386,10 +437,13 @@ module scv_ch_cir
       gap_valid   <= 1'b0;
       gap1_length <= '0;
       gap1_next   <= '0;
+      gap1_prefix <= '0;
       gap2_length <= '0;
       gap2_next   <= '0;
+      gap2_prefix <= '0;
     end else begin
-      gap_valid <= 1'b0;
+      gap_valid  <= 1'b0;
+      gap_wrap_q <= gap_wrap;
 
       // Gap before each significant bin
       if (gap_wrap) begin
@@ -410,26 +464,31 @@ module scv_ch_cir
         gap_next   <= value_index;
       end
 
-      // Two largest gaps
+      // Two largest gaps. The wrap gap starts the interval at bin 0 of the
+      // scan, so nothing lies before its next bin.
       if (gap_valid) begin
         if (gap_length >= gap1_length) begin
           gap1_length <= gap_length;
           gap1_next   <= gap_next;
+          gap1_prefix <= gap_wrap_q ? '0 : weight_sum;
           gap2_length <= gap1_length;
           gap2_next   <= gap1_next;
+          gap2_prefix <= gap1_prefix;
         end else if (gap_length > gap2_length) begin
           gap2_length <= gap_length;
           gap2_next   <= gap_next;
+          gap2_prefix <= gap_wrap_q ? '0 : weight_sum;
         end
       end
     end
   end
 
-  // Candidate placements. A candidate's span runs from the bin after its gap
-  // to the bin before it, and its centre is compared with the plateau middle
-  // on the circle. The largest gap alone reads every span up to N/6 right, so
-  // a second gap under a quarter of the largest gives no candidate, and
-  // neither does one of zero bins, which lies inside a path.
+  // Candidate placements. A candidate's interval starts at the bin after its
+  // gap, and the power-weighted centre of the significant bins, read in that
+  // interval, is compared with the plateau middle on the circle. The largest
+  // gap alone reads every span up to N/6 right, so a second gap under a
+  // quarter of the largest gives no candidate, and neither does one of zero
+  // bins, which lies inside a path.
   function automatic logic signed [BIN_W:0] fold(logic [BIN_W-1:0] distance,
                                                  logic [BIN_W-1:0] size_now);
     logic [BIN_W-1:0] wrapped;
@@ -453,24 +512,30 @@ module scv_ch_cir
     return number[BIN_W] ? -number : number;
   endfunction
 
-  logic        [      2:0] pick_step;
-  logic        [BIN_W-1:0] middle_bins;
-  logic        [BIN_W-1:0] span1;
-  logic        [BIN_W-1:0] span2;
-  logic signed [  BIN_W:0] miss1;
-  logic signed [  BIN_W:0] miss2;
-  logic                    take_second;
-  logic signed [  BIN_W:0] start_shift;
-  logic        [BIN_W-1:0] previous_base;
-  logic                    previous_valid;
-  logic                    sticky;
-  logic signed [  BIN_W:0] drift1;
-  logic signed [  BIN_W:0] drift2;
-  logic                    near1;
-  logic                    near2;
-  logic        [  BIN_W:0] cost1;
-  logic        [  BIN_W:0] cost2;
-  logic                    second_ok;
+  logic        [           2:0] pick_step;
+  logic        [     BIN_W-1:0] middle_bins;
+  logic        [QUOTIENT_W-1:0] centroid1;
+  logic        [QUOTIENT_W-1:0] centroid2;
+  logic        [DIVIDEND_W-1:0] remainder1;
+  logic        [DIVIDEND_W-1:0] remainder2;
+  logic        [    STEP_W-1:0] divide_step;
+  logic        [DIVIDEND_W-1:0] divisor;
+  logic signed [       BIN_W:0] inside1;
+  logic signed [       BIN_W:0] inside2;
+  logic signed [       BIN_W:0] miss1;
+  logic signed [       BIN_W:0] miss2;
+  logic                         take_second;
+  logic signed [       BIN_W:0] start_shift;
+  logic        [     BIN_W-1:0] previous_base;
+  logic                         previous_valid;
+  logic                         sticky;
+  logic signed [       BIN_W:0] drift1;
+  logic signed [       BIN_W:0] drift2;
+  logic                         near1;
+  logic                         near2;
+  logic        [       BIN_W:0] cost1;
+  logic        [       BIN_W:0] cost2;
+  logic                         second_ok;
 
   // A placement chosen for the profile before keeps its place unless the
   // other centre lies nearer the plateau middle by more than N/12 samples,
@@ -543,8 +608,14 @@ module scv_ch_cir
       scan_done       <= 1'b0;
       pick_step       <= '0;
       middle_bins     <= '0;
-      span1           <= '0;
-      span2           <= '0;
+      centroid1       <= '0;
+      centroid2       <= '0;
+      remainder1      <= '0;
+      remainder2      <= '0;
+      divide_step     <= '0;
+      divisor         <= '0;
+      inside1         <= '0;
+      inside2         <= '0;
       miss1           <= '0;
       miss2           <= '0;
       take_second     <= 1'b0;
@@ -739,12 +810,14 @@ module scv_ch_cir
               if (floor_level > threshold) begin
                 threshold <= floor_level;
               end
-              span1 <= size - 1'b1 - gap1_length;
-              span2 <= size - 1'b1 - gap2_length;
+              divide_step <= STEP_W'(QUOTIENT_W);
+              state       <= CIR_CENTROID;
             end
             3'd3: begin
-              miss1     <= fold(gap1_next + (span1 >> 1) - middle_bins, size);
-              miss2     <= fold(gap2_next + (span2 >> 1) - middle_bins, size);
+              miss1     <= fold(BIN_W'(centroid1) - middle_bins, size);
+              miss2     <= fold(BIN_W'(centroid2) - middle_bins, size);
+              inside1   <= (BIN_W + 1)'(centroid1) - (BIN_W + 1)'(gap1_next);
+              inside2   <= (BIN_W + 1)'(centroid2) - (BIN_W + 1)'(gap2_next);
               drift1    <= fold(gap1_next - previous_base, size);
               drift2    <= fold(gap2_next - previous_base, size);
               second_ok <= (gap2_length != '0) && (gap2_length >= (gap1_length >> 2));
@@ -766,9 +839,8 @@ module scv_ch_cir
               end
             end
             3'd6: begin
-              scan_base <= take_second ? gap2_next : gap1_next;
-              start_shift <= take_second ? miss2 - (BIN_W + 1)'(span2 >> 1)
-                                         : miss1 - (BIN_W + 1)'(span1 >> 1);
+              scan_base   <= take_second ? gap2_next : gap1_next;
+              start_shift <= take_second ? miss2 - inside2 : miss1 - inside1;
             end
             default: begin
               base_samples   <= middle_q + to_samples(start_shift);
@@ -781,6 +853,35 @@ module scv_ch_cir
               state          <= any_path ? CIR_SCAN : CIR_IDLE;
             end
           endcase
+        end
+
+        // Centres of the two candidates, one quotient bit per cycle. Bins
+        // before a candidate's start are read one interval later, which adds
+        // N/2 bins times the weight before the start to the moment.
+        CIR_CENTROID: begin
+          if (divide_step == STEP_W'(QUOTIENT_W)) begin
+            remainder1 <= DIVIDEND_W'(moment_sum)
+                        + (DIVIDEND_W'(gap1_prefix) << log2_size);
+            remainder2 <= DIVIDEND_W'(moment_sum)
+                        + (DIVIDEND_W'(gap2_prefix) << log2_size);
+            divisor    <= DIVIDEND_W'(weight_sum) << (QUOTIENT_W - 1);
+            centroid1  <= '0;
+            centroid2  <= '0;
+          end else begin
+            divisor <= divisor >> 1;
+            if (remainder1 >= divisor) begin
+              remainder1             <= remainder1 - divisor;
+              centroid1[divide_step] <= 1'b1;
+            end
+            if (remainder2 >= divisor) begin
+              remainder2             <= remainder2 - divisor;
+              centroid2[divide_step] <= 1'b1;
+            end
+          end
+          divide_step <= divide_step - 1'b1;
+          if (divide_step == '0) begin
+            state <= CIR_PICK;
+          end
         end
 
         CIR_RESULT: begin

@@ -190,10 +190,10 @@ module tb_ch_cir;
     end
   endtask
 
-  // Two equal paths 0.6 N/3 apart. Read after the larger gap they would look
+  // Two paths 0.6 N/3 apart. Read after the larger gap they would look
   // N/3 - d apart with the later path first. The plateau middle picks the
-  // placement whose span centre lies nearer to it.
-  task automatic two_paths(int shift, int middle, bit expect_first_on_early);
+  // placement whose power-weighted centre lies nearer to it.
+  task automatic two_paths(int shift, int middle, int early_level, bit expect_first_on_early);
     scv_chest_result_t measured;
     int first_3;
     int spread_3;
@@ -201,7 +201,7 @@ module tb_ch_cir;
     path_count = 2;
     delay_3[0] = 3 * shift;
     delay_3[1] = 3 * shift + 1229;
-    level[0]   = 30000;
+    level[0]   = early_level;
     level[1]   = 30000;
     set_plateau(middle + shift, 300, 0);
     pulse_restart();
@@ -240,7 +240,7 @@ module tb_ch_cir;
 
     // Use case 1 in 2K: the plateau middle between the two paths picks the
     // early path, and a middle near the other span picks the other reading
-    two_paths(shift, 205, 1'b1);
+    two_paths(shift, 205, 30000, 1'b1);
 
     // The echo then fades from presync's plateau, whose middle moves onto the
     // first path, while the average still holds it: the placement stays
@@ -250,7 +250,12 @@ module tb_ch_cir;
     check_near("faded-plateau target", int'(measured.target),
                shift - (guard_samples(guard) - 410) / 2, TOLERANCE);
 
-    two_paths(shift, 546, 1'b0);
+    two_paths(shift, 546, 30000, 1'b0);
+    // The early path faded 8 dB at the start of the fill. The plateau middle
+    // then lies just before the strong late path, nearer the span centre of
+    // the wrong reading (546) than of the right one (205), but nearer the
+    // weighted centre of the right one (353) than of the wrong one (447).
+    two_paths(shift, 380, 12000, 1'b1);
 
     // An echo longer than the guard: the strongest guard-length window holds
     // the strong path and not the weak one
