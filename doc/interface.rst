@@ -510,13 +510,14 @@ samples. A plateau middle near 205 picks the first, which reads the paths
 of 2731) the centres of two equal paths differ by N/6 = 1365 samples.
 
 The weighting matters when one path has faded. The plateau middle then moves
-towards the strong path, and it stops only a little short of it on the side
-of the weak one. With the first path of use case 1 8 dB down, the plateau
-middle lay 89 samples before the strong second path, which is 730 samples
-from the span centre of the right placement and 635 from that of the wrong
-one. The weighted centres lie 130 and 235 samples from it, so the right
-placement is kept. As the weak path fades further both weighted centres
-approach the strong path, and the choice matters less for the window.
+towards the strong path and stops a little short of it, on the side of the
+weak one. In ``top-mobile_8k_g4_seed2`` the fill starts with the first path
+8 dB below the second, and the plateau middle lies 89 samples before the
+second path. That is 730 samples from the span centre of the right placement
+and 635 from the span centre of the wrong one, but 130 and 235 samples from
+their weighted centres, so the right placement is taken. As the weak path
+fades further both weighted centres approach the strong path, and the choice
+matters less for the window.
 
 The largest gap alone reads every span up to N/6 right, so a second gap
 shorter than a quarter of the largest gives no placement, and neither does a
