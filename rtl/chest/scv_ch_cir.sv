@@ -975,6 +975,12 @@ module scv_ch_cir
   a_gaps_ordered :
   assert property (@(posedge clk) disable iff (!rst_n) gap2_length <= gap1_length);
 
+  a_centroid_in_interval :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == CIR_PICK && pick_step == 3'd4 && any_path) |->
+      (inside1 >= 0) && (inside1 < signed'((BIN_W + 1)'(size)))
+      && (inside2 >= 0) && (inside2 < signed'((BIN_W + 1)'(size))));
+
   a_span_in_interval :
   assert property (@(posedge clk) disable iff (!rst_n)
     (state == CIR_RESULT && found) |-> (first_bin <= last_bin) && (last_bin < size));
