@@ -464,8 +464,8 @@ module scv_ch_cir
         gap_next   <= value_index;
       end
 
-      // Two largest gaps. The wrap gap starts the interval at bin 0 of the
-      // scan, so nothing lies before its next bin.
+      // Two largest gaps. The wrap gap's next bin is the first path of the
+      // scan, so no weight lies before it.
       if (gap_valid) begin
         if (gap_length >= gap1_length) begin
           gap1_length <= gap_length;
