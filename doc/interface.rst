@@ -208,6 +208,17 @@ confirming window must find the same offset with a valid slope. Otherwise, or
 when its result has not come within two symbol periods, the offset of the
 first search is applied and the first preload comes from the fill.
 
+For example, the first window framed after a reset has symbol count 0. In 2K
+with a non-zero integer offset, counts 0 and 1 are the integer-search windows,
+2 is the confirming window and 3 is the window that holds the steps. The fill
+starts at count 4, which is not delivered, so count 5 is the first symbol that
+can leave. Every window enters chest, which holds three symbols. Window 0
+leaves chest as window 3 enters it, and because no window before the fill
+stores its pilots, it reaches the equalizer with a channel estimate of zero
+and shows on the monitor stream with every cell and CSI at 0. The restart at
+count 4 discards windows 1 to 3 in chest, so the monitor stream reads counts 0,
+4, 5, 6 and so on.
+
 In 8K the confirming window would take the acquisition past the bound of four
 8K symbols at guard 1/4 (see "Sequencer bound"), so the integer offset goes
 into the NCO as soon as it is found and the fill starts with the window after

@@ -2,8 +2,8 @@
 //
 // A window clears its verdict when it is framed, and the judgement of its
 // postsync result sets it a cycle later. Until a symbol of the fill has passed
-// while locked, a symbol must also bring its own slope and mean CPE inside the
-// entry bounds, and the first window of a fill never passes. A symbol whose
+// while locked, a symbol must also bring its own slope and combined CPE inside
+// the entry bounds, and the first window of a fill never passes. A symbol whose
 // pair straddles a preload has no residual of its own. It fails that test
 // after the first preload and is judged on the next pair, one result later,
 // after the second, which only finishes the first. Chest
