@@ -164,7 +164,7 @@ plan does not list has no plan figure.
    * - guard, coarse timing and fractional frequency found (FFT start state)
      - 3
      - 3.0
-     - 3.3
+     - 3.2
      - 8.6 (after a retry)
    * - second FFT symbol, integer offset and pilot phase (integer-offset
        state)
@@ -175,7 +175,7 @@ plan does not list has no plan figure.
    * - integer offset and first preload applied (fill state)
      -
      - 6.8
-     - 7.2
+     - 7.1
      - 11.6 (offset only)
    * - first window of the fill framed (track state)
      - 5
@@ -189,8 +189,8 @@ plan does not list has no plan figure.
      - 14.3
    * - first valid soft bits
      - 10 (blind), at most 10 (known)
-     - 12.5
-     - 12.9
+     - 12.7
+     - 13.0
      - 21.4
 
 The plan stores the second integer-search symbol as the first symbol of the
@@ -282,8 +282,11 @@ read at a carrier shift that the NCO does not hold yet, and a shift of k
 carriers turns every pilot by k Ng / N turns per symbol, so that part (k
 shifted left by 11 + g) is taken off the combined CPE modulo one turn. For example, -10 carriers at guard 1/4 turn the pilots by
 half a turn per symbol, which is no frequency error. Presync's acquisition
-frequency loop stops with the first preload. The timing loop and the CPE
-tracking loop take their first result two symbols after the one the second
+frequency loop stops as the third window after the guard was found starts
+(count 2 in the example above). Presync reports a guard peak about half a
+period after it, so a later update would step the NCO inside or after the
+pair that gives the first preload and stay behind as a residual. The timing
+loop and the CPE tracking loop take their first result two symbols after the one the second
 preload came from, so no loop sees a slope or a CPE whose pair straddles a
 preload. When a first rate preload taken inside the fill comes from
 a slope of 8192 or more in magnitude (about 0.6 samples of timing drift per
@@ -987,11 +990,11 @@ Frequency and timing loops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Ctrl updates the loops once per symbol on one shared add-and-shift datapath.
-Until the integer offset is found, the acquisition frequency loop runs on
-presync's fractional frequency and moves the r2c NCO, with ``AFC_KP`` and
-``AFC_KI`` each widened by two shifts. From the first symbol pair that postsync
-reads at the found offset, the combined CPE drives a second-order tracking
-loop on the resampler's derotator instead. At that moment the whole output of
+Until the window after the two integer-search windows starts, the
+acquisition frequency loop runs on presync's fractional frequency and moves
+the r2c NCO, with ``AFC_KP`` and ``AFC_KI`` each widened by two shifts. From
+the first symbol pair that postsync reads at the found offset, the combined
+CPE drives a second-order tracking loop on the resampler's derotator instead. At that moment the whole output of
 the acquisition loop moves into the NCO base word, so the NCO does not step,
 and presync's frequency is not used again until the next search. The
 handover at lock likewise moves no frequency.

@@ -130,6 +130,7 @@ module scv_ctrl_seq
   logic                           preload_again_q;
   logic                           confirm_q;
   logic                           presync_skip_q;
+  logic           [          1:0] fft_windows_q;
   logic                           locked_q;
   logic                           lost_before_q;
   logic                           loss_search_q;
@@ -275,6 +276,7 @@ module scv_ctrl_seq
       attempt          <= '0;
       attempts         <= '0;
       presync_skip_q   <= 1'b0;
+      fft_windows_q    <= '0;
       locked_q         <= 1'b0;
       lost_before_q    <= 1'b0;
       loss_search_q    <= 1'b0;
@@ -326,9 +328,15 @@ module scv_ctrl_seq
         restart_q <= 1'b0;
       end
 
-      // Acquisition frequency loop on the guard correlation. It stops with the
-      // first frequency preload, which would otherwise be taken twice.
-      if (presync_match && !locked_q && !preload_seen_q && (acquiring || state == SEQ_TRACK)) begin
+      // Acquisition frequency loop on the guard correlation
+      // The loop stops as the third window starts. Presync reports a peak
+      // about half a period after it, so any later update would step the NCO
+      // inside or after the pair that the first frequency preload is measured
+      // on, and the preload would leave that step behind as a residual.
+      if (snapshot && fft_windows_q != 2'd2) begin
+        fft_windows_q <= fft_windows_q + 1'b1;
+      end
+      if (presync_match && !locked_q && state == SEQ_FFT_START && fft_windows_q != 2'd2) begin
         if (presync_skip_q) begin
           presync_skip_q <= 1'b0;
         end else begin
@@ -430,6 +438,7 @@ module scv_ctrl_seq
             coarse_req <= 1'b1;
             coarse_frac <= presync_result.frac_freq;
             presync_skip_q <= 1'b1;
+            fft_windows_q <= '0;
           end else if (timeout) begin
             // The first search after a loss mostly watches the gap, so its
             // timeout is not a failed attempt
