@@ -72,6 +72,14 @@ SYNC_CASES = {
         {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15, "first_seed": 17,
          "constellations": (QPSK, QAM16), "locked": 1, "acq_register": 1, "symbol_errors": 1}),
 
+    # use case 2 on a third set, drawn as the second
+    "sync_blind_2k_set3": timed(
+        case([segment("2k", "g16", QAM16, 17)], {"snr_db": 15.0}, config={"blind": 1}, min_symbols=1,
+             lead=0, tail=0,
+             draw={"guard": 1, "freq_offset": 64.0, "sco_ppm": 100.0, "delay": -2560.0}),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15, "first_seed": 33,
+         "constellations": (QPSK, QAM16), "locked": 1, "acq_register": 1, "symbol_errors": 1}),
+
     # CFG_LOCK with LOCK 1 and LOSS 1 at a non-zero integer offset, so the
     # confirming window is used. Guard-peak misses of the acquisition steps
     # must not end the lock, so LOSS stays clear and delivery never breaks.
