@@ -175,6 +175,26 @@ class Trial:
         return {key: (at - self.first_sample) / period for key, at in self.acquisition_steps().items()
                 if at is not None}
 
+    def search_span(self):
+        """Periods at which the last guard search before the first valid symbol was seen to start and end."""
+        end = self.first_cycle if self.first_cycle is not None else float("inf")
+        span = None
+        previous = None
+        for cycle, status, _ in self.trace:
+            if cycle > end:
+                break
+            state = status & STATE_MASK
+            name = STATE_NAMES[state] if state < len(STATE_NAMES) else str(state)
+            if name == "search" and previous != "search":
+                span = [cycle, None]
+            elif name != "search" and previous == "search":
+                span[1] = cycle
+            previous = name
+        if span is None:
+            return None
+        period = self.period(0)
+        return tuple(None if at is None else (at - self.first_sample) / period for at in span)
+
     def timeline_table(self):
         """The acquisition timeline against the specification's table."""
         measured = self.timeline_periods()
@@ -631,6 +651,10 @@ class Trial:
                 f"first valid symbol {first}  ACQ {self.regs.get('ACQ', 0) & 0xFF:3d}  "
                 f"{'ok' if not self.problems else 'miss'}")
         text += f"\n    timeline (state and period of first entry): {self.timeline()}"
+        span = self.search_span()
+        if span is not None:
+            until = f"{span[1]:.2f}" if span[1] is not None else "the end of the trace"
+            text += f"\n    guard search that led to the first valid symbol: {span[0]:.2f} to {until} periods"
         text += "\n    acquisition step (period by whose end: plan, measured)"
         text += "".join(f"\n      {line}" for line in self.timeline_table())
         for note in self.notes:
@@ -750,21 +774,27 @@ def main(argv=None):
         seeds = list(range(first, last + 1))
     need = checks.get("need", len(seeds)) if not args.seeds else len(seeds)
     sim_args = args.sim_args.split()
-    # Once more trials have missed than the case can afford, the trials not yet
-    # started cannot change the verdict, so they are cancelled unless --all
+    # Once the trials run have decided the case, no further seed is started
+    # unless --all. Seeds are submitted one per free worker, because a call
+    # already queued in the pool counts as running and cannot be cancelled.
     results = []
-    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, args.case, seed, args.out, args.sim, sim_args, args.timeout)
-                   for seed in seeds]
-        for future in concurrent.futures.as_completed(futures):
-            if future.cancelled():
-                continue
-            results.append(future.result())
-            missed = sum(not result[1] for result in results)
-            passed = len(results) - missed
-            if (missed > len(seeds) - need or passed >= need) and not args.all:
-                for other in futures:
-                    other.cancel()
+
+    def decided():
+        missed = sum(not result[1] for result in results)
+        return missed > len(seeds) - need or len(results) - missed >= need
+
+    waiting = list(seeds)
+    workers = max(1, args.jobs)
+    with concurrent.futures.ProcessPoolExecutor(max_workers=workers) as pool:
+        running = set()
+        while True:
+            while waiting and len(running) < workers and (args.all or not decided()):
+                running.add(pool.submit(run_one, args.case, waiting.pop(0), args.out, args.sim, sim_args,
+                                        args.timeout))
+            if not running:
+                break
+            done, running = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            results.extend(future.result() for future in done)
     results.sort()
     passed = 0
     for seed, ok, text, wall, _ in results:
