@@ -255,7 +255,7 @@ at once as a preload, and the loops then only remove what is left:
    * - sampling rate, first preload
      - pilot phase slope of the first valid symbol pair (see below)
      - resampler rate
-     - magnitude at least 1024
+     - magnitude at least 512
    * - residual frequency, first preload
      - combined CPE of the same pair
      - r2c NCO

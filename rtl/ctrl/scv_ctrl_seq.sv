@@ -85,9 +85,11 @@ module scv_ctrl_seq
     output logic signed [INT_OFS_W-1:0] handover_int
 );
 
-  // Smallest slope worth a rate preload, about 30 ppm in 2K and 7 ppm in 8K.
-  // Noise alone gives a few hundred LSB at 15 dB, and the loop pulls in less.
-  localparam int PRELOAD_MIN = 1024;
+  // Smallest slope worth a rate preload, about 8 ppm in 2K and 2 ppm in 8K.
+  // It sits at half the entry bound of 1024, because a slope left just under
+  // that bound fails the entry test on the noise of the next symbol, which is
+  // a few hundred LSB at 15 dB.
+  localparam int PRELOAD_MIN = 512;
   // The second preload only finishes the first, so it takes half that
   localparam int PRELOAD_AGAIN_MIN = 512;
   // Smallest CPE worth a frequency preload, about twice its noise at 15 dB
