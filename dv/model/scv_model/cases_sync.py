@@ -53,6 +53,16 @@ def from_model(name, checks, **run):
     return timed(CASES[name], checks, **run)
 
 
+def blind_set(first_seed):
+    """Use case 2 on 16 seeds from first_seed, with QPSK or 16-QAM drawn per trial."""
+    return timed(
+        case([segment("2k", "g16", QAM16, 17)], {"snr_db": 15.0}, config={"blind": 1}, min_symbols=1,
+             lead=0, tail=0,
+             draw={"guard": 1, "freq_offset": 64.0, "sco_ppm": 100.0, "delay": -2560.0}),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15, "first_seed": first_seed,
+         "constellations": (QPSK, QAM16), "locked": 1, "acq_register": 1, "symbol_errors": 1})
+
+
 SYNC_CASES = {
     # use case 2: the signal is on air at enable, so the stream starts at a
     # random point of the first symbol; each trial ends a few symbols after
@@ -65,20 +75,10 @@ SYNC_CASES = {
          "symbol_errors": 1}),
 
     # use case 2 on a second set of seeds, with QPSK or 16-QAM drawn per trial
-    "sync_blind_2k_set2": timed(
-        case([segment("2k", "g16", QAM16, 17)], {"snr_db": 15.0}, config={"blind": 1}, min_symbols=1,
-             lead=0, tail=0,
-             draw={"guard": 1, "freq_offset": 64.0, "sco_ppm": 100.0, "delay": -2560.0}),
-        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15, "first_seed": 17,
-         "constellations": (QPSK, QAM16), "locked": 1, "acq_register": 1, "symbol_errors": 1}),
+    "sync_blind_2k_set2": blind_set(17),
 
     # use case 2 on a third set, drawn as the second
-    "sync_blind_2k_set3": timed(
-        case([segment("2k", "g16", QAM16, 17)], {"snr_db": 15.0}, config={"blind": 1}, min_symbols=1,
-             lead=0, tail=0,
-             draw={"guard": 1, "freq_offset": 64.0, "sco_ppm": 100.0, "delay": -2560.0}),
-        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15, "first_seed": 33,
-         "constellations": (QPSK, QAM16), "locked": 1, "acq_register": 1, "symbol_errors": 1}),
+    "sync_blind_2k_set3": blind_set(33),
 
     # CFG_LOCK with LOCK 1 and LOSS 1 at a non-zero integer offset, so the
     # confirming window is used. Guard-peak misses of the acquisition steps
