@@ -340,6 +340,17 @@ confirms a peak whose position repeats one symbol period later within guard/4 +
 10 samples at 2K, guard 1/32). The retry window stays on until the receiver is
 locked.
 
+The guard correlator looks for the peak in windows of one symbol period. After
+a significant peak the next window is placed with the expected peak in its
+middle. When that window would have to start before the present one ends, it
+starts at once and is shorter. When it would start later, the samples in
+between are skipped, so a peak that straddles the end of a window is never
+taken twice. A window that starts less than two guards or a quarter period
+(whichever is smaller) before its own peak is neither used to confirm nor kept
+as the reference for the next window, because its run above half the peak may
+be cut. For example at 2K, guard 1/32, a first peak 100 samples into its window
+costs one period, and one 200 samples in does not.
+
 With the mode and guard known, two strong paths far apart give the
 correlation a flat top, on which the peak wanders by up to their distance from
 one period to the next. The first significant window of a search has no

@@ -19,8 +19,10 @@
 // the samples) sets low thresholds and widens the run of the next one.
 // Position and correlation are averaged over the last two windows when both
 // were significant. After a significant peak the next window is shifted so
-// that the peak falls in its middle. The trackers share one multiplier, each
-// in its own cycle after a window closes (SLOT), and all report together.
+// that the peak falls in its middle, and a window that would start early
+// skips its first samples so that it still spans one period. The trackers
+// share one multiplier, each in its own cycle after a window closes (SLOT),
+// and all report together.
 module scv_presync_peak
   import scv_pkg::*;
 #(
@@ -88,7 +90,8 @@ module scv_presync_peak
   localparam logic signed [POS_W-1:0] POS_LAST = POS_W'(PERIOD - 1);
   localparam logic signed [POS_W-1:0] POS_MIDDLE = POS_W'(PERIOD / 2);
   localparam logic signed [POS_W-1:0] POS_LOW = -POS_W'(PERIOD / 2);
-  localparam logic signed [POS_W-1:0] POS_EARLY = POS_W'(PERIOD / 4);
+  localparam int unsigned EARLY = (PERIOD / 4 < 2 * GUARD) ? PERIOD / 4 : 2 * GUARD;
+  localparam logic signed [POS_W-1:0] POS_EARLY = POS_W'(EARLY);
   localparam logic signed [IDX_W-1:0] TOLERANCE_HIGH = IDX_W'(TOLERANCE);
   localparam logic signed [IDX_W-1:0] TOLERANCE_LOW = -IDX_W'(TOLERANCE);
 
@@ -185,6 +188,7 @@ module scv_presync_peak
   logic signed [ SUM_W-1:0] last_re;
   logic signed [ SUM_W-1:0] last_im;
 
+  logic                     counting;
   logic                     upper;
   logic                     lower;
   logic                     new_peak;
@@ -196,10 +200,14 @@ module scv_presync_peak
   logic        [ IDX_W-1:0] first_now;
   logic        [ IDX_W-1:0] last_now;
 
+  // Samples before a recentred window's first position still hold the tail
+  // of the previous peak, so they are skipped to keep one peak per window
+  assign counting        = !position[POS_W-1];
+
   // The thresholds are only trusted after a significant window
-  assign upper           = last_significant && (mag_c >= upper_threshold);
-  assign lower           = last_significant && (mag_c >= lower_threshold);
-  assign new_peak        = (mag_c > peak_mag);
+  assign upper           = counting && last_significant && (mag_c >= upper_threshold);
+  assign lower           = counting && last_significant && (mag_c >= lower_threshold);
+  assign new_peak        = counting && (mag_c > peak_mag);
   assign quiet           = (mag_c < (peak_mag >> 1));
   assign window_end      = (position == POS_LAST);
   assign upper_start_now = (upper && !upper_last) ? index_low : upper_start;
@@ -429,11 +437,13 @@ module scv_presync_peak
           quiet_count        <= '0;
           position           <= '0;
         end else begin
-          mag_sum  <= mag_sum + MEAN_W'(mag_c);
           position <= position + 1'b1;
-          if (quiet) begin
-            quiet_sum   <= quiet_sum + MEAN_W'(mag_c);
-            quiet_count <= quiet_count + 1'b1;
+          if (counting) begin
+            mag_sum <= mag_sum + MEAN_W'(mag_c);
+            if (quiet) begin
+              quiet_sum   <= quiet_sum + MEAN_W'(mag_c);
+              quiet_count <= quiet_count + 1'b1;
+            end
           end
         end
       end
@@ -466,10 +476,11 @@ module scv_presync_peak
       end
 
       // Evaluation 4: confirm, keep history, centre the next window
-      // After a peak early in its window the shifted next window starts only
-      // that many samples before its own peak, so its run above 1/2 is cut and
-      // its centre is biased. We neither confirm from that window nor keep it
-      // as history, and the next full window is compared with the one before.
+      // After a peak early in its window (within two guards or a quarter
+      // period) the shifted next window starts only that many samples before
+      // its own peak, so its run above 1/2 may be cut and its centre biased.
+      // We neither confirm from that window nor keep it as history, and the
+      // next full window is compared with the one before.
       if (evaluate[4] && !restart) begin
         out_confirmed <= significant && last_significant && !recentred
             && (center_repeats || (plateau_rule && coarse_history && wide_run && similar_peak && center_inside));
@@ -498,13 +509,7 @@ module scv_presync_peak
         upper_threshold <= window_mag - (window_mag >> 2);
         lower_threshold <= window_mag >> 1;
         if (significant) begin
-          if (window_position > POS_MIDDLE + POS_MIDDLE) begin
-            position <= POS_LOW;
-          end else if (window_position[POS_W-1]) begin
-            position <= POS_MIDDLE;
-          end else begin
-            position <= POS_MIDDLE - window_position;
-          end
+          position <= POS_MIDDLE - window_position;
         end
       end
 

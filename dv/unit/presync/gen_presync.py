@@ -27,10 +27,12 @@ CASES = [
     ("2k_g4_step_track", 0, 3, 0, 15.0, 0.19, 0, False, True, 10, 0, 0, False, 300, True, 0),
     ("2k_g1_impulse_raw_blind", 0, 0, 1, 15.0, -0.21, 0, True, False, 10, 0, 0, False, 0, False, 2),
     ("2k_g1_impulse_wide_blind", 0, 0, 1, 15.0, 0.36, 0, True, False, 7, 0, 0, False, 0, True, 1),
-    # Symbols 15 samples further apart than the guard says: the peak moves by
-    # more than the first attempt's tolerance every period, and only the
-    # retry's wider window confirms it
-    ("2k_g1_spacing_retry", 0, 0, 0, 15.0, 0.07, 0, False, False, 11, 0, 0, False, 0, True, 2, 15),
+    # Symbols 99 samples further apart than the guard says: the peak moves by
+    # more than the first attempt's tolerance (66) every period, and only the
+    # retry's wider window (132) confirms it. The run centre scatters by about
+    # 5 samples from window to window at guard 1/32 and 14 at guard 1/4, so
+    # only the longer guard leaves room between the two tolerances.
+    ("2k_g4_spacing_retry", 0, 3, 0, 15.0, 0.07, 0, False, False, 11, 0, 0, False, 0, True, 2, 99),
     # Use case 1 paths with the mode and guard known: the maximum wanders over
     # the plateau, and the search must still confirm within four periods
     ("8k_g4_echo80_config", 1, 3, 0, 20.0, 0.23, 1638, False, False, 5, 0, 0, False, 0, True, 0),
@@ -40,6 +42,12 @@ CASES = [
     ("2k_g1_clean_30db", 0, 0, 0, 30.0, 0.01, 0, False, False, 6, 0, 0, False, 0, True, 0),
     ("2k_g4_clean_30db", 0, 3, 0, 30.0, -0.01, 0, False, False, 6, 0, 0, False, 0, True, 0),
     ("2k_g2_clean_30db_blind", 0, 1, 1, 30.0, 0.0, 0, False, False, 6, 0, 0, False, 0, True, 0),
+    # Guard peaks a few samples after the end of the first ready window, so
+    # that window holds only the rising edge and the next one starts on the
+    # peak itself. The search must confirm from the next peak as usual.
+    ("2k_g1_edge_blind", 0, 0, 1, 15.0, 0.43, 0, False, False, 6, 0, -21.9, False, 0, True, 0, 0, 2116),
+    ("2k_g1_edge_74ppm_blind", 0, 0, 1, 15.0, 0.24, 0, False, False, 6, 0, -74.1, False, 0, True, 0, 0, 2119),
+    ("2k_g1_edge_config", 0, 0, 0, 30.0, 0.39, 0, False, False, 6, 0, -5.0, False, 0, True, 0, 0, 2114),
 ]
 # The timing step is inserted after this many symbols, once tracking has begun
 STEP_SYMBOL = 6
@@ -67,11 +75,11 @@ def ofdm_symbols(rng, mode, guard_len, count, spacing=0):
 
 
 def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track, symbols,
-              noise_symbols, ppm, reset, step, blanked, retry, out_dir, spacing=0):
+              noise_symbols, ppm, reset, step, blanked, retry, out_dir, spacing=0, lead=None):
     n = FFT_SIZE[mode]
     guard_len = n >> (5 - guard)
     period = n + guard_len + spacing
-    lead = int(rng.integers(300, 1500))
+    lead = int(rng.integers(300, 1500)) if lead is None else lead
     signal = ofdm_symbols(rng, mode, guard_len, symbols, spacing) if symbols else np.zeros(0, complex)
     # A timing step: noise only for `step` samples between two symbols, so
     # every later symbol starts that much later
@@ -144,7 +152,7 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
     edge_low += guard_len // 4 if slow_8k else 0
     # With extra spacing the two-window average of the peak lands half the
     # spacing early
-    start_low = 20 if impulses or spacing else (8 if mode else 5) + (guard_len // 16 if snr_db < 10 else 0)
+    start_low = 20 + spacing // 2 if impulses or spacing else (8 if mode else 5) + (guard_len // 16 if snr_db < 10 else 0)
     start_low += guard_len // 16 if slow_8k else 0
     start_high = echo + 8 if echo else (8 if mode else 5) + (5 if snr_db < 10 else 0)
     start_high += guard_len // 16 if slow_8k else 0
