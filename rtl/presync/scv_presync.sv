@@ -41,8 +41,8 @@ module scv_presync
   localparam int unsigned MAG_W = SUM_W + 1;
   localparam int unsigned FILL_W = $clog2(LAG_8K + LAG_8K / 4) + 1;
   localparam int unsigned PIPE = 14;
-  // Quiet-sample count of the longest window, one and a half 8K periods
-  localparam int unsigned COUNT_W = $clog2(2 * (LAG_8K + LAG_8K / 4)) + 1;
+  // Quiet-sample count of the longest window, one 8K period at guard 1/4
+  localparam int unsigned COUNT_W = $clog2(LAG_8K + LAG_8K / 4) + 1;
   // Peak and edge offsets from a tracker's last window sample
   localparam int unsigned OFFSET_W = $clog2(4 * (LAG_8K + LAG_8K / 4)) + 1;
 

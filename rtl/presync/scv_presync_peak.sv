@@ -18,9 +18,10 @@
 // more than a quarter, because a weak first window (a symbol cut by a gap in
 // the samples) sets low thresholds and widens the run of the next one.
 // Position and correlation are averaged over the last two windows when both
-// were significant. After a significant peak the next window is shifted so
-// that the peak falls in its middle, and a window that would start early
-// skips its first samples so that it still spans one period. The trackers
+// were significant. After a significant peak the next window is placed with
+// the expected peak in its middle. It starts at once and is shorter when the
+// peak lay in the first half of its own window, and otherwise the samples up
+// to its start are skipped, so no window is longer than one period. The trackers
 // share one multiplier, each in its own cycle after a window closes (SLOT),
 // and all report together.
 module scv_presync_peak
@@ -200,8 +201,8 @@ module scv_presync_peak
   logic        [ IDX_W-1:0] first_now;
   logic        [ IDX_W-1:0] last_now;
 
-  // Samples before a recentred window's first position still hold the tail
-  // of the previous peak, so they are skipped to keep one peak per window
+  // Samples ahead of a shifted window's first position are skipped, because
+  // they can still hold the tail of the peak the last window took
   assign counting        = !position[POS_W-1];
 
   // The thresholds are only trusted after a significant window

@@ -48,6 +48,10 @@ CASES = [
     ("2k_g1_edge_blind", 0, 0, 1, 15.0, 0.43, 0, False, False, 6, 0, -21.9, False, 0, True, 0, 0, 2116),
     ("2k_g1_edge_74ppm_blind", 0, 0, 1, 15.0, 0.24, 0, False, False, 6, 0, -74.1, False, 0, True, 0, 0, 2119),
     ("2k_g1_edge_config", 0, 0, 0, 30.0, 0.39, 0, False, False, 6, 0, -5.0, False, 0, True, 0, 0, 2114),
+    # Guard peak 200 samples into the first ready window. That is more than
+    # two guards (128 samples) in, so the next window may confirm it, within
+    # three periods of the first symbol.
+    ("2k_g1_early200_blind", 0, 0, 1, 15.0, -0.27, 0, False, False, 5, 0, 0, False, 0, True, 0, 0, 201, 3),
 ]
 # The timing step is inserted after this many symbols, once tracking has begun
 STEP_SYMBOL = 6
@@ -75,7 +79,8 @@ def ofdm_symbols(rng, mode, guard_len, count, spacing=0):
 
 
 def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track, symbols,
-              noise_symbols, ppm, reset, step, blanked, retry, out_dir, spacing=0, lead=None):
+              noise_symbols, ppm, reset, step, blanked, retry, out_dir, spacing=0, lead=None,
+              periods=None):
     n = FFT_SIZE[mode]
     guard_len = n >> (5 - guard)
     period = n + guard_len + spacing
@@ -144,6 +149,8 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
     # With the mode and guard known, two paths at least half a guard apart
     # confirm within four periods like a single path
     deadline = lead + (5 if (echo and (blind or echo < guard_len // 2)) or impulses else 4) * period
+    if periods:
+        deadline = lead + periods * period
     retry_at = lead + ATTEMPT_PERIODS * period if retry == 2 else -1
     if retry == 2:
         deadline = retry_at + SEARCH_SAMPLES
