@@ -345,11 +345,13 @@ a significant peak the next window is placed with the expected peak in its
 middle. When that window would have to start before the present one ends, it
 starts at once and is shorter. When it would start later, the samples in
 between are skipped, so a peak that straddles the end of a window is never
-taken twice. A window that starts less than two guards or a quarter period
-(whichever is smaller) before its own peak is neither used to confirm nor kept
-as the reference for the next window, because its run above half the peak may
-be cut. For example at 2K, guard 1/32, a first peak 100 samples into its window
-costs one period, and one 200 samples in does not.
+taken twice. When such a peak lies less than two guards or a quarter period
+(whichever is smaller) into its window, the next window starts that close to
+its expected peak, and its run above half the peak may be cut. That window is
+neither used to confirm nor kept as the reference, and the window after it is
+compared with the earlier one. During tracking it is reported without
+``found``. For example at 2K, guard 1/32, a first peak 100 samples into its
+window costs one period, and one 200 samples in does not.
 
 With the mode and guard known, two strong paths far apart give the
 correlation a flat top, on which the peak wanders by up to their distance from
