@@ -225,8 +225,8 @@ into the NCO as soon as it is found and the fill starts with the window after
 the one that holds its step. The first preload then comes from the first two
 symbols of the fill, and the third symbol, whose pair straddles that preload,
 fails the entry test. The first delivered symbol is then at the earliest the
-fourth of the fill. A first preload from a slope of 8192 or more restarts the
-fill (see below), and the count starts again with the new fill.
+fourth of the fill. A preload from a steep slope restarts the fill (see
+below), and the count starts again with the new fill.
 
 The first symbol of a fill is never delivered, because it leaves the data
 delay before an impulse response from a complete pilot grid exists. A symbol
@@ -268,12 +268,18 @@ at once as a preload, and the loops then only remove what is left:
      - combined CPE of that pair
      - r2c NCO
      - magnitude at least 256
+   * - sampling rate and residual frequency, last preload
+     - slope and combined CPE of the first pair framed after a steep second
+       preload had landed
+     - resampler rate, r2c NCO
+     - as for the second preload
 
 The first valid pair is the pair of integer-search symbols when both were read
 at one offset (an integer offset of 0 without ``AFC_TUNER``), in 2K otherwise
 the last search window and the confirming one, and in 8K or without a
 confirmation the first two symbols of the fill. The second preload comes from
-the result two symbols after the one the first came from. Slope and CPE are in
+the result two symbols after the one the first came from, and a last preload
+from the result two symbols after a steep second one. Slope and CPE are in
 units of 2\ :sup:`-16` turn per symbol. The slope converts to the rate word
 as for the timing loop (see "Frequency and timing loops"), and the CPE
 converts to carriers by a factor of 1 - 2\ :sup:`g-5`, where g is the guard
@@ -286,14 +292,40 @@ frequency loop stops as the third window after the guard was found starts
 (count 2 in the example above). Presync reports a guard peak about half a
 period after it, so a later update would step the NCO inside or after the
 pair that gives the first preload and stay behind as a residual. The timing
-loop and the CPE tracking loop take their first result two symbols after the one the second
-preload came from, so no loop sees a slope or a CPE whose pair straddles a
-preload. When a first rate preload taken inside the fill comes from
-a slope of 8192 or more in magnitude (about 0.6 samples of timing drift per
-symbol, in 8K beyond about 55 ppm), the pilot store restarts with the first
-window framed after the preload, because the pilots stored before it sit
-several samples out of step with the later ones. The second preload never
-restarts the fill.
+loop and the CPE tracking loop take their first result two symbols after the
+one the final preload came from, so no loop sees a slope or a CPE whose pair
+straddles a preload.
+
+A pair whose slope is 8192 or more in magnitude (about 0.6 samples of timing
+drift per symbol, in 8K beyond about 55 ppm) is steep. The CPE of a steep pair
+is off by thousands of LSB, so the frequency preload of a steep pair comes
+from presync's latest fraction instead, when that fraction is 256 or more in
+magnitude and the slope is below 24576. The first presync result after each
+preload or frequency step is skipped, because it may come from a window
+before the step. Beyond about N/K samples of drift per symbol (K active
+carriers, in 8K guard 1/16 about 140 ppm) the guard correlation changes sign,
+and presync's fraction is then half a carrier out. A slope of 24576 (three
+eighths of a turn) keeps a margin below that drift, and a steeper pair
+preloads the rate alone. The fraction taken at the guard search can be out in
+the same way, and the CPE of the first pair that is not steep then lands near
+half a turn, where its sign is noise. When a CPE of a quarter turn
+(16384) or more disagrees in sign with presync's latest fraction, and that
+fraction is at least 1/8 carrier (8192) in magnitude, the CPE is taken one
+turn the other way before it is converted.
+
+A preload taken inside the fill restarts the pilot store with the first window
+framed after it when its pair is steep or its CPE is a quarter turn or more.
+The pilots stored before such a step sit out of step with the later ones, and
+chest's delay profile would average their aliases for several symbols. No lock
+is declared on a result that is steep or carries a CPE of a quarter turn or
+more while a preload is still due, nor while the last preload is due, so the
+lock is judged on the fill that follows. For example, in
+``top-sync_8k_pre300_m200ppm`` (8K, guard 1/16, -200 ppm, -2.6 carriers) the
+guard search leaves about half a carrier of frequency error. The first slope
+of the fill saturates at 32319 and gives a rate preload alone. The second
+reads 18206 and gives a rate preload together with presync's fraction of
+-30489 as the frequency preload. Both restart the fill, and the last pair
+reads a slope of 3071 and a CPE of -197.
 
 ``ACQ[7:0]`` measures each acquisition. Ctrl counts processing cycles from its
 start (the enable, or the loss of lock, starvation, gap or re-synchronization
@@ -437,8 +469,8 @@ the symbols after the first delivered one must leave.
 
 The first delivery of a fill has two further rules. A fill starts with every
 acquisition, re-synchronization, retry and tuner handover, and again when a
-large first rate preload restarts the pilot store. The first window of a fill
-is never delivered. Until a symbol has passed the entry test below while
+preload restarts the pilot store (see "Acquisition timeline"). The first
+window of a fill is never delivered. Until a symbol has passed the entry test below while
 ``STATUS.LOCKED`` is set, every symbol must also pass that test, and from then
 on only the evidence above counts. The entry test takes the symbol's own
 residuals from the pilot pass:
@@ -461,10 +493,10 @@ Both are in units of 2\ :sup:`-16` turn per symbol. A symbol whose pair
 straddles a preload (the first result after a preload of "Acquisition
 timeline") holds part of the correction in its own slope and CPE. After the
 first preload it fails the entry test, because the pilots stored before that
-preload sit out of step with its own. After the second preload, which only
-finishes the first, it is judged with the slope and CPE of the next symbol
-instead, one result later. For example, in 2K the second symbol of the fill
-passes when its own slope and CPE are within the bounds. If it misses them,
+preload sit out of step with its own. After a later preload from a pair that
+is not steep, which only finishes the earlier ones, it is judged with the
+slope and CPE of the next symbol instead, one result later. For example, in 2K
+the second symbol of the fill passes when its own slope and CPE are within the bounds. If it misses them,
 its pair gives the second preload, and the third symbol passes when the
 fourth symbol's slope and CPE are within the bounds.
 

@@ -96,21 +96,25 @@ module scv_ctrl_seq
   localparam int FREQ_MIN = 256;
   // Results after a preload before the next clean symbol pair
   localparam int unsigned PRELOAD_GAP = 2;
-  // A first preload taken inside the fill from a slope this large (about 0.6
-  // samples of drift per symbol) restarts the fill, because the pilots stored
-  // before it sit several samples out of step with the ones after it.
-  localparam int RESTART_MIN = 8192;
+  // A slope this large (about 0.6 samples of drift per symbol) is steep. The
+  // CPE of a steep pair is off by thousands of LSB, so it never sets the
+  // frequency preload. A rate preload from a steep pair restarts the fill,
+  // because the pilots stored before it sit out of step with the later ones,
+  // and chest's delay profile would average their aliases for several symbols.
+  localparam int STEEP_MIN = 8192;
 
   function automatic int unsigned period_samples(scv_mode_e format_mode, scv_guard_e format_guard);
     return (1 << fft_log2(format_mode)) + guard_len(format_mode, format_guard);
   endfunction
 
   // One-shot preloads of the fill: the first from the first valid symbol pair,
-  // the second from the first pair framed after the first had landed
+  // the second from the first pair framed after the first had landed, and a
+  // last one when the second came from a steep slope
   typedef enum logic [1:0] {
     PRELOAD_DONE,
     PRELOAD_FIRST,
-    PRELOAD_AGAIN
+    PRELOAD_AGAIN,
+    PRELOAD_LAST
   } preload_stage_e;
 
   // State
@@ -163,11 +167,11 @@ module scv_ctrl_seq
 
   // Slope magnitude against the preload and restart thresholds
   logic slope_large;
-  logic slope_restart;
-  assign slope_restart = (postsync_result.slope >= $signed(
-      PHASE_W'(RESTART_MIN)
+  logic slope_steep;
+  assign slope_steep = (postsync_result.slope >= $signed(
+      PHASE_W'(STEEP_MIN)
   )) || (postsync_result.slope <= -$signed(
-      PHASE_W'(RESTART_MIN)
+      PHASE_W'(STEEP_MIN)
   ));
   assign slope_large = (postsync_result.slope >= $signed(
       PHASE_W'(PRELOAD_MIN)
@@ -188,11 +192,80 @@ module scv_ctrl_seq
   logic                      cpe_large;
   assign cpe_combined = postsync_result.cpe_combined;
   assign cpe_carriers = cpe_combined - (cpe_combined >>> (3'd5 - 3'(guard)));
-  assign cpe_large = (cpe_combined >= $signed(
+  assign cpe_large = ((cpe_combined >= $signed(
       PHASE_W'(FREQ_MIN)
   )) || (cpe_combined <= -$signed(
       PHASE_W'(FREQ_MIN)
+  ))) && !slope_steep;
+
+  // Turn of a CPE near half a turn. Beyond about N/K samples of drift per
+  // symbol (K active carriers) the guard correlation changes sign, so the
+  // fraction of the guard search is half a carrier out and the CPE lands near
+  // half a turn, where its sign is noise. Presync's fraction has its sign back
+  // once the rate is close, so a CPE of a quarter turn or more whose sign
+  // disagrees with the latest fraction is taken one turn the other way.
+  localparam int CPE_AMBIGUOUS = 16384;
+  localparam int GUARD_FRAC_MIN = 8192;
+
+  logic signed [PHASE_W-1:0] guard_frac_q;
+  logic                      frac_valid_q;
+  logic                      frac_skip_q;
+  logic signed [PHASE_W+1:0] cpe_other;
+  logic signed [PHASE_W+1:0] other_carriers;
+  logic                      cpe_ambiguous;
+  logic                      frac_near_zero;
+  logic                      other_turn;
+  logic signed [PHASE_W-1:0] freq_carriers;
+
+  assign cpe_other = {~cpe_combined[PHASE_W-1], ~cpe_combined[PHASE_W-1], cpe_combined};
+  assign other_carriers = cpe_other - (cpe_other >>> (3'd5 - 3'(guard)));
+  assign cpe_ambiguous = (cpe_combined >= $signed(
+      PHASE_W'(CPE_AMBIGUOUS)
+  )) || (cpe_combined <= -$signed(
+      PHASE_W'(CPE_AMBIGUOUS)
   ));
+  assign frac_near_zero = (guard_frac_q > -$signed(
+      PHASE_W'(GUARD_FRAC_MIN)
+  )) && (guard_frac_q < $signed(
+      PHASE_W'(GUARD_FRAC_MIN)
+  ));
+  assign other_turn = frac_valid_q && cpe_ambiguous && !frac_near_zero
+                    && (guard_frac_q[PHASE_W-1] != cpe_combined[PHASE_W-1])
+                    && (other_carriers[PHASE_W+1:PHASE_W-1] == 3'b000
+                        || other_carriers[PHASE_W+1:PHASE_W-1] == 3'b111);
+  assign freq_carriers = other_turn ? other_carriers[PHASE_W-1:0] : cpe_carriers;
+
+  // A steep pair takes its frequency preload from presync's latest fraction
+  // instead. A slope of three eighths of a turn or more comes close to N/K
+  // samples of drift per symbol, where that fraction is half a carrier out,
+  // so such a pair preloads the rate alone.
+  localparam int GUARD_SLOPE_MAX = 24576;
+
+  logic slope_saturating;
+  logic frac_below_min;
+  logic guard_preload;
+  logic freq_step;
+  logic signed [PHASE_W-1:0] freq_value;
+
+  assign slope_saturating = (postsync_result.slope >= $signed(
+      PHASE_W'(GUARD_SLOPE_MAX)
+  )) || (postsync_result.slope <= -$signed(
+      PHASE_W'(GUARD_SLOPE_MAX)
+  ));
+  assign frac_below_min = (guard_frac_q > -$signed(
+      PHASE_W'(FREQ_MIN)
+  )) && (guard_frac_q < $signed(
+      PHASE_W'(FREQ_MIN)
+  ));
+  assign guard_preload = slope_steep && !slope_saturating && frac_valid_q && !frac_below_min;
+  assign freq_step = cpe_large || guard_preload;
+  assign freq_value = guard_preload ? guard_frac_q : freq_carriers;
+
+  // A frequency preload of a quarter turn or more spoils the pilots of the
+  // window it lands in, and chest's delay profile would average their aliases
+  // for several symbols, so it restarts the fill like a steep rate preload
+  logic freq_restart;
+  assign freq_restart = cpe_large && cpe_ambiguous;
 
   // The confirming pair is read at a carrier shift that the NCO does not hold
   // yet, and such a shift of k carriers turns the pilots by k Ng / N every
@@ -205,11 +278,11 @@ module scv_ctrl_seq
   assign shift_phase = PHASE_W'(32'(signed'(int_offset)) <<< (5'd11 + 5'(guard)));
   assign confirm_cpe = cpe_combined - shift_phase;
   assign confirm_carriers = confirm_cpe - (confirm_cpe >>> (3'd5 - 3'(guard)));
-  assign confirm_large = (confirm_cpe >= $signed(
+  assign confirm_large = ((confirm_cpe >= $signed(
       PHASE_W'(FREQ_MIN)
   )) || (confirm_cpe <= -$signed(
       PHASE_W'(FREQ_MIN)
-  ));
+  ))) && !slope_steep;
 
   // Loop updates wait until the pair of a result was framed after the last preload
   logic [SYM_CNT_W-1:0] preload_age;
@@ -226,6 +299,7 @@ module scv_ctrl_seq
   logic fail_fft;
   logic fail_fill;
   logic track_bad;
+  logic steep_pending;
   logic lock_now;
 
   always_comb begin
@@ -238,7 +312,15 @@ module scv_ctrl_seq
     fail_fft = (state == SEQ_FFT_START) && (timeout || excursion_over) && !int_found;
     fail_fill = (state == SEQ_FILL) && (timeout || excursion_over) && !fill_done;
     track_bad = lock_loss;
-    lock_now = lock_ready && handover_due_q;
+    // No lock is declared on a steep pair or while the last preload after one
+    // is due. The symbols before that preload cannot pass the entry test, so
+    // a lock declared on them would leave nothing to deliver for several
+    // periods. Each steep preload restarts the fill, and the lock is then
+    // judged on the new one.
+    steep_pending = preload_stage_q == PRELOAD_LAST
+                  || (preload_stage_q != PRELOAD_DONE && postsync_result.slope_valid
+                      && (slope_steep || cpe_ambiguous));
+    lock_now = lock_ready && handover_due_q && !steep_pending;
     retry_go  = (fail_fft || fail_fill || (track_bad && !locked_q)) && attempt == '0
               && !excursion_over;
     search_go = enable && state != SEQ_IDLE && state != SEQ_AGC
@@ -274,6 +356,9 @@ module scv_ctrl_seq
       preload_seen_q   <= 1'b0;
       preload_fresh_q  <= 1'b0;
       preload_again_q  <= 1'b0;
+      guard_frac_q     <= '0;
+      frac_valid_q     <= 1'b0;
+      frac_skip_q      <= 1'b1;
       confirm_q        <= 1'b0;
       attempt          <= '0;
       attempts         <= '0;
@@ -347,35 +432,50 @@ module scv_ctrl_seq
         end
       end
 
+      // Latest guard fraction since our last step
+      // The first report after a step may come from a window before it, so
+      // it is skipped.
+      if (presync_match) begin
+        frac_skip_q  <= 1'b0;
+        frac_valid_q <= !frac_skip_q;
+        guard_frac_q <= presync_result.frac_freq;
+      end
+      if (preload_req || coarse_req || freq_req) begin
+        frac_skip_q  <= 1'b1;
+        frac_valid_q <= 1'b0;
+      end
+
       // Preloads of the fill, rate and frequency together. The first comes
       // from the fill only in 8K or when the confirming search gave none. The
       // second comes from the first pair framed after the first preload had
-      // landed and never restarts the fill.
+      // landed, and a last one follows when the second was steep.
       if (lock_measure) begin
         preload_fresh_q <= 1'b0;
       end
       if (lock_measure && postsync_result.slope_valid) begin
         if (preload_stage_q == PRELOAD_FIRST) begin
-          preload_fresh_q <= slope_large || cpe_large;
+          preload_fresh_q <= slope_large || freq_step;
           preload_again_q <= 1'b0;
           preload_stage_q <= PRELOAD_AGAIN;
           preload_count_q <= postsync_result.count;
           preload_seen_q  <= 1'b1;
           preload_req     <= slope_large;
           preload_slope   <= postsync_result.slope;
-          restart_q       <= slope_restart;
-          coarse_req      <= cpe_large;
-          coarse_frac     <= cpe_carriers;
-        end else if (preload_stage_q == PRELOAD_AGAIN
+          restart_q       <= slope_steep || freq_restart;
+          coarse_req      <= freq_step;
+          coarse_frac     <= freq_value;
+        end else if ((preload_stage_q == PRELOAD_AGAIN || preload_stage_q == PRELOAD_LAST)
                      && preload_age >= SYM_CNT_W'(PRELOAD_GAP)) begin
-          preload_stage_q <= PRELOAD_DONE;
+          preload_stage_q <= (preload_stage_q == PRELOAD_AGAIN && slope_steep) ? PRELOAD_LAST
+                                                                                : PRELOAD_DONE;
           preload_count_q <= postsync_result.count;
-          preload_fresh_q <= slope_again || cpe_large;
-          preload_again_q <= 1'b1;
-          preload_req     <= slope_again;
-          preload_slope   <= postsync_result.slope;
-          coarse_req      <= cpe_large;
-          coarse_frac     <= cpe_carriers;
+          preload_fresh_q <= slope_again || freq_step;
+          preload_again_q <= !slope_steep;
+          restart_q <= slope_steep || freq_restart;
+          preload_req <= slope_again;
+          preload_slope <= postsync_result.slope;
+          coarse_req <= freq_step;
+          coarse_frac <= freq_value;
         end
       end
 
@@ -486,7 +586,7 @@ module scv_ctrl_seq
               preload_req     <= slope_large;
               preload_slope   <= postsync_result.slope;
               coarse_req      <= cpe_large;
-              coarse_frac     <= cpe_carriers;
+              coarse_frac     <= freq_carriers;
             end else begin
               preload_stage_q <= PRELOAD_FIRST;
               confirm_q       <= int_confirm;

@@ -74,6 +74,8 @@ package tb_ctrl_pkg;
     int         first_slope = 2000;
     // Slopes of later symbols by their distance from the first of the fill
     int         fill_slopes[int];
+    // Slope of the second symbol of the n-th fill since the enable
+    int         chain_slopes[int];
     // The search of the window after the one that found the offset fails
     bit         confirm_fails = 0;
     // A step of the NCO or the rate spoils the guard correlation of the
@@ -170,6 +172,7 @@ package tb_ctrl_pkg;
     window_t read_queue[$];
     window_t last_queue[$];
     int fill_count = -1;
+    int fill_number = 0;
 
     function new(world wd);
       w   = wd;
@@ -189,6 +192,7 @@ package tb_ctrl_pkg;
       prev_count = 0;
       preload_cycle = -1;
       fill_count = -1;
+      fill_number = 0;
       spoiled_before = 0;
       work.delete();
       work_due.delete();
@@ -213,6 +217,7 @@ package tb_ctrl_pkg;
         watch_steps();
         if (!vif.enable) begin
           fill_count = -1;
+          fill_number = 0;
           preload_cycle = -1;
         end
         if (vif.enable && preload_cycle < 0 && vif.resamp_rate != 32'h8000_0000) begin
@@ -412,11 +417,18 @@ package tb_ctrl_pkg;
         // pair started after the rate left the nominal word, then only noise.
         applied = vif.postsync_result.int_valid ? residual : win.int_offset;
         vif.postsync_result.slope_valid = !win.restart && (applied == prev_applied);
-        if (win.restart) fill_count = win.count;
+        if (win.restart) begin
+          fill_count = win.count;
+          fill_number++;
+        end
         vif.postsync_result.slope = (preload_cycle >= 0 && prev_start > preload_cycle)
             ? 16'sd200 : PHASE_W'(w.chan.first_slope);
         if (fill_count >= 0 && w.chan.fill_slopes.exists(int'(win.count) - fill_count)) begin
           vif.postsync_result.slope = PHASE_W'(w.chan.fill_slopes[int'(win.count)-fill_count]);
+        end
+        if (fill_count >= 0 && int'(win.count) == fill_count + 1
+            && w.chan.chain_slopes.exists(fill_number)) begin
+          vif.postsync_result.slope = PHASE_W'(w.chan.chain_slopes[fill_number]);
         end
         w.result_count = win.count;
         w.result_slope = vif.postsync_result.slope_valid ? int'(vif.postsync_result.slope) : 0;
@@ -741,6 +753,40 @@ package tb_ctrl_pkg;
       end
       w.chan.confirm_fails = 0;
       w.chan.first_slope = 2000;
+    endtask
+
+    // Two steep pairs in a row. Each takes a rate preload without a frequency
+    // step and restarts the fill, the second is followed by a last preload,
+    // and the lock waits for the fill after the last steep pair.
+    task automatic test_steep_chain();
+      longint waited;
+      longint locked_at;
+      int     restarts[$];
+      $display("test: steep chain");
+      restart_dut();
+      w.chan.present = 1;
+      w.chan.confirm_fails = 1;
+      w.chan.chain_slopes[1] = 20000;
+      w.chan.chain_slopes[2] = -12000;
+      vif.enable = 1'b1;
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "locked");
+      locked_at = w.cycle;
+      wait_cycles(12 * symbol_cycles());
+      foreach (w.windows[i]) begin
+        if (w.windows[i].restart) restarts.push_back(i);
+      end
+      check(restarts.size() == 3, $sformatf("%0d restart windows", restarts.size()));
+      if (restarts.size() == 3) begin
+        check(locked_at > w.windows[restarts[2]].start_cycle, "no lock before the third fill");
+        check(w.delivered.size() > 0 && w.delivered[0] == w.windows[restarts[2]].count + 1,
+              $sformatf("first delivered symbol %0d, third fill from %0d",
+                        (w.delivered.size() > 0) ? w.delivered[0] : -1,
+                        w.windows[restarts[2]].count));
+      end
+      check(vif.status.state == SEQ_TRACK && vif.status.locked, "tracking after the chain");
+      w.chan.confirm_fails = 0;
+      w.chan.chain_slopes.delete();
     endtask
 
     // Entry bounds hold until the first symbol passes, and a symbol whose
@@ -1421,6 +1467,7 @@ package tb_ctrl_pkg;
       if (only == "" || only == "tuner_settle") test_tuner_settle();
       if (only == "" || only == "preload_fallback") test_preload_fallback();
       if (only == "" || only == "entry_rule") test_entry_rule();
+      if (only == "" || only == "steep_chain") test_steep_chain();
       if (only == "" || only == "tuner_relock") test_tuner_relock();
       if (only == "" || only == "lock_one") test_lock_one();
       if (only == "" || only == "dead_branch") test_dead_branch();
