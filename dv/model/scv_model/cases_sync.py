@@ -80,6 +80,9 @@ SYNC_CASES = {
     # use case 2 on a third set, drawn as the second
     "sync_blind_2k_set3": blind_set(33),
 
+    # a fourth set, drawn as the second, kept out of every tuning run
+    "sync_blind_2k_set4": blind_set(49),
+
     # CFG_LOCK with LOCK 1 and LOSS 1 at a non-zero integer offset, so the
     # confirming window is used. Guard-peak misses of the acquisition steps
     # must not end the lock, so LOSS stays clear and delivery never breaks.
