@@ -217,8 +217,10 @@ class Trial:
         valid = [d for d in delivered if d[1] is not None]
         period = self.period(0)
         self.first_cycle = None
+        self.first_count = None
         if valid:
             self.first_cycle = valid[0][2]
+            self.first_count = valid[0][0]
             self.first = (valid[0][2] - self.first_sample) / period
             self.first_tx = valid[0][1]
         limit = self.checks.get("acq_limit")
@@ -644,11 +646,12 @@ class Trial:
         chan = self.model.case["channel"]
         seg = self.model.segments[0]
         first = f"{self.first:6.2f}" if self.first is not None else "  none"
+        count = f"{self.first_count:5d}" if self.first_count is not None else " none"
         text = (f"seed {seed:3d}  {P.REGION[seg.mode]} guard 1/{P.GUARD_DIVISOR[seg.guard]:<2d}  "
                 f"{CONSTEL_NAMES[seg.constel]:<6s}  "
                 f"offset {chan.get('freq_offset', 0.0):+8.3f}  clock {chan.get('sco_ppm', 0.0):+7.2f} ppm  "
                 f"delay {chan.get('delay', 0.0):+9.1f}  "
-                f"first valid symbol {first}  ACQ {self.regs.get('ACQ', 0) & 0xFF:3d}  "
+                f"first valid symbol {first}  count {count}  ACQ {self.regs.get('ACQ', 0) & 0xFF:3d}  "
                 f"{'ok' if not self.problems else 'miss'}")
         text += f"\n    timeline (state and period of first entry): {self.timeline()}"
         span = self.search_span()
