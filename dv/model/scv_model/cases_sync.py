@@ -132,9 +132,10 @@ SYNC_CASES = {
 
     # 8K timing range: tracking at the resampler limit, and review R6. The
     # +150 ppm preload of the first retry delivers from about 20 periods, so
-    # the run leaves room for 20 more symbols.
+    # the run leaves room for 20 more symbols (12 in CI).
     "sync_8k_200ppm": timed(
-        case([segment("8k", "g32", QAM16, 40)], {"freq_offset": 3.3, "sco_ppm": 200.0}, min_symbols=20),
+        case([segment("8k", "g32", QAM16, length(32, 40))], {"freq_offset": 3.3, "sco_ppm": 200.0},
+             min_symbols=length(12, 20)),
         {"rows": SOFT_ROWS, "no_slip": 1, "locked": 1}),
 
     # review R3 at -200 ppm: a -10 dB path 300 samples ahead of the main one,
