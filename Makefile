@@ -31,7 +31,7 @@ lint-slang:
 test:
 	$(PYTHON) scripts/run_tests.py --list dv/tests.txt --other dv/tests_seeds.txt --known README.rst
 
-# Further seeds and trial sets of cases that CI runs on one seed or set
+# Further seeds, trial sets and modes of cases that CI runs once
 test-seeds:
 	$(PYTHON) scripts/run_tests.py --list dv/tests_seeds.txt --other dv/tests.txt --known README.rst
 
