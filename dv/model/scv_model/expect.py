@@ -100,10 +100,28 @@ class Expected:
         seg = self.segments[index]
         result = self.results[index]
 
+        # The search scores several hundred windows against one channel
+        # estimate, so the estimate's half of rx.combine is taken once here.
+        # Every step keeps the operands and order of rx.combine, because the
+        # chosen window must match it to the last bit.
+        weight = result.weights[s]
+        conj_h = np.conj(result.H[:, s])
+        power = np.abs(result.H[:, s])
+        power **= 2
+        power *= weight
+        floor = np.maximum(np.sum(power, axis=0), 1e-30)
+        scores = {}
+
         def score(offset):
-            Y = self.receiver.spectrum(index, s, offset)
-            x, _ = rx.combine(Y, result.H[:, s], result.weights[s])
-            return mer_against(cells, x[carriers])
+            key = float(offset)
+            if key not in scores:
+                product = conj_h.copy()
+                product *= self.receiver.spectrum(index, s, offset)
+                product *= weight
+                x = np.sum(product, axis=0)
+                x /= floor
+                scores[key] = mer_against(cells, x[carriers])
+            return scores[key]
 
         # A window step can move the window by up to a guard between two
         # symbols, so the coarse grid is always scored, and a guess only adds
