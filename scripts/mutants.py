@@ -6,6 +6,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -182,6 +183,61 @@ BUILD_FAILURE = re.compile(r'%Error: Exiting due to|^%Error-[A-Z]|^%Error: Can\'
                            re.M)
 
 
+# A failed check as the test itself reports it: a FAIL verdict line, or an
+# assertion, $error or $fatal of a running simulation, which Verilator stamps
+# with the simulation time (compile errors carry no time)
+TEST_FAILURE = re.compile(r'^[ \t]*(\S+:?[ \t]+)?FAIL(ED)?\b|^\[\d+\] %(Error|Fatal)\b', re.M)
+
+
+def group_cpu(group):
+    """CPU seconds of the live processes of a process group and of the children they reaped."""
+    ticks = os.sysconf('SC_CLK_TCK')
+    total = 0
+    for entry in os.listdir('/proc'):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f'/proc/{entry}/stat') as handle:
+                fields = handle.read().rsplit(')', 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[2]) == group:
+            total += sum(int(value) for value in fields[11:15])
+    return total / ticks
+
+
+def run_to_failure(command, cwd, timeout, log_path):
+    """Run a test and stop it at the first failed check it reports, because the
+    checks after it cannot turn the failure into a pass. Returns the exit status
+    (None after a wall-clock time-out), the CPU seconds and the failure line that
+    stopped the test, if one did."""
+    with open(log_path, 'w') as log:
+        process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        deadline = time.monotonic() + timeout
+        seen = 0
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                return os.waitstatus_to_exitcode(status), usage.ru_utime + usage.ru_stime, None
+            with open(log_path, 'rb') as handle:
+                handle.seek(seen)
+                text = handle.read()
+            # Only whole lines are searched, the rest is read again next time
+            whole = text[:text.rfind(b'\n') + 1]
+            seen += len(whole)
+            failure = TEST_FAILURE.search(whole.decode(errors='replace'))
+            if failure or time.monotonic() > deadline:
+                cpu = group_cpu(process.pid)
+                os.killpg(process.pid, signal.SIGKILL)
+                os.wait4(process.pid, 0)
+                if failure:
+                    line = whole.decode(errors='replace')[failure.start():].split('\n', 1)[0].strip()
+                    return 1, cpu, line
+                return None, cpu, None
+            time.sleep(0.2)
+
+
 def run_row(row, tests):
     """Apply one row to a fresh copy in its unit's folder and run its test.
     Returns (outcome, message, CPU seconds)."""
@@ -214,13 +270,17 @@ def run_row(row, tests):
                            f"so the row must leave the table"), cpu
     timeout, command = tests[row['test']]
     log_path = os.path.join(copy, 'build', 'mutant.log')
-    status, test_cpu = run_tree(command, copy, timeout, log_path, shell=True)
+    status, test_cpu, failure = run_to_failure(command, copy, timeout, log_path)
     cpu += test_cpu
     shutil.copyfile(log_path, os.path.join(ROOT, 'build', 'mutants', row['id'] + '.log'))
     with open(log_path, errors='replace') as handle:
         output = handle.read()
     # Only the test's own checks kill: a build failure or a wall-clock time-out does not
-    if status is None:
+    detail = ''
+    if failure:
+        verdict = 'killed'
+        detail = f" at '{failure}'"
+    elif status is None:
         verdict = 'survived (wall-clock time-out, not a kill)'
     elif status == 0:
         verdict = 'survived'
@@ -228,7 +288,7 @@ def run_row(row, tests):
         verdict = 'survived (the test did not build, not a kill)'
     else:
         verdict = 'killed'
-    return verdict, (f"{row['id']} {row['unit']:9s} {row['kind']:8s} {where} {verdict} "
+    return verdict, (f"{row['id']} {row['unit']:9s} {row['kind']:8s} {where} {verdict}{detail} "
                      f"({time.monotonic() - started:.0f} s, {cpu:.0f} CPU s)"), cpu
 
 
