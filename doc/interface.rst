@@ -298,20 +298,22 @@ straddles a preload.
 
 A pair whose slope is 8192 or more in magnitude (about 0.6 samples of timing
 drift per symbol, in 8K beyond about 55 ppm) is steep. The CPE of a steep pair
-is off by thousands of LSB, so the frequency preload of a steep pair comes
-from presync's latest fraction instead, when that fraction is 256 or more in
-magnitude and the slope is below 24576. The first presync result after each
-preload or frequency step is skipped, because it may come from a window
-before the step. Beyond about N/K samples of drift per symbol (K active
-carriers, in 8K guard 1/16 about 140 ppm) the guard correlation changes sign,
-and presync's fraction is then half a carrier out. A slope of 24576 (three
-eighths of a turn) keeps a margin below that drift, and a steeper pair
-preloads the rate alone. The fraction taken at the guard search can be out in
-the same way, and the CPE of the first pair that is not steep then lands near
-half a turn, where its sign is noise. When a CPE of a quarter turn
-(16384) or more disagrees in sign with presync's latest fraction, and that
-fraction is at least 1/8 carrier (8192) in magnitude, the CPE is taken one
-turn the other way before it is converted.
+is off by thousands of LSB, and so is presync's fraction. A steep pair
+therefore takes a frequency preload only when its CPE is a quarter turn
+(16384) or more, presync's latest fraction has the same sign and is 256 or
+more in magnitude, and the slope is below 24576. The preload is then that
+fraction. A smaller or disputed error waits for the last pair. The first
+presync result after each preload or frequency step is skipped, because it may
+come from a window before the step. Beyond about N/K samples of drift per
+symbol (K active carriers, in 8K guard 1/16 about 140 ppm) the guard
+correlation changes sign, and presync's fraction is then half a carrier out. A
+slope of 24576 (three eighths of a turn) keeps a margin below that drift, and
+a steeper pair preloads the rate alone. The fraction taken at the guard search
+can be out in the same way, and the CPE of the first pair that is not steep
+then lands near half a turn, where its sign is noise. When a CPE of a quarter
+turn (16384) or more disagrees in sign with presync's latest fraction, and
+that fraction is at least 1/8 carrier (8192) in magnitude, the CPE is taken
+one turn the other way before it is converted.
 
 A preload taken inside the fill restarts the pilot store with the first window
 framed after it when its pair is steep or its CPE is a quarter turn or more.
@@ -323,8 +325,8 @@ lock is judged on the fill that follows. For example, in
 ``top-sync_8k_pre300_m200ppm`` (8K, guard 1/16, -200 ppm, -2.6 carriers) the
 guard search leaves about half a carrier of frequency error. The first slope
 of the fill saturates at 32319 and gives a rate preload alone. The second
-reads 18206 and gives a rate preload together with presync's fraction of
--30489 as the frequency preload. Both restart the fill, and the last pair
+reads 18206 with a CPE of -24857, and presync's fraction of -30489 becomes
+its frequency preload. Both restart the fill, and the last pair
 reads a slope of 3071 and a CPE of -197.
 
 ``ACQ[7:0]`` measures each acquisition. Ctrl counts processing cycles from its

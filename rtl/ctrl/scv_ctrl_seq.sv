@@ -235,10 +235,12 @@ module scv_ctrl_seq
                         || other_carriers[PHASE_W+1:PHASE_W-1] == 3'b111);
   assign freq_carriers = other_turn ? other_carriers[PHASE_W-1:0] : cpe_carriers;
 
-  // A steep pair takes its frequency preload from presync's latest fraction
-  // instead. A slope of three eighths of a turn or more comes close to N/K
-  // samples of drift per symbol, where that fraction is half a carrier out,
-  // so such a pair preloads the rate alone.
+  // A steep pair whose CPE and presync's latest fraction agree on an error of
+  // a quarter turn or more takes that fraction as its frequency preload, so
+  // the error is gone before the last fill. Both read thousands of LSB off at
+  // such slopes, so a smaller or disputed error waits for the last pair. A
+  // slope of three eighths of a turn or more comes close to N/K samples of
+  // drift per symbol, where the fraction is half a carrier out.
   localparam int GUARD_SLOPE_MAX = 24576;
 
   logic slope_saturating;
@@ -257,7 +259,8 @@ module scv_ctrl_seq
   )) && (guard_frac_q < $signed(
       PHASE_W'(FREQ_MIN)
   ));
-  assign guard_preload = slope_steep && !slope_saturating && frac_valid_q && !frac_below_min;
+  assign guard_preload = slope_steep && !slope_saturating && frac_valid_q && !frac_below_min
+                       && cpe_ambiguous && (guard_frac_q[PHASE_W-1] == cpe_combined[PHASE_W-1]);
   assign freq_step = cpe_large || guard_preload;
   assign freq_value = guard_preload ? guard_frac_q : freq_carriers;
 
