@@ -144,7 +144,7 @@ which the block first entered the state named in the step in three named
 tests: 2K with known mode and guard (``top-sync_int_m128_2k``, guard 1/8, -128
 carriers, -20 ppm), 2K blind (``top-sync_blind_2k``, the median over its
 trials) and 8K with known mode and guard (``top-sync_8k_200ppm``, guard 1/32,
-+200 ppm, which locks on its retry). The measured figures come from the state
++200 ppm, which finds the guard on its second search). The measured figures come from the state
 trace of each run and the first beat of its first valid symbol. A step the
 plan does not list has no plan figure.
 
@@ -165,33 +165,33 @@ plan does not list has no plan figure.
      - 3
      - 3.0
      - 3.2
-     - 8.6 (after a retry)
+     - 7.6 (second search)
    * - second FFT symbol, integer offset and pilot phase (integer-offset
        state)
      - 5
      - 5.8
      - 6.2
-     - 11.6
+     - 10.6
    * - integer offset and first preload applied (fill state)
      -
      - 6.8
      - 7.1
-     - 11.6 (offset only)
+     - 10.6 (offset only)
    * - first window of the fill framed (track state)
      - 5
      - 7.5
      - 7.8
-     - 12.2
+     - 11.1
    * - lock declared
      -
      - 9.6
      - 9.9
-     - 14.3
+     - 16.3
    * - first valid soft bits
      - 10 (blind), at most 10 (known)
      - 12.7
      - 13.0
-     - 21.4
+     - 20.4
 
 The plan stores the second integer-search symbol as the first symbol of the
 fill. The block cannot, because the scattered-pilot phase of that window is
