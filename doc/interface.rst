@@ -2295,7 +2295,12 @@ length.
      - 20
      - 38, at least 12 delivered
      - 46, at least 20 delivered
-     - 14.3 (model count)
+     - 13.7 (model count)
+   * - ``sync_8k_200ppm``
+     - 20
+     - 32, at least 12 delivered
+     - 40, at least 20 delivered
+     - 9.1 (model count)
    * - ``mobile_8k_g4``, ``mobile_8k_g4_seed2``
      - 28
      - 30, 12 after the first delivered

@@ -144,9 +144,10 @@ SYNC_CASES = {
     # review R3 at -200 ppm: a -10 dB path 300 samples ahead of the main one,
     # so the first window, placed on the main path, starts 300 samples past the
     # first path and about 400 from the target; 8K guard 1/16 is the shortest
-    # guard that holds both paths. The rate preload reaches -150 ppm only on the
-    # second retry, near 23 periods, so the run leaves room for 20 more symbols
-    # (12 in CI).
+    # guard that holds both paths. The first search locks at the nominal rate,
+    # and the steep rate preloads restart the fill twice, so the first soft bits
+    # come near 24 periods and the run leaves room for 20 more symbols (12 in
+    # CI).
     "sync_8k_pre300_m200ppm": timed(
         case([segment("8k", "g16", QAM16, length(38, 46))],
              {"paths": [[0.0, -10.0], [300.0, 0.0]], "freq_offset": -2.6, "sco_ppm": -200.0},
