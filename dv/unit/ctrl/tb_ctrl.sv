@@ -723,8 +723,8 @@ package tb_ctrl_pkg;
     endtask
 
     // Without a confirming search the first preload comes from the fill, and
-    // a slope past the restart bound restarts it once; the second preload
-    // never does, and delivery resumes on the new fill
+    // a steep slope restarts it once; the second preload, from a slope that is
+    // not steep, does not, and delivery resumes on the new fill
     task automatic test_preload_fallback();
       longint waited;
       int     restarts[$];
