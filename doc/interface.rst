@@ -144,9 +144,9 @@ which the block first entered the state named in the step in three named
 tests: 2K with known mode and guard (``top-sync_int_m128_2k``, guard 1/8, -128
 carriers, -20 ppm), 2K blind (``top-sync_blind_2k``, the median over its
 trials) and 8K with known mode and guard (``top-sync_8k_200ppm``, guard 1/32,
-+200 ppm, which finds the guard on its second search). The measured figures come from the state
-trace of each run and the first beat of its first valid symbol. A step the
-plan does not list has no plan figure.
++200 ppm, which finds the guard on its second search). The measured figures
+come from the state trace of each run and the first beat of its first valid
+symbol. A step the plan does not list has no plan figure.
 
 .. list-table::
    :header-rows: 1
@@ -474,10 +474,10 @@ the symbols after the first delivered one must leave.
 The first delivery of a fill has two further rules. A fill starts with every
 acquisition, re-synchronization, retry and tuner handover, and again when a
 preload restarts the pilot store (see "Acquisition timeline"). The first
-window of a fill is never delivered. Until a symbol has passed the entry test below while
-``STATUS.LOCKED`` is set, every symbol must also pass that test, and from then
-on only the evidence above counts. The entry test takes the symbol's own
-residuals from the pilot pass:
+window of a fill is never delivered. Until a symbol has passed the entry test
+below while ``STATUS.LOCKED`` is set, every symbol must also pass that test,
+and from then on only the evidence above counts. The entry test takes the
+symbol's own residuals from the pilot pass:
 
 .. list-table::
    :header-rows: 1
@@ -500,9 +500,9 @@ first preload it fails the entry test, because the pilots stored before that
 preload sit out of step with its own. After a later preload from a pair that
 is not steep, which only finishes the earlier ones, it is judged with the
 slope and CPE of the next symbol instead, one result later. For example, in 2K
-the second symbol of the fill passes when its own slope and CPE are within the bounds. If it misses them,
-its pair gives the second preload, and the third symbol passes when the
-fourth symbol's slope and CPE are within the bounds.
+the second symbol of the fill passes when its own slope and CPE are within the
+bounds. If it misses them, its pair gives the second preload, and the third
+symbol passes when the fourth symbol's slope and CPE are within the bounds.
 
 The verdict of a symbol is written one cycle after its postsync result. The
 deinterleaver reads it with the first cell of the symbol, to admit it to the
