@@ -626,8 +626,10 @@ edge is where it last stays above 3/4 after the peak, and presync reports both
 edges (``plateau_edge`` and ``plateau_trail`` of its result) from every
 confirmed window, during acquisition and tracking alike. The edge lies
 about G/4 before a single path and (2G - D)/8 before the first of two equal
-paths D apart, so the first window is free of intersymbol interference for
-every post-echo up to about 0.86 G and for pre-echoes. A first path that is
+paths D apart. The edge scatters around these positions by up to about G/4,
+more at low SNR, so the first window can take intersymbol interference from a
+post-echo beyond about half the guard. Its symbols are then vetoed until the
+window has moved. A first path that is
 much weaker than a later one (a faded path) can leave the edge late.
 
 Chest reports a new target only when it differs from the one reported last
@@ -1488,7 +1490,10 @@ symbol's own mode.
 ``AGC_TARGET`` is the wanted RMS level of the ADC input in units of 8 LSB of a
 12-bit ADC word. At zero IF the level is that of the complex sample I + jQ, so
 each component settles 3 dB below it. ``BLANK_FACTOR`` sets the blanker
-threshold at ``BLANK_FACTOR``/2 times the tracked envelope.
+threshold at ``BLANK_FACTOR``/2 times the tracked envelope. The tracked
+envelope is the running mean of the sample's L1 magnitude (weight 2\ :sup:`-10`
+per sample, a blanked sample counted at the threshold), so at low IF a clean
+signal crosses it too (about 1.6 % of its samples at 6, 0.14 % at 8).
 
 The AGC measures the mean of I\ :sup:`2` + Q\ :sup:`2` (I\ :sup:`2` alone at
 low IF) over blocks of 256 ADC samples. ``agc_word`` moves by (T - P) /
@@ -1496,7 +1501,8 @@ low IF) over blocks of 256 ADC samples. ``agc_word`` moves by (T - P) /
 (8 ``AGC_TARGET``)\ :sup:`2`, both in ADC LSB squared. The word reads 2048
 after a processing-domain reset, holds while the receiver is disabled and moves
 only at the end of a measured block. Once a block's power is within 1/16 of
-the target power, the word holds until two blocks in a row miss the target
+the target power, the word holds (that block still moves the word by its
+error) until two blocks in a row miss the target
 power by more than 1/4 on the same side. A disable leaves that hold, so the
 first block after an enable always moves the word by its error. When a block clips with the word at 0 or
 4095, ``STATUS`` shows the branch as AGC saturated until a block ends without
