@@ -1524,8 +1524,18 @@ The level normalization at the end of r2c scales each branch so that the mean
 of abs(re) + abs(im) of its output settles within a few percent of
 ``LEVEL_TARGET`` (3268 puts the RMS of each component near 2\ :sup:`11`, the
 level the FFT rescale assumes).
-The gain moves by 2\ :sup:`-24` of the error per sample, so it follows fading
-but stays steady across a symbol, and it holds on blanked samples.
+The loop works on every sample of the 2x stream (one per ADC sample) after
+the notches, with y = g x and g += g (``LEVEL_TARGET`` - (abs(Re y) +
+abs(Im y))) 2\ :sup:`-24`, so its time constant is about 2\ :sup:`24` /
+``LEVEL_TARGET`` samples (0.28 ms for the reset value). It follows fading but
+stays steady across a symbol. In detail, g is held with 20 fraction bits,
+the product uses g truncated to 12 fraction bits, y is rounded half up and
+saturated to the 16-bit sample, and the step is the product of that
+truncated g and the error, shifted down by 16 bits with the floor taken, in
+units of 2\ :sup:`-20`. The gain is clamped to 1/64 to 64 less 2\ :sup:`-12`,
+holds on blanked samples, starts at 1 when the receiver is enabled and stays
+at 1 while it is disabled. A return to search, a resynchronization and the AGC
+settling leave it running.
 
 Each of the three notches of a branch compares the mean L1 magnitude of its
 input with that of its output, both averaged over about 256 samples. A notch
