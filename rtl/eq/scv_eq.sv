@@ -68,21 +68,22 @@ module scv_eq
 
   // Admission against output credits and the noise RAM
   // Cells are taken at most every other cycle, which the shared reciprocal
-  // needs. A cell is not taken when its state read would meet a write-back, and after
-  // the last cell of a symbol nothing is taken until its states are all
-  // written, so a carrier is never read before its last update lands.
+  // needs. A cell's state is read in the cycle it is taken, so no cell is taken
+  // while a state is written back, and after the last cell of a symbol nothing
+  // is taken until its states are all written, so a carrier is never read
+  // before its last update lands.
   logic             in_fire;
   logic             out_fire;
   logic [OCC_W-1:0] occupancy;
   logic             running;
   logic             noise_ready;
   logic             noise_busy;
-  logic             noise_write_next;
+  logic             noise_writing;
   logic             pipe_busy;
   logic             draining;
   logic             just_taken;
 
-  assign in_ready = running && (occupancy < OCC_W'(OUT_DEPTH)) && !noise_write_next && !draining
+  assign in_ready = running && (occupancy < OCC_W'(OUT_DEPTH)) && !noise_writing && !draining
       && !just_taken;
   assign in_fire = in_valid && in_ready;
 
@@ -213,9 +214,12 @@ module scv_eq
 
   // Noise state of the cell's carrier
   logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] noise_state;
-  logic          [NOISE_STATE_W-1:0]                    noise_floor;
+  logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] held_level;
   logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] held_offset;
-  logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] live_offset;
+  logic          [NOISE_STATE_W-1:0]                    offset_top;
+  logic          [NOISE_STATE_W-1:0]                    noise_floor;
+  logic          [NOISE_STATE_W-1:0]                    dead_zone;
+  logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] fresh_offset;
   scv_cell_val_t [ NUM_BRANCHES-1:0]                    y_3;
   scv_chan_val_t [ NUM_BRANCHES-1:0]                    h_3;
 
@@ -244,8 +248,8 @@ module scv_eq
       .clk           (clk),
       .rst_n         (rst_n),
       .noise_shift   (cfg.noise_shift),
-      .lookup_valid  (valid_q[1]),
-      .lookup_carrier(hdr_q[1].carrier),
+      .lookup_valid  (in_fire),
+      .lookup_carrier(in_cell.hdr.carrier),
       .state         (noise_state),
       .capture_valid (valid_q[3]),
       .capture_y     (y_3),
@@ -257,39 +261,48 @@ module scv_eq
       .capture_init  (init_q[3]),
       .ready         (noise_ready),
       .busy          (noise_busy),
-      .write_next    (noise_write_next),
+      .writing       (noise_writing),
       .symbol_start  (in_fire && in_cell.hdr.first),
       .symbol_init   (init_now),
-      .floor_level   (noise_floor),
+      .held_level    (held_level),
       .held_offset   (held_offset),
-      .live_offset   (live_offset)
+      .offset_top    (offset_top),
+      .floor_level   (noise_floor),
+      .dead_zone     (dead_zone),
+      .fresh_offset  (fresh_offset)
   );
 
   // Branch weights 2^-(r / 128)
-  // r is the state's excess over the floor, but never less than the branch's
-  // own level above the lower branch. The stage holds both branches for two
-  // cycles, while the weight multipliers take branch 0 and then branch 1.
+  // The weights take the two cycles after the state read, and the stage after
+  // them holds both branches for two cycles while the weight multipliers take
+  // branch 0 and then branch 1.
   logic        [NUM_BRANCHES-1:0][NOISE_GAIN_W-1:0] gain_4;
   logic        [NUM_BRANCHES-1:0][ NOISE_INT_W-1:0] shift_4;
   logic signed [       NUM_W-1:0]                   num_re_4[NUM_BRANCHES];
   logic signed [       NUM_W-1:0]                   num_im_4[NUM_BRANCHES];
   logic        [       DEN_W-1:0]                   pow_4   [NUM_BRANCHES];
 
+  scv_eq_weight #(
+      .STATE_W(NOISE_STATE_W)
+  ) u_weight (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .state_valid (valid_q[2]),
+      .state       (noise_state),
+      .level       (held_level),
+      .offset      (held_offset),
+      .offset_top  (offset_top),
+      .floor_level (noise_floor),
+      .dead_zone   (dead_zone),
+      .weigh_valid (valid_q[3]),
+      .weigh_init  (init_q[3]),
+      .fresh_offset(fresh_offset),
+      .gain        (gain_4),
+      .shift       (shift_4)
+  );
+
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-        logic [NOISE_STATE_W-1:0] excess;
-        if (init_q[3]) begin
-          excess = live_offset[b];
-        end else if (noise_state[b] > noise_floor
-                     && noise_state[b] - noise_floor > held_offset[b]) begin
-          excess = noise_state[b] - noise_floor;
-        end else begin
-          excess = held_offset[b];
-        end
-        gain_4[b]  <= NOISE_GAIN[excess[NOISE_FRAC-1:0]];
-        shift_4[b] <= excess[NOISE_STATE_W-1:NOISE_FRAC];
-      end
       num_re_4[0] <= num_re_3;
       num_im_4[0] <= num_im_3;
       pow_4[0]    <= pow_3;

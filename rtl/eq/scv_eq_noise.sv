@@ -5,8 +5,10 @@
 // reads the word when the cell enters and hands us the cell with its
 // per-branch products. The branch with the larger |H|^2 / s decides the sent
 // point (each branch its own in a symbol that starts afresh), and every
-// branch's state moves by 2^-noise_shift of the log difference to
-// |Y_b - H_b d|^2 before the word is written back.
+// branch's state moves by a power-of-two share of the log difference to
+// |Y_b - H_b d|^2 before the word is written back. The share starts at a half
+// after the states start afresh and falls to 2^-noise_shift, so the first
+// symbols are averaged almost plainly.
 module scv_eq_noise
   import scv_pkg::*;
   import scv_eq_noise_pkg::*;
@@ -20,11 +22,11 @@ module scv_eq_noise
     input  logic                                          clk,
     input  logic                                          rst_n,
     input  logic          [             3:0]              noise_shift,
-    // Lookup, one cycle after the cell is taken
+    // Lookup when the cell is taken, states two cycles later
     input  logic                                          lookup_valid,
     input  logic          [   CARRIER_W-1:0]              lookup_carrier,
     output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] state,
-    // Cell capture, two cycles after the lookup
+    // Cell capture, three cycles after the lookup
     input  logic                                          capture_valid,
     input  scv_cell_val_t [NUM_BRANCHES-1:0]              capture_y,
     input  scv_chan_val_t [NUM_BRANCHES-1:0]              capture_h,
@@ -39,13 +41,17 @@ module scv_eq_noise
     input  logic                                          capture_init,
     output logic                                          ready,
     output logic                                          busy,
-    output logic                                          write_next,
-    // Branch levels and the weight floor, frozen at each symbol start
+    output logic                                          writing,
+    // Branch levels, offsets, weight floor and dead zone, frozen at each
+    // symbol start
     input  logic                                          symbol_start,
     input  logic                                          symbol_init,
-    output logic          [     STATE_W-1:0]              floor_level,
+    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] held_level,
     output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] held_offset,
-    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] live_offset
+    output logic          [     STATE_W-1:0]              offset_top,
+    output logic          [     STATE_W-1:0]              floor_level,
+    output logic          [     STATE_W-1:0]              dead_zone,
+    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] fresh_offset
 );
 
   localparam int unsigned SCALE_W = 12;
@@ -77,6 +83,18 @@ module scv_eq_noise
   // scatter by about 0.35 dB between symbols, and following that would move
   // every symbol's CSI scale by a few percent for no gain in combining.
   localparam int unsigned LEVEL_DEAD = 32;
+  // A symbol that starts afresh keeps the levels held from the symbol before
+  // until LIVE_CELLS measured cells have restarted the means, because the
+  // first few cells of a plain average scatter by several dB.
+  localparam int unsigned LIVE_CELLS = 32;
+  // Rises of one branch over the other within the dead zone are taken as
+  // scatter. It starts at 12 dB on states of a single measurement and shrinks
+  // as they average, toward 128 + 384 / 2^S, which keeps about one carrier in
+  // a thousand of plain noise past it.
+  localparam int unsigned DEAD_FRESH = 512;
+  localparam int unsigned DEAD_FLOOR = 128;
+  localparam int unsigned DEAD_SPAN = 384;
+  localparam int unsigned AGE_W = 15;
 
   typedef struct packed {
     logic [SCALE_W-1:0]     scale;
@@ -168,6 +186,24 @@ module scv_eq_noise
       .rdata(state)
   );
 
+  // The state word is valid only in the cycle two after its read
+  logic [1:0]                           lookup_q;
+  logic [NUM_BRANCHES-1:0][STATE_W-1:0] state_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_q <= '0;
+    end else begin
+      lookup_q <= {lookup_q[0], lookup_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_q[1]) begin
+      state_q <= state;
+    end
+  end
+
   // Captured cell
   // Cells come at least two cycles apart, so each cell register below holds
   // its cell for two cycles, long enough for both branch items to read it.
@@ -189,7 +225,7 @@ module scv_eq_noise
       cell_1.num_re  <= capture_num_re;
       cell_1.num_im  <= capture_num_im;
       cell_1.pow     <= capture_pow;
-      cell_1.state   <= state;
+      cell_1.state   <= state_q;
       cell_1.carrier <= ADDR_W'(capture_hdr.carrier);
       cell_1.kind    <= capture_hdr.kind;
       cell_1.constel <= capture_hdr.tag.cfg.constel;
@@ -552,9 +588,9 @@ module scv_eq_noise
 
   // Branch levels, the lower one and each branch's excess over it
   logic [NUM_BRANCHES-1:0][STATE_W-1:0] mean_level;
-  logic [NUM_BRANCHES-1:0][STATE_W-1:0] held_level;
   logic [     STATE_W-1:0]              mean_low;
   logic [     STATE_W-1:0]              held_low;
+  logic [     STATE_W-1:0]              held_top;
 
   always_comb begin
     for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
@@ -562,12 +598,16 @@ module scv_eq_noise
     end
     mean_low = mean_level[0];
     held_low = held_level[0];
+    held_top = held_offset[0];
     for (int b = 1; b < int'(NUM_BRANCHES); b++) begin
       if (mean_level[b] < mean_low) begin
         mean_low = mean_level[b];
       end
       if (held_level[b] < held_low) begin
         held_low = held_level[b];
+      end
+      if (held_offset[b] > held_top) begin
+        held_top = held_offset[b];
       end
     end
   end
@@ -576,24 +616,98 @@ module scv_eq_noise
     return (offset > STATE_W'(LEVEL_DEAD)) ? offset - STATE_W'(LEVEL_DEAD) : '0;
   endfunction
 
-  // Live offsets serve a symbol that starts afresh, and read 0 until its
-  // first measured cell has restarted the means
+  // A symbol that starts afresh takes the held offsets until enough cells
+  // have restarted the means, and the live offsets from then on
+  logic live_ready;
+
+  assign live_ready = mean_started && (mean_count >= MEAN_COUNT_W'(LIVE_CELLS));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_level  <= '0;
-      held_offset <= '0;
-      live_offset <= '0;
-      floor_level <= '0;
+      held_level   <= '0;
+      held_offset  <= '0;
+      offset_top   <= '0;
+      fresh_offset <= '0;
+      floor_level  <= '0;
     end else begin
       if (symbol_start) begin
         held_level <= mean_level;
       end
       for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-        held_offset[b] <= past_dead(held_level[b] - held_low);
-        live_offset[b] <= mean_started ? past_dead(mean_level[b] - mean_low) : '0;
+        held_offset[b]  <= past_dead(held_level[b] - held_low);
+        fresh_offset[b] <= live_ready ? past_dead(mean_level[b] - mean_low) : held_offset[b];
       end
+      offset_top <= held_top;
       floor_level <= (32'(held_low) + FLOOR_MARGIN > STATE_MAX) ? STATE_W'(STATE_MAX)
           : held_low + STATE_W'(FLOOR_MARGIN);
+    end
+  end
+
+  // Symbols since the states started afresh, and the share they move by
+  // The share is 2^-s with s the bit length of the symbols counted, at most
+  // noise_shift, so the states average almost plainly over their first
+  // symbols instead of carrying their first measurement for many symbols.
+  logic [ AGE_W-1:0] state_age;
+  logic              age_hold;
+  logic [STEP_W-1:0] update_shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_age <= '0;
+      age_hold  <= 1'b1;
+    end else if (symbol_start) begin
+      if (symbol_init) begin
+        state_age <= '0;
+        age_hold  <= 1'b1;
+      end else if (age_hold) begin
+        state_age <= AGE_W'(1);
+        age_hold  <= 1'b0;
+      end else if (state_age != '1) begin
+        state_age <= state_age + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_shift <= '0;
+    end else begin
+      logic [STEP_W-1:0] shift;
+      shift = noise_shift;
+      for (int i = int'(AGE_W) - 1; i >= 0; i--) begin
+        if (state_age < AGE_W'(1 << i) && STEP_W'(i) < noise_shift) begin
+          shift = STEP_W'(i);
+        end
+      end
+      update_shift <= shift;
+    end
+  end
+
+  // Dead zone of the rises
+  // It is DEAD_FRESH for the first symbol weighed by states, those of a
+  // symbol that started afresh, and every later symbol moves it by the share
+  // the states moved by toward DEAD_FLOOR + DEAD_SPAN / 2^noise_shift.
+  logic        [STATE_W-1:0] dead_target;
+  logic signed [  STATE_W:0] dead_delta;
+  logic signed [  STATE_W:0] dead_step;
+  // The zone stays between its target and DEAD_FRESH, so the sign bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [  STATE_W:0] dead_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dead_target = STATE_W'(DEAD_FLOOR + (DEAD_SPAN >> noise_shift));
+  assign dead_delta = $signed({1'b0, dead_target}) - $signed({1'b0, dead_zone});
+  assign dead_step = (update_shift == '0) ? dead_delta :
+      (dead_delta + ((STATE_W + 1)'(1) <<< (update_shift - STEP_W'(1)))) >>> update_shift;
+  assign dead_next = $signed({1'b0, dead_zone}) + dead_step;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dead_zone <= STATE_W'(DEAD_FRESH);
+    end else if (symbol_start && (symbol_init || age_hold)) begin
+      dead_zone <= STATE_W'(DEAD_FRESH);
+    end else if (symbol_start) begin
+      dead_zone <= dead_next[STATE_W-1:0];
     end
   end
 
@@ -610,8 +724,8 @@ module scv_eq_noise
 
   assign branch_9 = item_branch_q[9];
   assign delta_9 = (LEVEL_W + 1)'(level_9) - (LEVEL_W + 1)'({1'b0, item_q[9].old});
-  assign step_9   = (noise_shift == '0) ? delta_9 :
-      (delta_9 + ((LEVEL_W + 1)'(1) <<< (noise_shift - STEP_W'(1)))) >>> noise_shift;
+  assign step_9   = (update_shift == '0) ? delta_9 :
+      (delta_9 + ((LEVEL_W + 1)'(1) <<< (update_shift - STEP_W'(1)))) >>> update_shift;
 
   always_comb begin
     if (item_q[9].init) begin
@@ -632,7 +746,7 @@ module scv_eq_noise
   assign write_valid = item_valid_q[10] && item_branch_q[10];
   assign write_addr  = item_q[10].carrier;
   assign ram_wdata   = state_10;
-  assign write_next  = item_valid_q[9] && item_branch_q[9];
+  assign writing     = write_valid;
   assign busy        = (|valid_q) || second || (|item_valid_q);
 
   // The state is usable once a whole symbol has been written
@@ -658,8 +772,13 @@ module scv_eq_noise
   assert property (@(posedge clk) disable iff (!rst_n)
     (held_offset[0] == '0) || (held_offset[1] == '0));
 
-  a_live_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !mean_started |=> live_offset == '0);
+  a_fresh_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !mean_started |=> fresh_offset == $past(held_offset));
+
+  a_dead_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dead_zone >= STATE_W'(DEAD_FLOOR) && dead_zone <= STATE_W'(DEAD_FRESH));
 
   a_lookup_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -18,6 +18,10 @@ MEAN_SHIFT = 8
 MEAN_COUNT_MAX = 255
 FLOOR_MARGIN = 4 << NOISE_FRAC
 LEVEL_DEAD = 32
+LIVE_CELLS = 32
+DEAD_FRESH = 512
+DEAD_FLOOR = 128
+DEAD_SPAN = 384
 # A cell's level of branch 0 (1) reaches the live branch levels of a cell
 # accepted 13 (14) or more cycles after it
 LIVE_LAG = (13, 14)
@@ -155,13 +159,32 @@ def deciding_branch(row, st):
     return 1 if score[1] > score[0] else 0
 
 
-def weights(state, floor, offset, init):
-    """Gain and shift per branch: the branch offset, or the state's excess over the floor where larger."""
+def weights(state, levels, floor, offset, dead, init):
+    """Gain and shift per branch from the excess r of doc/interface.rst (noise tracking)."""
     if init:
         excess = list(offset)
     else:
-        excess = [max(v - floor, o) for v, o in zip(state, offset)]
+        rise = [max(v - level, 0) for v, level in zip(state, levels)]
+        top = max(offset)
+        excess = []
+        for b in range(2):
+            other = 1 - b
+            step = rise[b] - rise[other] + offset[b] - dead
+            equal = min(max(2 * (rise[b] - rise[other]) + 2 * offset[b] - offset[other], offset[b]), top)
+            excess.append(min(max(step, state[b] - floor, equal), STATE_MAX))
     return [GAIN[e & 127] for e in excess], [e >> NOISE_FRAC for e in excess]
+
+
+def update_shift(age, noise_shift):
+    """States move by 2^-s, s the bit length of the symbols since they started afresh, at most S."""
+    return min(age.bit_length(), noise_shift)
+
+
+def moved(value, target, shift):
+    """value moved by 2^-shift of its distance to target, rounded as the states are."""
+    if shift == 0:
+        return target
+    return value + ((target - value + (1 << (shift - 1))) >> shift)
 
 
 class BranchMeans:
@@ -234,12 +257,24 @@ def reference(rows, noise_shift, fire, small=False):
     means = BranchMeans()
     floor = 0
     held = [0, 0]
+    levels_held = [0, 0]
+    dead = DEAD_FRESH
+    age = 0
+    state_shift = 0
     for r, accepted in zip(rows, fire):
         if r["first"]:
             init = bool(r["restart"]) or after_restart or not ready
             after_restart = bool(r["restart"])
             if init:
                 ready = False
+                age = 0
+            elif age == 0:
+                age = 1
+                dead = DEAD_FRESH
+            else:
+                dead = moved(dead, DEAD_FLOOR + (DEAD_SPAN >> noise_shift), state_shift)
+                age += 1
+            state_shift = update_shift(age, noise_shift)
             means.settle()
             levels_held = means.levels()
             floor = min(STATE_MAX, min(levels_held) + FLOOR_MARGIN)
@@ -247,9 +282,10 @@ def reference(rows, noise_shift, fire, small=False):
             if init:
                 means.started = False
         means.settle(accepted)
-        live = offsets(means.levels()) if means.started else [0, 0]
+        live_ready = means.started and means.count >= LIVE_CELLS
+        fresh = offsets(means.levels()) if live_ready else held
         st = state.get(r["carrier"], [0, 0])
-        gain, shift = weights(st, floor, live if init else held, init)
+        gain, shift = weights(st, levels_held, floor, fresh if init else held, dead, init)
         num = 0
         den = 0
         for b in range(2):
@@ -289,9 +325,7 @@ def reference(rows, noise_shift, fire, small=False):
             elif r["kind"] in (KIND_SP, KIND_CP):
                 new.append(st[b])
             else:
-                delta = level - st[b]
-                step = delta if noise_shift == 0 else (delta + (1 << (noise_shift - 1))) >> noise_shift
-                new.append(st[b] + step)
+                new.append(moved(st[b], level, state_shift))
         pilot = r["kind"] in (KIND_SP, KIND_CP)
         for b in range(2):
             means.add(accepted + LIVE_LAG[b], b, pilot, bool(r["first"] and init), levels_now[b])
