@@ -98,25 +98,35 @@ result-%:
 	@name=$*; dir=$(RUNS)/$$name; reason=""; \
 	flow=$$(sed -e 's/#.*//' $(TB_DIR)/tests.txt | awk -v n=$$name '$$1 == n {print $$2}'); \
 	flow=$${flow:-model}; \
+	reference=$$(sed -e 's/#.*//' $(TB_DIR)/tests.txt | awk -v n=$$name '$$1 == n && $$2 == "pair" {print $$3}'); \
+	runs="$$name:$$dir$${reference:+ $$reference:$$dir/reference}"; \
 	rm -rf $$dir; mkdir -p $$dir $(RESULTS); start=$$(date +%s.%N); \
 	if [ ! -x $(SIM_BIN) ]; then reason="testbench did not build"; fi; \
-	if [ -z "$$reason" ] && [ "$$flow" = model ]; then \
-	  cd $(ROOT) && $(MODEL_ENV) timeout $(GEN_TIMEOUT) $(PYTHON) -m scv_model.gen --case $$name \
-	    --out $$dir > $$dir/gen.log 2>&1 || reason="generator failed: $$(tail -n 1 $$dir/gen.log)"; \
+	if [ "$$flow" = pair ] && [ -z "$$reference" ]; then reason="pair flow without a reference case"; fi; \
+	if [ -z "$$reason" ] && { [ "$$flow" = model ] || [ "$$flow" = pair ]; }; then \
+	  for run in $$runs; do \
+	    at=$${run#*:}; mkdir -p $$at; \
+	    cd $(ROOT) && $(MODEL_ENV) timeout $(GEN_TIMEOUT) $(PYTHON) -m scv_model.gen --case $${run%%:*} \
+	      --out $$at > $$at/gen.log 2>&1 || { reason="generator failed: $$(tail -n 1 $$at/gen.log)"; break; }; \
+	  done; \
 	fi; \
 	if [ -z "$$reason" ]; then \
-	  timeout $(SIM_TIMEOUT) $(SIM_BIN) +test=$$name +case_dir=$$dir +seed=$(SIM_SEED) \
-	    +verilator+coverage+file+$$dir/coverage.dat $(SIM_ARGS_COMMON) > $$dir/sim.log 2>&1; rc=$$?; \
-	  if [ $$rc = 124 ]; then reason="simulation timed out after $(SIM_TIMEOUT) s"; \
-	  elif [ $$rc != 0 ]; then \
-	    detail=$$(grep -m 1 -E 'ERROR|Error|Assertion|FAILED' $$dir/sim.log); \
-	    reason="simulation: $${detail:-exit code $$rc}"; fi; \
+	  for run in $$runs; do \
+	    at=$${run#*:}; \
+	    timeout $(SIM_TIMEOUT) $(SIM_BIN) +test=$${run%%:*} +case_dir=$$at +seed=$(SIM_SEED) \
+	      +verilator+coverage+file+$$at/coverage.dat $(SIM_ARGS_COMMON) > $$at/sim.log 2>&1; rc=$$?; \
+	    if [ $$rc = 124 ]; then reason="simulation timed out after $(SIM_TIMEOUT) s"; break; \
+	    elif [ $$rc != 0 ]; then \
+	      detail=$$(grep -m 1 -E 'ERROR|Error|Assertion|FAILED' $$at/sim.log); \
+	      reason="simulation: $${detail:-exit code $$rc}"; break; fi; \
+	  done; \
 	fi; \
-	if [ -z "$$reason" ] && [ "$$flow" = model ]; then \
+	if [ -z "$$reason" ] && { [ "$$flow" = model ] || [ "$$flow" = pair ]; }; then \
 	  cd $(ROOT) && $(MODEL_ENV) timeout $(GEN_TIMEOUT) $(PYTHON) -m scv_model.check --dir $$dir \
+	    $${reference:+--reference $$dir/reference} \
 	    > $$dir/check.log 2>&1 || reason="checker: $$(grep -m 1 -i fail $$dir/check.log)"; \
 	fi; \
-	if [ -z "$$reason" ] && [ "$$flow" != model ] && [ "$$flow" != bench ]; then \
+	if [ -z "$$reason" ] && [ "$$flow" != model ] && [ "$$flow" != bench ] && [ "$$flow" != pair ]; then \
 	  reason="unknown flow '$$flow'"; fi; \
 	wall=$$(awk -v a=$$start -v b=$$(date +%s.%N) 'BEGIN {print b - a}'); \
 	rate=$$(grep -m 1 -o '[0-9]* cycles/s' $$dir/sim.log 2>/dev/null); \

@@ -2,6 +2,7 @@
 
 import numpy as np
 
+from . import params as P
 from .cases import QAM16, QPSK, case, segment
 from .check_channel import CELL_MER_DB
 from .fi_tables import FI_SPREAD_THR
@@ -48,6 +49,24 @@ CSI_RUN = {"csi_step_pct": CSI_STEP_PCT, "zero_soft_csi_pct": ZERO_SOFT_CSI_PCT,
 FADING_CSI_RUN = {**CSI_RUN, "csi_follow_model": 1}
 MRC_RUN = {"mrc_margin_cdb": MRC_MARGIN_CDB}
 
+# The faded run and its dead-branch reference share branch 0's samples, so a
+# block that combines by the branch levels makes a faded symbol 0.055 dB better
+# than the dead one (branch 1 at 18.7 dB below), with a scatter of about
+# 0.01 dB over 1512 cells. The 0.3 dB allowed either way is the 99 % scatter of
+# one symbol's MER over its 1512 cells (2.33 x 0.11 dB), far more than the
+# shared noise leaves.
+REFERENCE_MARGIN_CDB = 30
+
+# Sixteen data carriers that are never a pilot or TPS carrier in table seed 1,
+# spread over the band and at least 50 carriers from the ADC's 0 Hz
+TONE_CARRIERS = (50, 157, 263, 371, 478, 584, 692, 799, 905, 1012, 1120, 1226, 1333, 1441, 1547, 1654)
+TONE_OFFSET = 0.36
+
+
+def tone_hz(carrier, offset):
+    """ADC frequency of a 2K carrier's centre with the signal offset by a fraction of a carrier."""
+    return (carrier - (P.ACTIVE[0] - 1) // 2 + offset) * P.OFDM_RATE / P.FFT_SIZE[0]
+
 
 def judged(out, rows):
     out["judge"] = list(rows)
@@ -86,4 +105,26 @@ CASES = {
                                       {"snr_db": 30.0, "freq_offset": 0.57, "branch_gain_db": [0.0, -300.0]},
                                       run={**MRC_RUN, "acq_limit": 14}, min_symbols=6),
                                  MRC_ROWS + ("registers read", "acquisition")),
+
+    # branch 1 dead at another carrier offset: every hard decision of every delivered symbol
+    "dead_decisions_2k_g32": judged(case([segment("2k", "g32", QPSK, 20)],
+                                         {"snr_db": 30.0, "freq_offset": 0.33, "branch_gain_db": [0.0, -300.0]},
+                                         run={"hard_decisions": 1}, min_symbols=6),
+                                    STREAM_ROWS + ("hard decisions",)),
+
+    # branch 1 19 dB down, judged symbol by symbol against a second run of the
+    # same stimulus with branch 1 dead (dead_decisions_2k_g32, same seed)
+    "faded_against_dead_2k_g32": judged(case([segment("2k", "g32", QPSK, 20)],
+                                             {"snr_db": 30.0, "freq_offset": 0.33, "branch_gain_db": [0.0, -19.0]},
+                                             run={"reference_margin_cdb": REFERENCE_MARGIN_CDB}, min_symbols=6),
+                                        STREAM_ROWS + ("MER against the dead branch",)),
+
+    # branch 1 2.6 dB down, sixteen tones on branch 0 only, each 9 dB above its noise in the carrier
+    "tones_branch0_2k_g32": judged(case([segment("2k", "g32", QPSK, 26)],
+                                        {"snr_db": 30.0, "freq_offset": TONE_OFFSET, "branch_gain_db": [0.0, -2.6],
+                                         "tones": {"freqs_hz": [tone_hz(k, TONE_OFFSET) for k in TONE_CARRIERS],
+                                                   "carriers": list(TONE_CARRIERS), "carrier_db": 9.0,
+                                                   "fft_size": P.FFT_SIZE[0], "branches": [0]}},
+                                        run={"tone_symbols": 13}, min_symbols=14),
+                                   STREAM_ROWS + ("tone carriers against equal weights",)),
 }

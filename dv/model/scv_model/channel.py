@@ -101,6 +101,12 @@ def apply(tx, spec, rng, branches=2):
         cw = spec.get("cw")
         if cw and b in cw.get("branches", range(branches)):
             y += ref * 10 ** (cw["level_db"] / 20) * np.exp(2j * np.pi * (cw["freq_hz"] / FS2 * n + rng.uniform()))
+        tones = spec.get("tones")
+        if tones and b in tones["branches"]:
+            # A tone of amplitude A at a carrier centre puts N A^2 into that carrier, where the noise is 10^(-SNR/10)
+            amplitude = np.sqrt(10 ** ((tones["carrier_db"] - snr) / 10) / tones["fft_size"])
+            for freq in tones["freqs_hz"]:
+                y += amplitude * np.exp(2j * np.pi * (freq / FS2 * n + rng.uniform()))
         adjacent = spec.get("adjacent")
         if adjacent:
             other = band_noise(samples, rng, 3.81e6) * np.exp(2j * np.pi * adjacent["offset_hz"] / FS2 * n)

@@ -6,7 +6,7 @@ import sys
 
 import numpy as np
 
-from . import check_channel, clean, fileio, tuner
+from . import check_channel, check_diversity, clean, fileio, tuner
 from . import params as P
 from .expect import Expected
 from .mapping import mer_against, mer_db
@@ -105,8 +105,10 @@ def clean_count_test(case, errors_rtl, bits):
 
 
 class Checker:
-    def __init__(self, folder):
+    def __init__(self, folder, reference=None):
         self.folder = folder
+        # folder of a second run of the same stimulus that a case is judged against
+        self.reference = reference
         self.report = Report()
         self.cache = {}
         self.symbol_rows = []
@@ -299,7 +301,7 @@ class Checker:
         chan = self.model.case["channel"]
         clean = (single and len(chan.get("paths", [[0.0, 0.0]])) == 1 and not chan.get("doppler_hz")
                  and not chan.get("fades") and chan.get("level_db", 0.0) <= 20.0
-                 and not any(chan.get(key) for key in ("impulse", "cw", "adjacent", "iq", "lo")))
+                 and not any(chan.get(key) for key in ("impulse", "cw", "tones", "adjacent", "iq", "lo")))
         if clean and missing > dropped:
             bad.append(f"{missing} symbols missing on a clean channel, drop counters say {dropped}")
         detail = bad[0] if bad else f"{missing} missing symbols, {flagged} gaps flagged, counters {dropped}"
@@ -580,6 +582,7 @@ class Checker:
         self.check_registers(pairs, len(whole))
         self.check_tps(pairs)
         check_channel.finish(self)
+        check_diversity.finish(self)
         minimum = self.model.run["min_symbols"]
         self.report.add("symbols delivered", len(whole) >= minimum, f"{len(whole)}, at least {minimum}")
         return self.report
@@ -590,8 +593,9 @@ def main(argv=None):
     parser.add_argument("--dir", required=True)
     parser.add_argument("--symbols", action="store_true", help="also print a line per monitor symbol")
     parser.add_argument("--rows", help="comma-separated rows that decide the result")
+    parser.add_argument("--reference", help="folder of the reference run of a pair case")
     args = parser.parse_args(argv)
-    checker = Checker(args.dir)
+    checker = Checker(args.dir, args.reference)
     if args.rows:
         checker.report.judged = tuple(r.strip() for r in args.rows.split(","))
     try:
