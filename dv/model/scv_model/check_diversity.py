@@ -172,9 +172,10 @@ def check_tone_carriers(checker):
     received cells and channel estimates with these weights, so the reference
     carries the channel-estimation noise and the noise of the same samples as
     the block's cells. The block's loss beyond the model is taken from the
-    clean carriers and added, and so is a margin for the scatter that the
-    block's own differences from the model leave on a few hundred cells.
-    The row also prints what the stimulus alone predicts for both combiners.
+    clean carriers and added. The limit lies below that reference by a margin
+    for the scatter that the block's own differences from the model leave on
+    a few hundred cells. The row also prints what the stimulus alone predicts
+    for both combiners.
     """
     name = "tone carriers against equal weights"
     model = checker.model
