@@ -1927,9 +1927,8 @@ values to be within 8 or 15 % of the model's, whichever is larger.
 Equalized cells are x = sum\ :sub:`b` conj(H\ :sub:`b`) Y\ :sub:`b` /
 s\ :sub:`b` divided by sum\ :sub:`b` abs(H\ :sub:`b`)\ :sup:`2` /
 s\ :sub:`b`, with s\ :sub:`b` the noise of branch b on the cell's carrier as
-the weights of noise tracking give it. It is never taken below a floor about
-12 dB above the branch's mean noise, so a branch whose noise is higher as a whole weighs less
-on every carrier. A top-level test compares them with the reference model as an
+the weights of noise tracking give it, so a branch whose noise is higher as a
+whole weighs less on every carrier. A top-level test compares them with the reference model as an
 error vector: the MER of the RTL cells, measured against the model's cells,
 must exceed the model's own MER by 10 dB or more, and the RTL's MER must be
 within 0.3 dB of the model's. The model's cells are computed for the block's
@@ -1980,8 +1979,12 @@ the position of the leading one of P = e\ :sub:`re`\ :sup:`2` +
 e\ :sub:`im`\ :sup:`2`, f the seven bits below it and T(f) = round(128
 log2(1 + (f + 0.5)/128)). P = 0 gives l = 0, and l is clamped to 0 to 4095.
 
-The state moves by N = N + floor((l - N + 2\ :sup:`S-1`) / 2\ :sup:`S`) per
-symbol, with S = ``CFG_CHEST.NOISE_SHIFT`` (S = 0 takes l). A symbol starts the
+The state moves by N = N + floor((l - N + 2\ :sup:`s-1`) / 2\ :sup:`s`) per
+symbol (s = 0 takes l). Here s is the bit length of m, at most
+S = ``CFG_CHEST.NOISE_SHIFT``, and m counts the symbols since the states started
+afresh, 1 in the first symbol after that one. The states therefore average
+almost plainly over their first symbols (m = 1 takes the mean of two, m = 2
+and 3 move by a quarter) and then by 2\ :sup:`-S`. A symbol starts the
 states afresh (N = l) when its own tag or the tag of the symbol before it has
 the restart flag, after a reset, and after a symbol that started afresh was cut
 short. The symbol with the restart flag is the first stored symbol of a fill,
@@ -1999,44 +2002,84 @@ n then counts up to 255. The mean is therefore close to a plain average over
 the first cells of the symbol and settles to a 2\ :sup:`-8` average after 128
 cells.
 
-The weights follow each branch's noise over its whole range. When a symbol's
-first cell enters, the branch levels L\ :sub:`b` = floor(M\ :sub:`b` / 256)
-are taken, with L the lower of them, and each branch's offset is
+Each branch also keeps a state level K\ :sub:`b`, the mean of the new states
+of the measured cells, restarted and stepped like M\ :sub:`b` (with
+256 N in place of 256 l). The states follow a change of the noise only by their
+share per symbol, and so does K\ :sub:`b`, so a branch whose noise has just
+fallen does not look risen on every carrier.
+
+The weights follow each branch's noise level, and each carrier's own state
+where it stands apart from the other branch's. When a symbol's first cell
+enters, the branch levels L\ :sub:`b` = floor(M\ :sub:`b` / 256) are held for
+the symbol, with L the lower of them, and each branch's offset is
 o\ :sub:`b` = max(L\ :sub:`b` - L - 32, 0). The 32 (0.75 dB) keeps the
 scatter of the means between symbols, about 0.35 dB, out of the CSI scale, and
-costs the combining at most 0.03 dB. A state is not taken below its branch
-floor L + 512 + o\ :sub:`b`, about 12 dB above the branch's own level, because
-a single measurement in plain noise scatters by several dB and would otherwise
-move the weights and CSI with it. Because the
-mean of the logs lies 0.83 (in log2) below the log of the mean power, a single
-measurement in plain noise exceeds that floor only when it is 9 times the mean
-power, in about one cell of 8,000. A carrier's excess on branch b is
+costs the combining at most 0.03 dB. The state levels are held with them. On a
+carrier, the rise of branch b is u\ :sub:`b` = max(N\ :sub:`b` - floor(K\ :sub:`b`
+/ 256), 0), how far its state stands above its own state level, and
+q\ :sub:`b` = u\ :sub:`b` - u\ :sub:`c` is its
+rise over the other branch c. The excess of branch b is the largest of three
+terms, clamped to 4095:
 
-    r\ :sub:`b` = max(N\ :sub:`b` - L - 512, o\ :sub:`b`),
+    r\ :sub:`b` = max(N\ :sub:`b` - L - 512, o\ :sub:`b` + q\ :sub:`b` - D,
+    E\ :sub:`b`),
 
-and its weight is w\ :sub:`b` = G(r\ :sub:`b` mod 128) / 256 /
+    E\ :sub:`b` = min(max(2 q\ :sub:`b` + 2 o\ :sub:`b` - o\ :sub:`c`,
+    o\ :sub:`b`), max(o\ :sub:`b`, o\ :sub:`c`)).
+
+Its weight is w\ :sub:`b` = G(r\ :sub:`b` mod 128) / 256 /
 2\ :sup:`floor(r_b / 128)`, with G(f) = round(256 x 2\ :sup:`-f/128`). Each
 weighted term is floor(v G / 2\ :sup:`8 + floor(r_b / 128)`) for v the real and
 imaginary parts of conj(H\ :sub:`b`) Y\ :sub:`b` and for
 abs(H\ :sub:`b`)\ :sup:`2`, and the sums over the branches give x and the CSI
-power. In plain noise the branch with the lower level therefore weighs exactly
-1 on every carrier and the other weighs 2\ :sup:`-o_b/128`, and a carrier whose
-state lies above its branch floor is down-weighted on that branch as its state
-says, which also lowers its CSI. For
-example, when branch 1 receives the signal 16 dB below branch 0 with noise of
-the same power, the AGC raises branch 1 until its noise lies about 16 dB (680)
-above branch 0's, so o\ :sub:`1` is about 648 and branch 1 weighs about
-2\ :sup:`-5.1` on every carrier. A CW interferer 30 dB above the noise on
-carrier k of branch 0, with both branches at one level, raises that state by
-about 1276, so r is about 764 and branch 0 weighs about 2\ :sup:`-6` on
-carrier k.
+power.
+
+In plain noise the rises scatter around 0, so E\ :sub:`b` is o\ :sub:`b` on
+nearly every carrier, the branch with the lower level weighs 1 and the other
+weighs 2\ :sup:`-o_b/128`. For example, when branch 1 receives the signal 16 dB
+below branch 0 with noise of the same power, the AGC raises branch 1 until its
+noise lies about 16 dB (680) above branch 0's, so o\ :sub:`1` is about 648 and
+branch 1 weighs about 2\ :sup:`-5.1`. The three terms then act as follows:
+
+* The first term weighs down a state more than 12 dB above the lower level. A
+  single measurement in plain noise exceeds that only when it is 9 times the
+  mean power, in about one cell of 8,000, because the mean of the logs lies
+  0.83 (in log2) below the log of the mean power. When an interferer raises the
+  states of both branches, this term lowers the carrier's CSI.
+* The second term follows a branch's rise over the other branch beyond a dead
+  zone D, which keeps the scatter of the states out of the weights. D is 512 in
+  the first symbol after one that started afresh (m = 1), whose states are
+  single measurements. Each later symbol moves it as the states moved in the
+  symbol before, toward D\ :sub:`inf` = 128 + floor(384 / 2\ :sup:`S`), by
+  D = D + floor((D\ :sub:`inf` - D + 2\ :sup:`s-1`) / 2\ :sup:`s`) with that
+  symbol's s, or D = D\ :sub:`inf` when s is 0. In plain noise a rise of one
+  branch over the other passes D on about one carrier in a thousand.
+* The third term keeps a branch that has risen above the other from being
+  weighed above it. Branch b, when its level is the lower one, is weighed
+  down from its own offset toward the other branch's as q\ :sub:`b` grows past
+  half the difference of the offsets, and to exactly the other branch's
+  offset once q\ :sub:`b` reaches it. The offsets alone therefore never
+  combine a carrier further from the ratio of its states than equal weights
+  would.
+
+For example, a CW interferer 9 dB above branch 0's noise on carrier k, with
+branch 1's level 2.6 dB (about 110) above branch 0's, raises the state of
+branch 0 by about 510 and leaves branch 1's at its level. The third term weighs
+both branches 2\ :sup:`-o_1/128` from the first symbol on, and once D has
+fallen below about 430 the second term weighs branch 0 down by the rest of its
+rise. A CW interferer 30 dB above the noise on carrier k of branch 0, with both
+branches at one level, raises that state by about 1276, so r is 1276 - D and
+branch 0 weighs 2\ :sup:`-8.6` on carrier k once D is 176.
 
 A symbol that starts afresh has no states and is weighed by the branch offsets
-alone, r\ :sub:`b` = o\ :sub:`b`, with the levels taken for each cell from the
-means as they stand when the cell enters. These include branch 0 of every
-measured cell of the symbol accepted 13 or more cycles before it and branch 1
-of those accepted 14 or more cycles before it. Until the symbol's first measured cell
-has restarted the means, r\ :sub:`b` is 0 on both branches.
+alone, r\ :sub:`b` = o\ :sub:`b`. Its first cells take the offsets held from
+the symbol before. Once 32 measured cells have restarted the means, each cell
+takes the offsets of the means as they stand when it enters. These include
+branch 0 of every measured cell of the symbol accepted 13 or more cycles before
+it and branch 1 of those accepted 14 or more cycles before it, and the count of
+32 is taken on branch 1. With one antenna dead, the offsets held from the
+symbol before already weigh the dead branch down, so every cell is that of the
+live branch.
 
 ``NOISE_SHIFT`` is read from the active configuration, so a change takes effect
 within one symbol. With S above 4 the average moves in steps coarser than 0.2 dB

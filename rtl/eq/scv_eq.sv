@@ -214,7 +214,7 @@ module scv_eq
 
   // Noise state of the cell's carrier
   logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] noise_state;
-  logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] held_level;
+  logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] held_state_level;
   logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] held_offset;
   logic          [NOISE_STATE_W-1:0]                    offset_top;
   logic          [NOISE_STATE_W-1:0]                    noise_floor;
@@ -245,31 +245,31 @@ module scv_eq
       .NUM_W  (NUM_W),
       .DEN_W  (DEN_W)
   ) u_noise (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .noise_shift   (cfg.noise_shift),
-      .lookup_valid  (in_fire),
-      .lookup_carrier(in_cell.hdr.carrier),
-      .state         (noise_state),
-      .capture_valid (valid_q[3]),
-      .capture_y     (y_3),
-      .capture_h     (h_3),
-      .capture_num_re(capture_num_re),
-      .capture_num_im(capture_num_im),
-      .capture_pow   (capture_pow),
-      .capture_hdr   (hdr_q[3]),
-      .capture_init  (init_q[3]),
-      .ready         (noise_ready),
-      .busy          (noise_busy),
-      .writing       (noise_writing),
-      .symbol_start  (in_fire && in_cell.hdr.first),
-      .symbol_init   (init_now),
-      .held_level    (held_level),
-      .held_offset   (held_offset),
-      .offset_top    (offset_top),
-      .floor_level   (noise_floor),
-      .dead_zone     (dead_zone),
-      .fresh_offset  (fresh_offset)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .noise_shift     (cfg.noise_shift),
+      .lookup_valid    (in_fire),
+      .lookup_carrier  (in_cell.hdr.carrier),
+      .state           (noise_state),
+      .capture_valid   (valid_q[3]),
+      .capture_y       (y_3),
+      .capture_h       (h_3),
+      .capture_num_re  (capture_num_re),
+      .capture_num_im  (capture_num_im),
+      .capture_pow     (capture_pow),
+      .capture_hdr     (hdr_q[3]),
+      .capture_init    (init_q[3]),
+      .ready           (noise_ready),
+      .busy            (noise_busy),
+      .writing         (noise_writing),
+      .symbol_start    (in_fire && in_cell.hdr.first),
+      .symbol_init     (init_now),
+      .held_state_level(held_state_level),
+      .held_offset     (held_offset),
+      .offset_top      (offset_top),
+      .floor_level     (noise_floor),
+      .dead_zone       (dead_zone),
+      .fresh_offset    (fresh_offset)
   );
 
   // Branch weights 2^-(r / 128)
@@ -289,7 +289,7 @@ module scv_eq
       .rst_n       (rst_n),
       .state_valid (valid_q[2]),
       .state       (noise_state),
-      .level       (held_level),
+      .level       (held_state_level),
       .offset      (held_offset),
       .offset_top  (offset_top),
       .floor_level (noise_floor),

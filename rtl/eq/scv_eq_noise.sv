@@ -46,7 +46,7 @@ module scv_eq_noise
     // symbol start
     input  logic                                          symbol_start,
     input  logic                                          symbol_init,
-    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] held_level,
+    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] held_state_level,
     output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] held_offset,
     output logic          [     STATE_W-1:0]              offset_top,
     output logic          [     STATE_W-1:0]              floor_level,
@@ -187,7 +187,7 @@ module scv_eq_noise
   );
 
   // The state word is valid only in the cycle two after its read
-  logic [1:0]                           lookup_q;
+  logic [             1:0]              lookup_q;
   logic [NUM_BRANCHES-1:0][STATE_W-1:0] state_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -588,6 +588,7 @@ module scv_eq_noise
 
   // Branch levels, the lower one and each branch's excess over it
   logic [NUM_BRANCHES-1:0][STATE_W-1:0] mean_level;
+  logic [NUM_BRANCHES-1:0][STATE_W-1:0] held_level;
   logic [     STATE_W-1:0]              mean_low;
   logic [     STATE_W-1:0]              held_low;
   logic [     STATE_W-1:0]              held_top;
@@ -668,18 +669,22 @@ module scv_eq_noise
     end
   end
 
+  logic [STEP_W-1:0] age_shift;
+
+  always_comb begin
+    age_shift = noise_shift;
+    for (int i = int'(AGE_W) - 1; i >= 0; i--) begin
+      if (state_age < AGE_W'(1 << i) && STEP_W'(i) < noise_shift) begin
+        age_shift = STEP_W'(i);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_shift <= '0;
     end else begin
-      logic [STEP_W-1:0] shift;
-      shift = noise_shift;
-      for (int i = int'(AGE_W) - 1; i >= 0; i--) begin
-        if (state_age < AGE_W'(1 << i) && STEP_W'(i) < noise_shift) begin
-          shift = STEP_W'(i);
-        end
-      end
-      update_shift <= shift;
+      update_shift <= age_shift;
     end
   end
 
@@ -743,6 +748,63 @@ module scv_eq_noise
     end
   end
 
+  // Mean of the new states of each branch, with the steps of the mean level
+  // The rise of a carrier is taken against it rather than against the mean
+  // level, because the states follow a change of the noise only by their share
+  // per symbol. A level that moved at once would make every carrier of a
+  // branch whose noise has just fallen look risen.
+  logic        [             3:0]              mean_step_9;
+  logic        [             3:0]              mean_step_10;
+  logic                                        mean_restart_9;
+  logic                                        mean_restart_10;
+  logic        [NUM_BRANCHES-1:0][ MEAN_W-1:0] state_acc;
+  logic        [NUM_BRANCHES-1:0][STATE_W-1:0] state_level;
+  logic                                        branch_10;
+  logic signed [        MEAN_W:0]              state_old;
+  logic signed [        MEAN_W:0]              state_delta;
+  // The step never takes the mean below 0, so the sign bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [        MEAN_W:0]              state_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    mean_step_9     <= mean_step;
+    mean_step_10    <= mean_step_9;
+    mean_restart_9  <= mean_restart;
+    mean_restart_10 <= mean_restart_9;
+  end
+
+  assign branch_10   = item_branch_q[10];
+  assign state_old   = $signed({1'b0, state_acc[branch_10]});
+  assign state_delta = $signed({1'b0, MEAN_W'(state_10[branch_10]) << MEAN_SHIFT}) - state_old;
+  assign state_next  = state_old + (state_delta >>> mean_step_10);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_acc <= '0;
+    end else if (item_valid_q[10] && !item_q[10].pilot) begin
+      if (mean_restart_10) begin
+        state_acc[branch_10] <= MEAN_W'(state_10[branch_10]) << MEAN_SHIFT;
+      end else begin
+        state_acc[branch_10] <= MEAN_W'(state_next);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+      state_level[b] = STATE_W'(state_acc[b] >> MEAN_SHIFT);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_state_level <= '0;
+    end else if (symbol_start) begin
+      held_state_level <= state_level;
+    end
+  end
+
   assign write_valid = item_valid_q[10] && item_branch_q[10];
   assign write_addr  = item_q[10].carrier;
   assign ram_wdata   = state_10;
@@ -773,8 +835,9 @@ module scv_eq_noise
     (held_offset[0] == '0) || (held_offset[1] == '0));
 
   a_fresh_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !mean_started |=> fresh_offset == $past(held_offset));
+  assert property (@(posedge clk) disable iff (!rst_n) !mean_started |=> fresh_offset == $past(
+      held_offset
+  ));
 
   a_dead_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -14,23 +14,23 @@ module scv_eq_weight
     parameter  int unsigned STATE_W = 12,
     localparam int unsigned INT_W   = STATE_W - NOISE_FRAC
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
     // States, two cycles after the lookup
-    input  logic                                         state_valid,
-    input  logic        [NUM_BRANCHES-1:0][STATE_W-1:0] state,
+    input  logic                                      state_valid,
+    input  logic [NUM_BRANCHES-1:0][     STATE_W-1:0] state,
     // Branch levels, offsets, floor and dead zone of the symbol
-    input  logic        [NUM_BRANCHES-1:0][STATE_W-1:0] level,
-    input  logic        [NUM_BRANCHES-1:0][STATE_W-1:0] offset,
-    input  logic        [     STATE_W-1:0]              offset_top,
-    input  logic        [     STATE_W-1:0]              floor_level,
-    input  logic        [     STATE_W-1:0]              dead_zone,
+    input  logic [NUM_BRANCHES-1:0][     STATE_W-1:0] level,
+    input  logic [NUM_BRANCHES-1:0][     STATE_W-1:0] offset,
+    input  logic [     STATE_W-1:0]                   offset_top,
+    input  logic [     STATE_W-1:0]                   floor_level,
+    input  logic [     STATE_W-1:0]                   dead_zone,
     // A symbol that starts afresh takes the fresh offsets alone
-    input  logic                                         weigh_valid,
-    input  logic                                         weigh_init,
-    input  logic        [NUM_BRANCHES-1:0][STATE_W-1:0] fresh_offset,
-    output logic        [NUM_BRANCHES-1:0][NOISE_GAIN_W-1:0] gain,
-    output logic        [NUM_BRANCHES-1:0][  INT_W-1:0] shift
+    input  logic                                      weigh_valid,
+    input  logic                                      weigh_init,
+    input  logic [NUM_BRANCHES-1:0][     STATE_W-1:0] fresh_offset,
+    output logic [NUM_BRANCHES-1:0][NOISE_GAIN_W-1:0] gain,
+    output logic [NUM_BRANCHES-1:0][       INT_W-1:0] shift
 );
 
   // Candidates span the sum of four state-sized terms
@@ -47,24 +47,27 @@ module scv_eq_weight
   // step uses the rise over the other branch beyond the dead zone, and equal
   // weighs the branch down to the other branch's offset as its rise over the
   // other branch approaches the difference of the offsets.
-  logic [NUM_BRANCHES-1:0][STATE_W-1:0] rise;
-  cand_t                                step_3     [NUM_BRANCHES];
-  cand_t                                equal_3    [NUM_BRANCHES];
-  cand_t                                over_3     [NUM_BRANCHES];
+  logic  [NUM_BRANCHES-1:0][STATE_W-1:0] rise;
+  cand_t                                 apart  [NUM_BRANCHES];
+  cand_t                                 step_3 [NUM_BRANCHES];
+  cand_t                                 equal_3[NUM_BRANCHES];
+  cand_t                                 over_3 [NUM_BRANCHES];
 
   always_comb begin
     for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
       rise[b] = (state[b] > level[b]) ? state[b] - level[b] : '0;
+    end
+    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+      apart[b] = widen(rise[b]) - widen(rise[1-b]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (state_valid) begin
       for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-        step_3[b] <= widen(rise[b]) - widen(rise[1-b]) + widen(offset[b]) - widen(dead_zone);
-        equal_3[b] <= ((widen(rise[b]) - widen(rise[1-b])) <<< 1) + (widen(offset[b]) <<< 1)
-            - widen(offset[1-b]);
-        over_3[b] <= widen(state[b]) - widen(floor_level);
+        step_3[b]  <= apart[b] + widen(offset[b]) - widen(dead_zone);
+        equal_3[b] <= (apart[b] <<< 1) + (widen(offset[b]) <<< 1) - widen(offset[1-b]);
+        over_3[b]  <= widen(state[b]) - widen(floor_level);
       end
     end
   end
@@ -73,10 +76,10 @@ module scv_eq_weight
   always_ff @(posedge clk) begin
     if (weigh_valid) begin
       for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-        cand_t                held;
-        cand_t                level_step;
-        cand_t                excess;
-        logic [STATE_W-1:0]   value;
+        cand_t               held;
+        cand_t               level_step;
+        cand_t               excess;
+        logic  [STATE_W-1:0] value;
         held = equal_3[b];
         if (held < widen(offset[b])) begin
           held = widen(offset[b]);

@@ -193,27 +193,30 @@ class BranchMeans:
 
     def __init__(self):
         self.acc = [0, 0]
+        self.state_acc = [0, 0]
         self.count = 0
         self.fresh = False
         self.started = False
         self.pending = []
 
-    def add(self, visible, branch, pilot, restart_cell, level):
-        self.pending.append((visible, branch, pilot, restart_cell, level))
+    def add(self, visible, branch, pilot, restart_cell, level, state):
+        self.pending.append((visible, branch, pilot, restart_cell, level, state))
 
     def settle(self, cycle=None):
         """Apply every update visible by cycle, or all of them."""
         while self.pending and (cycle is None or self.pending[0][0] <= cycle):
-            _, b, pilot, restart_cell, level = self.pending.pop(0)
+            _, b, pilot, restart_cell, level, state = self.pending.pop(0)
             if pilot:
                 self.fresh = self.fresh or restart_cell
                 continue
             restart = self.fresh or restart_cell
             if restart:
                 self.acc[b] = level << MEAN_SHIFT
+                self.state_acc[b] = state << MEAN_SHIFT
             else:
                 step = min(self.count.bit_length(), MEAN_SHIFT)
                 self.acc[b] += ((level << MEAN_SHIFT) - self.acc[b]) >> step
+                self.state_acc[b] += ((state << MEAN_SHIFT) - self.state_acc[b]) >> step
             if b == 1:
                 self.fresh = False
                 if restart:
@@ -224,6 +227,10 @@ class BranchMeans:
 
     def levels(self):
         return [a >> MEAN_SHIFT for a in self.acc]
+
+    def state_levels(self):
+        """Mean of the new states, against which a carrier's rise is taken."""
+        return [a >> MEAN_SHIFT for a in self.state_acc]
 
 
 def offsets(levels):
@@ -258,6 +265,7 @@ def reference(rows, noise_shift, fire, small=False):
     floor = 0
     held = [0, 0]
     levels_held = [0, 0]
+    state_levels = [0, 0]
     dead = DEAD_FRESH
     age = 0
     state_shift = 0
@@ -277,6 +285,7 @@ def reference(rows, noise_shift, fire, small=False):
             state_shift = update_shift(age, noise_shift)
             means.settle()
             levels_held = means.levels()
+            state_levels = means.state_levels()
             floor = min(STATE_MAX, min(levels_held) + FLOOR_MARGIN)
             held = offsets(levels_held)
             if init:
@@ -285,7 +294,7 @@ def reference(rows, noise_shift, fire, small=False):
         live_ready = means.started and means.count >= LIVE_CELLS
         fresh = offsets(means.levels()) if live_ready else held
         st = state.get(r["carrier"], [0, 0])
-        gain, shift = weights(st, levels_held, floor, fresh if init else held, dead, init)
+        gain, shift = weights(st, state_levels, floor, fresh if init else held, dead, init)
         num = 0
         den = 0
         for b in range(2):
@@ -328,7 +337,7 @@ def reference(rows, noise_shift, fire, small=False):
                 new.append(moved(st[b], level, state_shift))
         pilot = r["kind"] in (KIND_SP, KIND_CP)
         for b in range(2):
-            means.add(accepted + LIVE_LAG[b], b, pilot, bool(r["first"] and init), levels_now[b])
+            means.add(accepted + LIVE_LAG[b], b, pilot, bool(r["first"] and init), levels_now[b], new[b])
         state[r["carrier"]] = new
         if r["last"]:
             ready = True
