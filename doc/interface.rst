@@ -1345,7 +1345,7 @@ write to a read-only register other than a statistic is ignored and answers
      - ``CYCLES_MAX``
      - stat
      - 0
-     - largest ``CYCLES`` since it was cleared
+     - largest ``CYCLES`` reading taken since it was cleared
    * - 0x040
      - ``CLIP0``
      - stat

@@ -36,6 +36,7 @@ module scv_fft
     output logic                            overrun,
     output logic                            gap_drop,
     output logic            [         31:0] sym_cycles,
+    output logic                            sym_cycles_valid,
 
     // Blanked instants of each window towards the refill
     output logic           blank_valid,
@@ -581,18 +582,21 @@ module scv_fft
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle_q        <= '0;
-      released_end_q <= '0;
-      cir_follow_q   <= 1'b0;
-      cir_track_q    <= 1'b0;
-      sym_cycles     <= '0;
+      cycle_q          <= '0;
+      released_end_q   <= '0;
+      cir_follow_q     <= 1'b0;
+      cir_track_q      <= 1'b0;
+      sym_cycles       <= '0;
+      sym_cycles_valid <= 1'b0;
     end else begin
       cycle_q <= cycle_q + 1'b1;
+      sym_cycles_valid <= 1'b0;
       if (sym_release) begin
-        sym_cycles     <= cycle_q - slot_end_q[drain_ptr_q];
-        released_end_q <= slot_end_q[drain_ptr_q];
-        cir_follow_q   <= 1'b1;
-        cir_track_q    <= (aux_state_q != AUX_HOST) || cir_accept;
+        sym_cycles       <= cycle_q - slot_end_q[drain_ptr_q];
+        sym_cycles_valid <= 1'b1;
+        released_end_q   <= slot_end_q[drain_ptr_q];
+        cir_follow_q     <= 1'b1;
+        cir_track_q      <= (aux_state_q != AUX_HOST) || cir_accept;
       end else begin
         if (win_done) begin
           cir_follow_q <= 1'b0;
@@ -602,7 +606,8 @@ module scv_fft
           cir_follow_q <= 1'b0;
         end
         if (cir_done && cir_track_q) begin
-          sym_cycles  <= cycle_q - released_end_q;
+          sym_cycles <= cycle_q - released_end_q;
+          sym_cycles_valid <= 1'b1;
           cir_track_q <= 1'b0;
         end
       end

@@ -50,6 +50,7 @@ module scv_regs
     input  logic              [NUM_BRANCHES-1:0]      agc_saturated,
     input  logic              [NUM_BRANCHES-1:0][2:0] notch_locked,
     input  logic              [            31:0]      sym_cycles,
+    input  logic                                      sym_cycles_valid,
     input  logic                                      sym_delivered,
     input  scv_mer_result_t                           mer,
     input  scv_chest_result_t                         chest_result,
@@ -308,21 +309,22 @@ module scv_regs
 
   // Statistics and monitor values
   scv_regs_stats u_stats (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (reg_write && (access_q.kind == REG_STAT)),
-      .clear_index  (access_q.stat),
-      .clip         (clip),
-      .events       (events),
-      .mer          (mer),
-      .chest_result (chest_result),
-      .sym_cycles   (sym_cycles),
-      .sym_delivered(sym_delivered),
-      .stat         (stat),
-      .mer_value    (mer_value),
-      .mer_symbol   (mer_symbol),
-      .spread       (spread),
-      .fi_set       (fi_set)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (reg_write && (access_q.kind == REG_STAT)),
+      .clear_index     (access_q.stat),
+      .clip            (clip),
+      .events          (events),
+      .mer             (mer),
+      .chest_result    (chest_result),
+      .sym_cycles      (sym_cycles),
+      .sym_cycles_valid(sym_cycles_valid),
+      .sym_delivered   (sym_delivered),
+      .stat            (stat),
+      .mer_value       (mer_value),
+      .mer_symbol      (mer_symbol),
+      .spread          (spread),
+      .fi_set          (fi_set)
   );
 
   // Table access

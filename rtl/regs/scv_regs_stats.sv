@@ -20,6 +20,7 @@ module scv_regs_stats
     input scv_chest_result_t                    chest_result,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic              [            31:0] sym_cycles,
+    input logic                                 sym_cycles_valid,
     input logic                                 sym_delivered,
 
     output logic [NUM_STATS-1:0][DATA_W-1:0] stat,
@@ -61,7 +62,7 @@ module scv_regs_stats
         if (i == STAT_CYCLES_MAX) begin
           if (stat_clear[i]) begin
             stat_q[i] <= '0;
-          end else if (sym_cycles > stat_q[i]) begin
+          end else if (sym_cycles_valid && sym_cycles > stat_q[i]) begin
             stat_q[i] <= sym_cycles;
           end
         end else if (stat_clear[i]) begin

@@ -369,6 +369,7 @@ module tb_fd_chain;
   scv_tag_t                             boundary_tag;
   logic                                 gap_drop;
   logic                 [         31:0] sym_cycles;
+  logic                                 sym_cycles_valid;
   logic                                 sym_valid;
   logic                                 sym_ready;
   scv_sym_ready_t                       sym_info;
@@ -438,6 +439,7 @@ module tb_fd_chain;
       .overrun        (vif.overrun),
       .gap_drop       (gap_drop),
       .sym_cycles     (sym_cycles),
+      .sym_cycles_valid(sym_cycles_valid),
       .blank_valid    (),
       .blank_ready    (1'b1),
       .blank_rec      (),

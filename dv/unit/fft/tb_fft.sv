@@ -17,6 +17,7 @@ interface fft_if (
   logic                            overrun;
   logic                            gap_drop;
   logic            [         31:0] sym_cycles;
+  logic                            sym_cycles_valid;
   logic                            blank_valid;
   logic                            blank_ready;
   scv_blank_rec_t                  blank_rec;
@@ -825,6 +826,7 @@ module tb_fft;
       .overrun        (vif.overrun),
       .gap_drop       (vif.gap_drop),
       .sym_cycles     (vif.sym_cycles),
+      .sym_cycles_valid(vif.sym_cycles_valid),
       .blank_valid    (vif.blank_valid),
       .blank_ready    (vif.blank_ready),
       .blank_rec      (vif.blank_rec),
@@ -869,8 +871,7 @@ module tb_fft;
   end
 
   // Cycle use per symbol as reported on sym_cycles
-  int unsigned last_cycles;
-  tb_state     state;
+  tb_state state;
 
   // Blank lists: no instants in this stimulus, so every list is a lone closing record
   always @(posedge clk) begin
@@ -885,8 +886,7 @@ module tb_fft;
   end
 
   always @(posedge clk) begin
-    if (state != null && vif.sym_cycles != last_cycles) begin
-      last_cycles <= vif.sym_cycles;
+    if (state != null && vif.sym_cycles_valid) begin
       state.cycles_seen.push_back(vif.sym_cycles);
     end
   end
@@ -902,7 +902,6 @@ module tb_fft;
     int              cir_runs;
 
     cycle_count = 0;
-    last_cycles = 0;
     if (!$value$plusargs("scenario=%s", name)) $fatal(1, "missing +scenario=NAME");
 
     state = new();

@@ -34,6 +34,7 @@ interface regs_if
   logic              [NUM_BRANCHES-1:0]      agc_saturated;
   logic              [NUM_BRANCHES-1:0][2:0] notch_locked;
   logic              [            31:0]      sym_cycles;
+  logic                                      sym_cycles_valid;
   logic                                      sym_delivered;
   scv_mer_result_t                           mer;
   scv_chest_result_t                         chest_result;
@@ -586,14 +587,25 @@ package tb_regs_pkg;
       // CYCLES and CYCLES_MAX
       @(negedge vif.clk);
       vif.sym_cycles = 32'd1000;
+      vif.sym_cycles_valid = 1'b1;
       @(negedge vif.clk);
       vif.sym_cycles = 32'd400;
+      @(negedge vif.clk);
+      vif.sym_cycles_valid = 1'b0;
       expect_read(18'h038, 400, "CYCLES");
       expect_read(18'h03C, 1000, "CYCLES_MAX");
       expect_write(18'h03C, 0, 0, "CYCLES_MAX clear");
+      // The reading held from before the clear does not count again
+      repeat (20) @(negedge vif.clk);
+      expect_read(18'h03C, 0, "CYCLES_MAX after clear, no new reading");
+      vif.sym_cycles = 32'd300;
+      vif.sym_cycles_valid = 1'b1;
       @(negedge vif.clk);
+      vif.sym_cycles_valid = 1'b0;
+      expect_read(18'h03C, 300, "CYCLES_MAX after clear");
       vif.sym_cycles = 32'd700;
-      expect_read(18'h03C, 700, "CYCLES_MAX after clear");
+      @(negedge vif.clk);
+      expect_read(18'h03C, 300, "CYCLES_MAX holds without a new reading");
       // MER and SPREAD hold the last valid result
       @(negedge vif.clk);
       vif.mer.valid = 1;
@@ -952,6 +964,7 @@ module tb_regs;
       .agc_saturated   (vif.agc_saturated),
       .notch_locked    (vif.notch_locked),
       .sym_cycles      (vif.sym_cycles),
+      .sym_cycles_valid(vif.sym_cycles_valid),
       .sym_delivered   (vif.sym_delivered),
       .mer             (vif.mer),
       .chest_result    (vif.chest_result),
@@ -996,6 +1009,7 @@ module tb_regs;
     vif.agc_saturated = '0;
     vif.notch_locked = '0;
     vif.sym_cycles = '0;
+    vif.sym_cycles_valid = 1'b0;
     vif.sym_delivered = 1'b0;
     vif.mer = '0;
     vif.chest_result = '0;
