@@ -1095,6 +1095,15 @@ U = 1273.8 gives a ratio of -0.183, and without the correction a slope of 6554
 as the result reports it, so a saturated slope leaves part of the share in. When
 ``slope_valid`` is 0, both CPEs and the slope read 0.
 
+Postsync turns the cells of each branch back by that branch's own
+accumulated CPE before they leave for chest. The accumulated CPE is the sum of
+the branch's raw pilot angles (before the band-centre correction) over the
+symbols that compared with their previous one, including the symbol itself. It
+restarts at 0 on a symbol that cannot compare, which is one with the restart
+flag, the first of a mode or integer offset, or the first after a symbol
+without pilot results, and such a symbol is not turned. The TPS differential
+products are formed from the turned cells.
+
 The rule is linear in the slope. For a pure sampling-rate offset, a pure
 frequency offset or both, every reported CPE must stay within 160 of the
 applied common phase up to a slope of 0.12 turn (7864), in units of
