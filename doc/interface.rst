@@ -1100,8 +1100,8 @@ accumulated CPE before they leave for chest. The accumulated CPE is the sum of
 the branch's raw pilot angles (before the band-centre correction) over the
 symbols that compared with their previous one, including the symbol itself. It
 restarts at 0 on a symbol that cannot compare, which is one with the restart
-flag, the first of a mode or integer offset, or the first after a symbol
-without pilot results, and such a symbol is not turned. The TPS differential
+flag or the first of a mode or integer offset, and such a symbol is not
+turned. The TPS differential
 products are formed from the turned cells.
 
 The rule is linear in the slope. For a pure sampling-rate offset, a pure
