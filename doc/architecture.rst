@@ -234,9 +234,12 @@ carriers 0 to K-1 in order, so a cell's index in its symbol is its carrier (an
 assertion checks this). While a symbol is written into the delay, chest keeps the
 index of its last data cell, and the cell read out at that index carries
 ``last_data``, so the demapper knows that the symbol's data has ended without
-waiting for the next symbol. After a flush ctrl starts every deliverable
-symbol with a restart. A deliverable symbol without one that arrives while a
-restart is pending was framed before the flush, so chest skips it whole.
+waiting for the next symbol. At a flush chest keeps the count of the newest
+window that the framer has started. A window up to that count that arrives
+later was framed before the flush, and chest skips it whole, whether it is
+deliverable or not. After a disable no later window would push it out of the
+delay, and it would keep the tables of its mode protected until the next
+acquisition.
 
 Temporal interpolation is linear between the two pilots around each carrier of
 the every-third-carrier grid, with one-sided use of a single pilot right after

@@ -4,9 +4,10 @@
 // interpolated in time from that store, centred on the measured channel delay
 // and interpolated across carriers by a polyphase FIR. The data cells of m
 // wait in a short FIFO until the read side has passed their address in the
-// slot that m and m-3 share. A flush discards the held symbols and the rest of
-// the one coming in, but the symbol already leaving finishes from the pilots
-// in the store, so no unit downstream ever sees a symbol without its last cell.
+// slot that m and m-3 share. A flush discards the held symbols, the rest of the
+// one coming in and every window that the framer had started before it, but the
+// symbol already leaving finishes from the pilots in the store, so no unit
+// downstream ever sees a symbol without its last cell.
 module scv_chest
   import scv_pkg::*;
   import scv_fi_coeff_pkg::*;
@@ -30,6 +31,8 @@ module scv_chest
     input  logic    out_ready,
     output chcell_t out_cell,
     input  logic    flush,
+    // Count of the newest window that the framer has started
+    input  logic    [SYM_CNT_W-1:0] frame_count,
 
     input  logic              [RSI_W-1:0] plateau_lead,
     input  logic              [RSI_W-1:0] plateau_trail,
@@ -109,6 +112,8 @@ module scv_chest
   logic                                  in_done;
   logic                                  skip;
   logic                                  pending_restart;
+  logic                                  fence_valid;
+  logic        [          SYM_CNT_W-1:0] fence_count;
   logic        [                    1:0] in_slot;
   logic        [              IDX_W-1:0] in_index;
   logic        [                G_W-1:0] in_grid;
@@ -160,13 +165,14 @@ module scv_chest
                              && (!in_cell.hdr.first || start_ok));
   assign accept = in_valid && in_ready && !flush;
 
-  // After a flush ctrl starts every deliverable symbol with a restart, so a
-  // deliverable symbol without one was already in flight at the flush and is
-  // skipped whole, because its pilots belong to the old epoch
-  logic stale_first;
+  // A window that the framer had started before the flush is skipped whole,
+  // deliverable or not. Its pilots belong to the old epoch, and once the
+  // receiver is disabled no later window would ever push it out of its slot.
+  logic                        stale_first;
+  logic signed [SYM_CNT_W-1:0] fence_age;
 
-  assign stale_first = in_cell.hdr.first && pending_restart && !in_cell.hdr.tag.flags.restart
-                     && in_cell.hdr.tag.flags.deliver;
+  assign fence_age = in_cell.hdr.tag.count - fence_count;
+  assign stale_first = in_cell.hdr.first && fence_valid && (fence_age <= 0);
   assign take_first = accept && !skip && in_cell.hdr.first && !stale_first;
   assign start_slot = next_slot(in_slot);
   assign start_restart = in_cell.hdr.tag.flags.restart || pending_restart;
@@ -204,6 +210,8 @@ module scv_chest
       in_done         <= 1'b0;
       skip            <= 1'b0;
       pending_restart <= 1'b1;
+      fence_valid     <= 1'b0;
+      fence_count     <= '0;
       in_slot         <= 2'd2;
       in_index        <= '0;
       in_grid         <= '0;
@@ -215,6 +223,8 @@ module scv_chest
       in_active <= 1'b0;
       in_done <= 1'b0;
       pending_restart <= 1'b1;
+      fence_valid <= 1'b1;
+      fence_count <= frame_count;
       skip            <= (in_active || (in_valid && in_ready && in_cell.hdr.first))
                        && !(in_valid && in_ready && in_cell.hdr.last);
       flush_hold <= 4'(FLUSH_HOLD);
@@ -241,6 +251,7 @@ module scv_chest
         in_restart             <= start_restart;
         in_transient           <= in_cell.hdr.tag.flags.transient;
         pending_restart        <= 1'b0;
+        fence_valid            <= 1'b0;
       end
 
       if (cell_kept) begin

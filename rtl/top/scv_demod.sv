@@ -373,6 +373,7 @@ module scv_demod
       .out_ready      (ch_cell_ready),
       .out_cell       (ch_cell),
       .flush          (chest_flush),
+      .frame_count    (boundary_tag.count),
       .plateau_lead   (presync_result.plateau_edge),
       .plateau_trail  (presync_result.plateau_trail),
       .cir_start_valid(cir_start_valid),

@@ -4,29 +4,30 @@ interface ch_if
 (
     input logic clk
 );
-  logic                          rst_n;
-  scv_cfg_t                      cfg;
-  logic                          in_valid;
-  logic                          in_ready;
-  scv_cell_t                     in_cell;
-  logic                          out_valid;
-  logic                          out_ready;
-  scv_chcell_t                   out_cell;
-  logic                          flush;
-  logic              [RSI_W-1:0] plateau_lead;
-  logic              [RSI_W-1:0] plateau_trail;
-  logic                          cir_start_valid;
-  logic                          cir_start_ready;
-  scv_cir_start_t                cir_start;
-  logic                          aux_req_valid;
-  logic                          aux_req_ready;
-  scv_aux_req_t                  aux_req;
-  logic                          aux_rsp_valid;
-  scv_aux_rsp_t                  aux_rsp;
-  logic                          cir_done;
-  logic              [EXP_W-1:0] cir_exponent;
-  scv_chest_result_t             result;
-  logic              [      1:0] busy_modes;
+  logic                              rst_n;
+  scv_cfg_t                          cfg;
+  logic                              in_valid;
+  logic                              in_ready;
+  scv_cell_t                         in_cell;
+  logic                              out_valid;
+  logic                              out_ready;
+  scv_chcell_t                       out_cell;
+  logic                              flush;
+  logic              [SYM_CNT_W-1:0] frame_count;
+  logic              [    RSI_W-1:0] plateau_lead;
+  logic              [    RSI_W-1:0] plateau_trail;
+  logic                              cir_start_valid;
+  logic                              cir_start_ready;
+  scv_cir_start_t                    cir_start;
+  logic                              aux_req_valid;
+  logic                              aux_req_ready;
+  scv_aux_req_t                      aux_req;
+  logic                              aux_rsp_valid;
+  scv_aux_rsp_t                      aux_rsp;
+  logic                              cir_done;
+  logic              [    EXP_W-1:0] cir_exponent;
+  scv_chest_result_t                 result;
+  logic              [          1:0] busy_modes;
 endinterface
 
 package tb_chest_pkg;
@@ -70,6 +71,10 @@ package tb_chest_pkg;
     int stop_after = -1;
     bit deliver_all;
     bit no_restart;
+    int count_shift;
+    // The framer starts each window as its first cell is sent, unless the
+    // window was started before the last flush
+    bit frame_on_send = 1;
     virtual ch_if vif;
     Scoreboard sb;
     Lfsr rng;
@@ -114,6 +119,7 @@ package tb_chest_pkg;
             fi_set,
             win_offset
         ));
+        count += count_shift;
         if (flush != 0) begin
           // Let every expected output of the earlier symbols leave, then flush
           while (received < outputs_before_flush) @(posedge vif.clk);
@@ -148,6 +154,7 @@ package tb_chest_pkg;
             @(negedge vif.clk);
           end
           vif.in_valid = 1'b1;
+          if (first != 0 && frame_on_send) vif.frame_count = SYM_CNT_W'(count);
           vif.in_cell = '0;
           vif.in_cell.hdr.tag.count = SYM_CNT_W'(count);
           vif.in_cell.hdr.tag.sp_phase = 2'(sp_phase);
@@ -521,6 +528,7 @@ module tb_chest;
       .out_ready      (vif.out_ready),
       .out_cell       (vif.out_cell),
       .flush          (vif.flush),
+      .frame_count    (vif.frame_count),
       .plateau_lead   (vif.plateau_lead),
       .plateau_trail  (vif.plateau_trail),
       .cir_start_valid(vif.cir_start_valid),
@@ -575,6 +583,8 @@ module tb_chest;
   CellDriver    warmup;
   CellDriver    late;
   CellDriver    stale;
+  CellDriver    search;
+  CellDriver    fresh;
   int           stale_outputs;
   int           late_outputs;
   int           late_results;
@@ -633,6 +643,7 @@ module tb_chest;
     vif.in_cell = '0;
     vif.out_ready = 1'b0;
     vif.flush = 1'b0;
+    vif.frame_count = '0;
     // The tags carry window start 0, so a plateau there marks the paths
     vif.plateau_lead = '0;
     vif.plateau_trail = '0;
@@ -734,12 +745,13 @@ module tb_chest;
     results = late_results;
     result_ok = late_result_ok;
 
-    // Deliverable symbols without a restart after the flush were in flight
-    // before it, so none of them is stored or leaves
+    // Deliverable symbols that the framer started before the flush arrive
+    // after it, and none of them is stored or leaves
     stale = new(vif, sb, dir);
     stale.stop_after = 4;
     stale.deliver_all = 1;
     stale.no_restart = 1;
+    stale.frame_on_send = 0;
     late_cells = 0;
     late_watch = 1'b1;
     stale.run(stale_outputs);
@@ -747,6 +759,49 @@ module tb_chest;
     late_watch = 1'b0;
     sb.check(late_cells == 0 && !vif.out_valid && vif.busy_modes == '0, $sformatf(
              "stale symbols after a flush: %0d cells left, busy %b", late_cells, vif.busy_modes));
+
+    // An integer-search window that the framer started before the flush and
+    // that arrives only then, with nothing after it, must not stay held
+    search = new(vif, sb, dir);
+    search.stop_after = 1;
+    search.no_restart = 1;
+    search.frame_on_send = 0;
+    late_cells = 0;
+    late_watch = 1'b1;
+    search.run(stale_outputs);
+    repeat (200) @(posedge clk);
+    late_watch = 1'b0;
+    sb.check(late_cells == 0 && !vif.out_valid && vif.busy_modes == '0, $sformatf(
+             "search window started before the flush: %0d cells left, busy %b",
+             late_cells,
+             vif.busy_modes
+             ));
+
+    // A search window started after the flush is kept for the windows behind
+    // it, and the next flush discards it
+    fresh = new(vif, sb, dir);
+    fresh.stop_after = 1;
+    fresh.no_restart = 1;
+    fresh.count_shift = 8;
+    late_cells = 0;
+    late_watch = 1'b1;
+    fresh.run(stale_outputs);
+    repeat (200) @(posedge clk);
+    sb.check(
+        late_cells == 0 && vif.busy_modes == (2'b01 << fresh.mode), $sformatf(
+        "search window started after the flush: %0d cells left, busy %b", late_cells, vif.busy_modes
+        ));
+    @(negedge clk);
+    vif.flush = 1'b1;
+    @(negedge clk);
+    vif.flush = 1'b0;
+    repeat (40) @(posedge clk);
+    late_watch = 1'b0;
+    sb.check(late_cells == 0 && !vif.out_valid && vif.busy_modes == '0, $sformatf(
+             "held search window after the next flush: %0d cells left, busy %b",
+             late_cells,
+             vif.busy_modes
+             ));
 
     sb.check(expect_centred == 0 || monitor.centred_symbols > 0,
              "no symbol was estimated with the centred channel");

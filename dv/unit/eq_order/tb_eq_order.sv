@@ -3,15 +3,16 @@ interface eq_order_if (
     input logic clk
 );
   import scv_pkg::*;
-  logic        rst_n;
-  logic        in_valid;
-  logic        in_ready;
-  scv_cell_t   in_cell;
-  logic        flush;
-  logic        out_valid;
-  logic        out_ready;
-  scv_eqcell_t out_cell;
-  logic        mon_ready;
+  logic                        rst_n;
+  logic                        in_valid;
+  logic                        in_ready;
+  scv_cell_t                   in_cell;
+  logic                        flush;
+  logic        [SYM_CNT_W-1:0] frame_count;
+  logic                        out_valid;
+  logic                        out_ready;
+  scv_eqcell_t                 out_cell;
+  logic                        mon_ready;
 endinterface
 
 package tb_eq_order_pkg;
@@ -105,6 +106,8 @@ package tb_eq_order_pkg;
       foreach (plan.symbols[s]) begin
         foreach (plan.symbols[s].cells[c]) begin
           while (gen.chance(gap_percent)) @(posedge vif.clk);
+          // The framer stand-in starts each window as its first cell is offered
+          if (c == 0) vif.frame_count <= plan.symbols[s].tag.count;
           vif.in_valid <= 1'b1;
           vif.in_cell  <= plan.symbols[s].cells[c];
           // in_ready settles by the falling edge, ahead of the edge that takes the beat
@@ -209,6 +212,7 @@ module tb_eq_order;
       .out_ready      (link_ready),
       .out_cell       (link_cell),
       .flush          (bus.flush),
+      .frame_count    (bus.frame_count),
       .plateau_lead   ('0),
       .plateau_trail  ('0),
       .cir_start_valid(cir_start_valid),
@@ -318,13 +322,14 @@ module tb_eq_order;
     plan.build(gen, NUM_SYMBOLS + 1, restart_at);
     foreach (tags[s]) tags[s] = plan.symbols[s].tag;
 
-    cfg           = '0;
-    bus.rst_n     = 1'b0;
-    bus.in_valid  = 1'b0;
-    bus.in_cell   = '0;
-    bus.flush     = 1'b0;
-    bus.out_ready = 1'b0;
-    bus.mon_ready = 1'b0;
+    cfg             = '0;
+    bus.rst_n       = 1'b0;
+    bus.in_valid    = 1'b0;
+    bus.in_cell     = '0;
+    bus.flush       = 1'b0;
+    bus.frame_count = '0;
+    bus.out_ready   = 1'b0;
+    bus.mon_ready   = 1'b0;
     repeat (5) @(posedge clk);
     bus.rst_n <= 1'b1;
     @(posedge clk);

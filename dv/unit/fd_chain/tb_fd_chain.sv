@@ -513,6 +513,7 @@ module tb_fd_chain;
       .out_ready      (ch_cell_ready),
       .out_cell       (ch_cell),
       .flush          (vif.chest_flush),
+      .frame_count    (boundary_tag.count),
       .plateau_lead   (RSI_W'(vif.framer_cmd.start)),
       .plateau_trail  (RSI_W'(vif.framer_cmd.start)),
       .cir_start_valid(cir_start_valid),
