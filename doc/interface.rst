@@ -1771,6 +1771,17 @@ A write is refused with ``pslverr`` and leaves the table unchanged when:
 ``STATUS.TABLES_FREE`` reads 1 when the receiver is disabled and no symbol is in
 flight, so every write will be accepted. Reads are always allowed.
 
+After a disable every symbol in flight leaves or is dropped once the pipeline
+has drained. While no symbol has reached the deinterleaver, as during
+acquisition, ``STATUS.TABLES_FREE`` must read 1 within two symbol periods of
+the write that clears ``CTRL.ENABLE``, because the last window that the framer
+took ends at most a period after the disable and its drain follows within the
+cycle budget of 85 % of a period. ``top-disable_int_search_2k`` checks this in
+2K at guard 1/32. It disables the receiver six times during the integer search
+(``STATUS[3:0]`` = 4), each time at its own share of the second search
+window's way through the FFT and postsync, and after each disable it writes a
+word of the 2K carrier map and reads it back.
+
 A table access and a datapath read in the same cycle: the datapath wins and the
 access waits. Two APB accesses never overlap, because APB has one outstanding
 transfer.

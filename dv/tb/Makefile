@@ -23,7 +23,7 @@ RESULTS     := $(RUNS)/results_$(DUT)
 TESTS := $(shell sed -e 's/\#.*//' $(TB_DIR)/tests.txt | awk 'NF {print $$1}')
 
 TB_SOURCES := $(TB_DIR)/scv_tb_if.sv $(TB_DIR)/scv_tb_pkg.sv $(TB_DIR)/scv_tb_top.sv $(TB_DIR)/scv_tb_cov.sv
-TB_INCLUDES := $(TB_DIR)/scv_tb_chan.svh $(TB_DIR)/scv_tb_sync.svh
+TB_INCLUDES := $(TB_DIR)/scv_tb_chan.svh $(TB_DIR)/scv_tb_sync.svh $(TB_DIR)/scv_tb_disable.svh
 
 # Link-time optimization lets the model inline the Verilator runtime's
 # assertion-control and random-value calls. A top-level test then takes about
@@ -100,7 +100,7 @@ result-%:
 	flow=$${flow:-model}; \
 	rm -rf $$dir; mkdir -p $$dir $(RESULTS); start=$$(date +%s.%N); \
 	if [ ! -x $(SIM_BIN) ]; then reason="testbench did not build"; fi; \
-	if [ -z "$$reason" ] && [ "$$flow" = model ]; then \
+	if [ -z "$$reason" ] && { [ "$$flow" = model ] || [ "$$flow" = stimulus ]; }; then \
 	  cd $(ROOT) && $(MODEL_ENV) timeout $(GEN_TIMEOUT) $(PYTHON) -m scv_model.gen --case $$name \
 	    --out $$dir > $$dir/gen.log 2>&1 || reason="generator failed: $$(tail -n 1 $$dir/gen.log)"; \
 	fi; \
@@ -116,7 +116,7 @@ result-%:
 	  cd $(ROOT) && $(MODEL_ENV) timeout $(GEN_TIMEOUT) $(PYTHON) -m scv_model.check --dir $$dir \
 	    > $$dir/check.log 2>&1 || reason="checker: $$(grep -m 1 -i fail $$dir/check.log)"; \
 	fi; \
-	if [ -z "$$reason" ] && [ "$$flow" != model ] && [ "$$flow" != bench ]; then \
+	if [ -z "$$reason" ] && [ "$$flow" != model ] && [ "$$flow" != bench ] && [ "$$flow" != stimulus ]; then \
 	  reason="unknown flow '$$flow'"; fi; \
 	wall=$$(awk -v a=$$start -v b=$$(date +%s.%N) 'BEGIN {print b - a}'); \
 	rate=$$(grep -m 1 -o '[0-9]* cycles/s' $$dir/sim.log 2>/dev/null); \

@@ -184,6 +184,11 @@ static uint32_t table_addr(const char *sel, const char *region, int index)
     return SCV_TBL_ENTRY(base, index);
 }
 
+unsigned int fw_table_addr(const char *sel, const char *region, int index)
+{
+    return table_addr(sel, region, index);
+}
+
 /* Write every entry, or only read back a sample of them when write is 0 */
 static int table_pass(const char *path, int write, int stride)
 {

@@ -21,6 +21,8 @@ package scv_tb_pkg;
   import "DPI-C" function int unsigned fw_field(input string name, input int unsigned word);
   import "DPI-C" function real fw_wall_seconds();
   import "DPI-C" function int unsigned fw_id_value();
+  import "DPI-C" function int unsigned fw_table_addr(input string sel, input string region,
+                                                     input int index);
 
   // Firmware routines that post APB operations through tb_apb_post
   import "DPI-C" context function int fw_load_tables(input string path, input int verify_stride);
@@ -1434,12 +1436,17 @@ package scv_tb_pkg;
       if (test_name == "regs_basic") run_regs_basic();
       else if (dir == "") abort("no +case_dir given");
       else if (is_timed_case()) run_sync_case();
+      else if (is_disable_case()) run_disable_case();
       else run_model_case();
     endtask
 
     // Timed cases, in scv_tb_sync.svh
     extern function bit is_timed_case();
     extern task run_sync_case();
+
+    // Disables during the integer search, in scv_tb_disable.svh
+    extern function bit is_disable_case();
+    extern task run_disable_case();
 
     task check_irq_pin(bit expected, string when);
       #(4 * CLK_PERIOD);
@@ -1563,5 +1570,6 @@ package scv_tb_pkg;
   endclass
 
 `include "scv_tb_sync.svh"
+`include "scv_tb_disable.svh"
 
 endpackage

@@ -48,6 +48,13 @@ IMPULSE_2K = {"length": 20, "level_db": 20.0, "period": 2 * P.symbol_len(0, 3)}
 IMPULSE_8K_G32 = {"length": 20, "level_db": 20.0, "period": 2 * P.symbol_len(1, 0)}
 
 
+# Disables of disable_int_search_2k, spread evenly over the processing time of a
+# window, and the symbols sent for them. An acquisition with its disable and the
+# wait for TABLES_FREE takes at most about eight periods.
+DISABLES = 6
+DISABLE_SYMBOLS = 8 * DISABLES + 4
+
+
 def judged(base, rows, **extra):
     out = copy.deepcopy(base)
     out["judge"] = list(rows)
@@ -168,4 +175,12 @@ CASES = {
     "tps_drop_2k": case([segment("2k", "g32", QPSK, 26)],
                         run={"hp_stall_pct": 20, "fec_hold_from": adc_sample("2k", "g32", 18),
                              "fec_hold_to": adc_sample("2k", "g32", 22), "tps_across_drops": 1}),
+
+    # Disables during the integer search, each while the second search window is
+    # still in the FFT or postsync, with a 2K table write once TABLES_FREE rises.
+    # Each disable ends an acquisition of its own after a processing reset.
+    "disable_int_search_2k": case([segment("2k", "g32", QPSK, DISABLE_SYMBOLS)],
+                                  {"snr_db": 32.0, "freq_offset": 0.37},
+                                  run={"disables": DISABLES, "disable_from_pct": 0, "disable_to_pct": 100},
+                                  min_symbols=0),
 }
