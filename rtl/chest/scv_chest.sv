@@ -689,6 +689,9 @@ module scv_chest
 
   a_flush_whole :
   assert property (@(posedge clk) disable iff (!rst_n) (flush && out_active && !out_done) |=> out_active);
+
+  a_fence_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_valid |-> (slot_valid == '0));
 `endif
 
 endmodule
