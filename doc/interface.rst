@@ -1780,7 +1780,9 @@ cycle budget of 85 % of a period. ``top-disable_int_search_2k`` checks this in
 2K at guard 1/32. It disables the receiver six times during the integer search
 (``STATUS[3:0]`` = 4), each time at its own share of the second search
 window's way through the FFT and postsync, and after each disable it writes a
-word of the 2K carrier map and reads it back.
+word of the 2K carrier map and reads it back. The receiver is then enabled
+once more without a reset and must deliver two whole symbols, in order,
+within 2 x 14 periods plus ``CFG_LOCK.LOSS``.
 
 A table access and a datapath read in the same cycle: the datapath wins and the
 access waits. Two APB accesses never overlap, because APB has one outstanding

@@ -21,6 +21,7 @@ task scv_env::run_disable_case();
   localparam int unsigned FIRST_INDEX      = 100;
   localparam int unsigned POLL_CYCLES      = 64;
   localparam int unsigned FREE_POLL_CYCLES = 256;
+  localparam int unsigned LAST_SYMBOLS     = 2;
 
   int unsigned period;
   int unsigned first_bound;
@@ -147,11 +148,12 @@ task scv_env::run_disable_case();
       free = fw_field("STATUS.TABLES_FREE", status);
     end
     apb.read("CYCLES", later_cycles);
-    $display({"%0t disable %0d at %0.1f %% of %0d cycles after the second window's end, ",
-              "state %0d (%0d when the first window drained), %s, CYCLES %0d before, %0d after"},
-             $time, k, share, first_cycles, state, first_state,
-             free ? $sformatf("TABLES_FREE after %0d cycles", now() - disabled_at)
-                  : "TABLES_FREE still 0", cycles_at_disable, later_cycles);
+    $display("%0t %s", $time,
+             $sformatf({"disable %0d at %0.1f %% of %0d cycles after the second window's end, ",
+                        "state %0d (%0d when the first window drained), %s, CYCLES %0d before, ",
+                        "%0d after"}, k, share, first_cycles, state, first_state,
+                       free ? $sformatf("TABLES_FREE after %0d cycles", now() - disabled_at)
+                            : "TABLES_FREE still 0", cycles_at_disable, later_cycles));
     if (!free)
       fail("tables", $sformatf({"disable %0d in state %0d: STATUS.TABLES_FREE still 0 %0d cycles ",
                                 "(two symbol periods) after the disable, STATUS 0x%08h"},
@@ -186,6 +188,27 @@ task scv_env::run_disable_case();
   if (in_search != disables)
     fail("disable", $sformatf("%0d of %0d disables came outside the integer search (state %0d)",
                               disables - in_search, disables, STATE_INT_SEARCH));
+
+  // The acquisition after the last disable starts without a reset and must
+  // deliver whole symbols in order within the bound of the model cases
+  tps_fd = $fopen({dir, "/tps.txt"}, "w");
+  acq_bound = (2 * 14 + settings.get_or("loss", 4)) * period;
+  forget_order();
+  fw_enable(0);
+  apb.run_posted();
+  enabled     = 1;
+  poll_enable = 1;
+  start_acquisition();
+  while (hp_check.total_symbols < LAST_SYMBOLS && now() - acq_start <= acq_bound)
+    #(1024 * CLK_PERIOD);
+  if (hp_check.total_symbols < LAST_SYMBOLS)
+    fail("disable", $sformatf({"%0d whole symbols on the HP port within %0d cycles of the ",
+                               "enable after the last disable"}, hp_check.total_symbols,
+                              acq_bound));
+  else
+    $display("%0t %0d symbols delivered %0.1f periods after the enable that followed the %s",
+             $time, hp_check.total_symbols, real'(now() - acq_start) / real'(period),
+             "last disable");
   drain_and_report(dir);
   finish();
 endtask

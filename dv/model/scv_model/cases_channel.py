@@ -50,9 +50,10 @@ IMPULSE_8K_G32 = {"length": 20, "level_db": 20.0, "period": 2 * P.symbol_len(1, 
 
 # Disables of disable_int_search_2k, spread evenly over the processing time of a
 # window, and the symbols sent for them. An acquisition with its disable and the
-# wait for TABLES_FREE takes at most about eight periods.
+# wait for TABLES_FREE takes at most about eight periods, and the acquisition
+# that delivers after the last disable about fourteen.
 DISABLES = 6
-DISABLE_SYMBOLS = 8 * DISABLES + 4
+DISABLE_SYMBOLS = 8 * DISABLES + 16
 
 
 def judged(base, rows, **extra):
@@ -178,7 +179,8 @@ CASES = {
 
     # Disables during the integer search, each while the second search window is
     # still in the FFT or postsync, with a 2K table write once TABLES_FREE rises.
-    # Each disable ends an acquisition of its own after a processing reset.
+    # Each disable ends an acquisition of its own after a processing reset, and
+    # the acquisition after the last one starts without a reset and delivers.
     "disable_int_search_2k": case([segment("2k", "g32", QPSK, DISABLE_SYMBOLS)],
                                   {"snr_db": 32.0, "freq_offset": 0.37},
                                   run={"disables": DISABLES, "disable_from_pct": 0, "disable_to_pct": 100},
