@@ -392,12 +392,22 @@ correlation a flat top, on which the peak wanders by up to their distance from
 one period to the next. The first significant window of a search has no
 half-level run of its own yet, so its peak counts as repeated when it lies
 inside the next window's run above half the peak, provided that run is wider
-than 1.25 guards and that the next window's peak is at most 1.25 times the
-first one. That holds for two equal paths more than about a quarter of a guard
-apart. The second condition keeps a weak first window, such as one cut by the
-gap of an ADC reset, from widening the next run by its low threshold. Use case 1's paths, 1638 samples apart at 8K guard 1/4, are
-then confirmed within four periods like a single path. A blind search keeps
-the tighter rule, because a wrong guard length also gives a flat top. ``ACQ[15:8]`` reads the failed attempts before the last lock, from 0
+than a single path could make it and that the next window's peak is at most
+1.25 times the first one. The run is measured against half the first window's
+peak, T, and a single path's triangle of peak M stays above T for at most
+G (1 - T/M) samples on each side, where G is the guard length. The half-width
+of the run must therefore exceed G (1 - T/M) + G/16 + 2, and also G/4. The
+margin of G/16 covers the noise on the flanks of a single path down to 5 dB
+SNR. Two equal paths 80 % of a guard apart measure a half-width of about
+0.65 G when both peaks are equal, under the noise and fading of use case 1.
+Fading changes the peak from one window to the next, and the threshold
+follows. For example, when the next peak is 0.87 times the first, a single
+path reaches 0.43 G and the two paths still about 0.6 G. The second condition
+keeps a weak first window, such as one cut by the gap of an ADC reset, from
+widening the next run by its low threshold. Use case 1's paths, 1638 samples
+apart at 8K guard 1/4, are then confirmed within four periods like a single
+path. A blind search keeps the tighter rule, because a wrong guard length
+also gives a flat top. ``ACQ[15:8]`` reads the failed attempts before the last lock, from 0
 (locked on the first attempt) to 3 (three or more). A search timeout, an
 integer search without result, a fill timeout and bad symbols before lock
 count as failed attempts, except the timeout of the first search after a loss
