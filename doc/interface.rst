@@ -1194,7 +1194,13 @@ With the mode and guard known (``BLIND`` = 0), a search that follows a failed
 attempt (the same condition that widens the integer search) starts from a
 stepped resampler rate, because at 8K a clock offset near
 200 ppm slips the guard copy by about 1.6 samples per symbol, which leaves too
-little of the guard correlation for presync. The first attempt and every
+little of the guard correlation for presync. A step of 150 ppm from a clock
+that is close to nominal leaves about a tenth of the correlation in the same
+way. A configured search therefore also reports every window that repeats a
+significant one without confirming it, with ``found`` clear. When such a
+report came during a first search that timed out, the guard correlates at
+the present rate and the search failed on its confirmation, so the first
+retry searches at the nominal rate and the stepped rates follow. The first attempt and every
 search after a loss of lock keep the rate that was reached before, and so does
 every blind search, because a blind receiver that has lost its signal must
 find a returning one at the learned rate within the relock bound. Blind 8K
@@ -1208,9 +1214,9 @@ acquisition therefore covers about +-100 ppm only.
    * - 0
      - unchanged
    * - 1
-     - nominal + 150 ppm
+     - nominal + 150 ppm, or nominal after a report without ``found``
    * - 2
-     - nominal - 150 ppm
+     - nominal - 150 ppm, or nominal + 150 ppm when retry 1 stayed nominal
    * - 3
      - nominal, +150 ppm and -150 ppm in turn, one per search
 
