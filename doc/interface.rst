@@ -397,12 +397,12 @@ than a single path could make it and that the next window's peak is at most
 peak, T, and a single path's triangle of peak M stays above T for at most
 G (1 - T/M) samples on each side, where G is the guard length. The half-width
 of the run must therefore exceed G (1 - T/M) + G/16 + 2, and also G/4. The
-margin of G/16 covers the noise on the flanks of a single path down to 5 dB
-SNR. Two equal paths 80 % of a guard apart measure a half-width of about
-0.65 G when both peaks are equal, under the noise and fading of use case 1.
-Fading changes the peak from one window to the next, and the threshold
-follows. For example, when the next peak is 0.87 times the first, a single
-path reaches 0.43 G and the two paths still about 0.6 G. The second condition
+margin of G/16 + 2 samples allows for the noise on the flanks of a single
+path. Two equal paths 80 % of a guard apart give a half-width of about 0.7 G
+when both peaks are equal, and a little less with noise. Fading changes the
+peak from one window to the next, and the threshold follows. For example,
+when the next peak is 0.87 times the first, a single path reaches 0.43 G and
+the two paths still about 0.6 G. The second condition
 keeps a weak first window, such as one cut by the gap of an ADC reset, from
 widening the next run by its low threshold. Use case 1's paths, 1638 samples
 apart at 8K guard 1/4, are then confirmed within four periods like a single
