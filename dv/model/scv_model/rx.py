@@ -17,10 +17,17 @@ BLANK_MARGIN = 2
 # The block's noise levels start at one cell LSB squared (2^-9 units)
 LEVEL_FLOOR = 2.0 ** -18
 
-# A noise state is not taken below its branch level plus 4 (12 dB), in log2 units
-STATE_FLOOR = 4.0
-# Branch levels within a quarter (0.75 dB) of the lower one weigh alike
-BRANCH_DEAD_ZONE = 0.25
+# Noise states count in 1/128 of a log2 unit. A state weighs down from 512
+# (12 dB) above the lower branch level, and branch levels within 32 (0.75 dB)
+# of the lower one weigh alike.
+STATE_UNIT = 128
+STATE_FLOOR = 512
+BRANCH_DEAD_ZONE = 32
+EXCESS_MAX = 4095
+# Dead zone of a branch's rise over the other, in the first symbol weighed by states
+RISE_DEAD_ZONE = 512
+# A fresh symbol keeps the offsets held from the symbol before for this many measured cells
+HELD_OFFSET_CELLS = 32
 # The branch means settle to this gain once enough cells have restarted them
 MEAN_SHIFT = 8
 # symbols on either side of a segment boundary whose pilots the temporal interpolation can reach
@@ -415,23 +422,33 @@ class Receiver:
     def track_noise(self, seg, cmap, Y, H, data_mask, restarts):
         """Per-carrier, per-branch noise states in the log domain, and the combining they give.
 
-        A symbol is combined with the states left by the one before it. Against
-        the lower branch level L, a state weighs by its excess over L plus
-        STATE_FLOOR, but never by less than its own branch level's excess over
-        L beyond BRANCH_DEAD_ZONE. Its data and TPS residuals against the deciding branch's decisions
-        then move the states by 2^-noise_shift of the log2 difference, and every
-        measured cell moves the branch means. The restart symbol and the one
-        after it take their own levels and restart the means, because the
-        restart symbol's estimate comes from an incomplete pilot grid. Such a
-        symbol is weighed by the branch levels alone, as the means stand before
-        each cell, and its pilot carriers take the level measured last below
-        them.
+        A symbol is combined with the states left by the one before it. A
+        branch's excess over the lower branch level is the largest of its
+        state's excess beyond STATE_FLOOR, its offset plus its rise over the
+        other branch beyond a dead zone, and its offset pulled toward the
+        other branch's as it rises. Rises are taken against each branch's mean
+        of its new states. Data and TPS residuals against the deciding
+        branch's decisions then move the states by 2^-s of the log2
+        difference, with s the bit length of the symbols since the fresh
+        start, at most noise_shift, and every measured cell moves the branch
+        means. The restart symbol and the one after it take their own levels
+        and restart the means, because the restart symbol's estimate comes
+        from an incomplete pilot grid. Such a symbol is weighed by the branch
+        offsets alone, those held from the symbol before until
+        HELD_OFFSET_CELLS measured cells have restarted the means and then
+        those of the means as they stand before each cell, and its pilot
+        carriers take the level measured last below them.
         """
         B, S, K = Y.shape
         x = np.empty((S, K), dtype=complex)
         combined = np.empty((S, K))
         weights = np.empty((S, B, K))
         floor_level = np.log2(LEVEL_FLOOR)
+        unit = float(STATE_UNIT)
+        settled_zone = STATE_UNIT + (3 * STATE_UNIT) // 2 ** self.noise_shift
+
+        def offsets(levels):
+            return np.maximum(levels - levels.min(axis=0) - BRANCH_DEAD_ZONE / unit, 0.0)
 
         # The block's AGC and r2c bring every branch to one power, and its
         # weights depend on which branch lies lower in that scale, so levels are
@@ -440,6 +457,10 @@ class Receiver:
         fresh_symbols = set(restarts) | {r + 1 for r in restarts}
         state = None
         mean = np.full(B, floor_level)
+        state_level = np.full(B, floor_level)
+        since = 0
+        shift = 0
+        dead_zone = RISE_DEAD_ZONE
         for s in range(S):
             fresh = state is None or s in fresh_symbols
             data = data_mask[s]
@@ -465,20 +486,34 @@ class Receiver:
             cells = level[:, measured]
 
             if fresh:
+                since = 0
                 track = self.restarted_means(cells)
                 # each carrier sees the means after the measured cells below it
                 below = np.cumsum(measured) - measured
-                seen = np.where(below > 0, track[:, np.maximum(below - 1, 0)], 0.0)
-                offset = np.maximum(seen - seen.min(axis=0) - BRANCH_DEAD_ZONE, 0.0)
-                weight = 2.0 ** -np.where(below > 0, offset, 0.0)
-                mean = track[:, -1]
+                seen = track[:, np.maximum(below - 1, 0)]
+                held = offsets(mean)[:, None]
+                weight = 2.0 ** -np.where(below >= HELD_OFFSET_CELLS, offsets(seen), held)
+                mean = state_level = track[:, -1]
             else:
-                lowest = mean.min()
-                offset = np.maximum(mean - lowest - BRANCH_DEAD_ZONE, 0.0)
-                excess = np.maximum(state - lowest - STATE_FLOOR, offset[:, None])
-                weight = 2.0 ** -excess
-                mean = lfilter([2.0 ** -MEAN_SHIFT], [1, -(1 - 2.0 ** -MEAN_SHIFT)], cells, axis=1,
-                               zi=(mean * (1 - 2.0 ** -MEAN_SHIFT))[:, None])[0][:, -1]
+                # the dead zone steps as the states stepped in the symbol before
+                since += 1
+                if since == 1:
+                    dead_zone = RISE_DEAD_ZONE
+                elif shift == 0:
+                    dead_zone = settled_zone
+                else:
+                    dead_zone += (settled_zone - dead_zone + 2 ** (shift - 1)) // 2 ** shift
+                shift = min(since.bit_length(), self.noise_shift)
+
+                offset = offsets(mean)[:, None]
+                rise = np.maximum(state - state_level[:, None], 0.0)
+                over = rise - rise[::-1]
+                pull = np.minimum(np.maximum(2 * over + 2 * offset - offset[::-1], offset),
+                                  np.maximum(offset, offset[::-1]))
+                excess = np.maximum.reduce([state - mean.min() - STATE_FLOOR / unit,
+                                            offset + over - dead_zone / unit, pull])
+                weight = 2.0 ** -np.minimum(excess, EXCESS_MAX / unit)
+                mean = self.running_means(cells, mean)
             weight = weight * scale[:, None]
             weights[s] = weight
             combined[s] = np.sum(power * weight, axis=0)
@@ -491,9 +526,16 @@ class Receiver:
                 carried = np.where(below >= 0, level[:, np.maximum(below, 0)], previous[:, None])
                 state = np.where(measured, level, carried)
             else:
-                moved = state + (level - state) / 2.0 ** self.noise_shift
+                moved = state + (level - state) / 2.0 ** shift
                 state = np.where(measured, moved, state)
+                state_level = self.running_means(state[:, measured], state_level)
         return x, combined, weights
+
+    @staticmethod
+    def running_means(cells, start):
+        """Branch means after the measured cells of a symbol, moving by 2^-MEAN_SHIFT from start."""
+        gain = 2.0 ** -MEAN_SHIFT
+        return lfilter([gain], [1, -(1 - gain)], cells, axis=1, zi=(start * (1 - gain))[:, None])[0][:, -1]
 
     @staticmethod
     def restarted_means(cells):
