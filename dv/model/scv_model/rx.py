@@ -444,11 +444,6 @@ class Receiver:
         combined = np.empty((S, K))
         weights = np.empty((S, B, K))
         floor_level = np.log2(LEVEL_FLOOR)
-        unit = float(STATE_UNIT)
-        settled_zone = STATE_UNIT + (3 * STATE_UNIT) // 2 ** self.noise_shift
-
-        def offsets(levels):
-            return np.maximum(levels - levels.min(axis=0) - BRANCH_DEAD_ZONE / unit, 0.0)
 
         # The block's AGC and r2c bring every branch to one power, and its
         # weights depend on which branch lies lower in that scale, so levels are
@@ -459,8 +454,6 @@ class Receiver:
         mean = np.full(B, floor_level)
         state_level = np.full(B, floor_level)
         since = 0
-        shift = 0
-        dead_zone = RISE_DEAD_ZONE
         for s in range(S):
             fresh = state is None or s in fresh_symbols
             data = data_mask[s]
@@ -491,28 +484,14 @@ class Receiver:
                 # each carrier sees the means after the measured cells below it
                 below = np.cumsum(measured) - measured
                 seen = track[:, np.maximum(below - 1, 0)]
-                held = offsets(mean)[:, None]
-                weight = 2.0 ** -np.where(below >= HELD_OFFSET_CELLS, offsets(seen), held)
+                held = self.offsets(mean)[:, None]
+                weight = 2.0 ** -np.where(below >= HELD_OFFSET_CELLS, self.offsets(seen), held)
                 mean = state_level = track[:, -1]
             else:
-                # the dead zone steps as the states stepped in the symbol before
                 since += 1
-                if since == 1:
-                    dead_zone = RISE_DEAD_ZONE
-                elif shift == 0:
-                    dead_zone = settled_zone
-                else:
-                    dead_zone += (settled_zone - dead_zone + 2 ** (shift - 1)) // 2 ** shift
                 shift = min(since.bit_length(), self.noise_shift)
-
-                offset = offsets(mean)[:, None]
-                rise = np.maximum(state - state_level[:, None], 0.0)
-                over = rise - rise[::-1]
-                pull = np.minimum(np.maximum(2 * over + 2 * offset - offset[::-1], offset),
-                                  np.maximum(offset, offset[::-1]))
-                excess = np.maximum.reduce([state - mean.min() - STATE_FLOOR / unit,
-                                            offset + over - dead_zone / unit, pull])
-                weight = 2.0 ** -np.minimum(excess, EXCESS_MAX / unit)
+                dead_zone = self.rise_dead_zone(since, self.noise_shift)
+                weight = 2.0 ** -self.excess(state, mean, state_level, dead_zone)
                 mean = self.running_means(cells, mean)
             weight = weight * scale[:, None]
             weights[s] = weight
@@ -530,6 +509,43 @@ class Receiver:
                 state = np.where(measured, moved, state)
                 state_level = self.running_means(state[:, measured], state_level)
         return x, combined, weights
+
+    @staticmethod
+    def offsets(levels):
+        """Offset of each branch level over the lowest, in log2 units."""
+        return np.maximum(levels - levels.min(axis=0) - BRANCH_DEAD_ZONE / STATE_UNIT, 0.0)
+
+    @staticmethod
+    def rise_dead_zone(since, shift_max):
+        """Dead zone of the rises, in state units, in symbol since of the states after a fresh start.
+
+        It starts at RISE_DEAD_ZONE and steps toward its settled value as the
+        states stepped in the symbol before.
+        """
+        settled = STATE_UNIT + (3 * STATE_UNIT) // 2 ** shift_max
+        zone = RISE_DEAD_ZONE
+        for before in range(1, since):
+            shift = min(before.bit_length(), shift_max)
+            zone = settled if shift == 0 else zone + (settled - zone + 2 ** (shift - 1)) // 2 ** shift
+        return zone
+
+    @classmethod
+    def excess(cls, state, levels, state_levels, dead_zone):
+        """Excess of each branch and carrier over the lower branch level, in log2 units.
+
+        state holds the states (branches by carriers), levels the branch means
+        and state_levels the means of the states, all in log2 units, and
+        dead_zone is in state units.
+        """
+        unit = float(STATE_UNIT)
+        offset = cls.offsets(levels)[:, None]
+        rise = np.maximum(state - state_levels[:, None], 0.0)
+        over = rise - rise[::-1]
+        pull = np.minimum(np.maximum(2 * over + 2 * offset - offset[::-1], offset),
+                          np.maximum(offset, offset[::-1]))
+        excess = np.maximum.reduce([state - levels.min() - STATE_FLOOR / unit,
+                                    offset + over - dead_zone / unit, pull])
+        return np.minimum(excess, EXCESS_MAX / unit)
 
     @staticmethod
     def running_means(cells, start):

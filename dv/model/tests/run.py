@@ -160,6 +160,30 @@ def placement_two_paths():
         expect(abs(end - begin - (N / 3 - 1638.4)) <= 6, f"other placement spans {end - begin:.1f}")
 
 
+@test
+def noise_weight_examples():
+    # the examples of Noise tracking, in state units of 1/128 log2
+    from scv_model.rx import Receiver
+    zones = [Receiver.rise_dead_zone(m, 3) for m in range(1, 400)]
+    expect(zones[:3] == [512, 344, 302], f"dead zone starts {zones[:3]}")
+    expect(all(a >= b for a, b in zip(zones, zones[1:])) and 176 <= zones[-1] <= 180,
+           f"dead zone settles at {zones[-1]}")
+    expect({Receiver.rise_dead_zone(m, 0) for m in range(1, 20)} == {512}, "dead zone with S = 0")
+
+    def excess(states, levels, dead_zone):
+        got = Receiver.excess(np.array(states, dtype=float)[:, None] / 128, np.array(levels) / 128,
+                              np.array(levels) / 128, dead_zone)
+        return np.round(got[:, 0] * 128).tolist()
+
+    # plain noise weighs by the offsets alone, 16 dB apart
+    expect(excess([0, 680], [0, 680], 176) == [0, 648], "plain noise")
+    # a 9 dB tone on branch 0, branch 1 110 above
+    expect(excess([510, 110], [0, 110], 512) == [78, 78], "tone in the first symbol")
+    expect(excess([510, 110], [0, 110], 176) == [334, 78], "tone once the dead zone has fallen")
+    # a 30 dB tone on branch 0, both branches at one level
+    expect(excess([1276, 0], [0, 0], 176) == [1100, 0], "strong tone")
+
+
 def small_case(mode, constel, alpha=0, symbols=None, snr=40.0, **channel):
     name = "2k" if mode == 0 else "8k"
     symbols = symbols or (8 if mode == 0 else 6)
