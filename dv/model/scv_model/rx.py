@@ -17,10 +17,17 @@ BLANK_MARGIN = 2
 # The block's noise levels start at one cell LSB squared (2^-9 units)
 LEVEL_FLOOR = 2.0 ** -18
 
-# A noise state is not taken below its branch level plus 4 (12 dB), in log2 units
-STATE_FLOOR = 4.0
-# Branch levels within a quarter (0.75 dB) of the lower one weigh alike
-BRANCH_DEAD_ZONE = 0.25
+# Noise states count in 1/128 of a log2 unit. A state weighs down from 512
+# (12 dB) above the lower branch level, and branch levels within 32 (0.75 dB)
+# of the lower one weigh alike.
+STATE_UNIT = 128
+STATE_FLOOR = 512
+BRANCH_DEAD_ZONE = 32
+EXCESS_MAX = 4095
+# Dead zone of a branch's rise over the other, in the first symbol weighed by states
+RISE_DEAD_ZONE = 512
+# A fresh symbol keeps the offsets held from the symbol before for this many measured cells
+HELD_OFFSET_CELLS = 32
 # The branch means settle to this gain once enough cells have restarted them
 MEAN_SHIFT = 8
 # symbols on either side of a segment boundary whose pilots the temporal interpolation can reach
@@ -415,17 +422,22 @@ class Receiver:
     def track_noise(self, seg, cmap, Y, H, data_mask, restarts):
         """Per-carrier, per-branch noise states in the log domain, and the combining they give.
 
-        A symbol is combined with the states left by the one before it. Against
-        the lower branch level L, a state weighs by its excess over L plus
-        STATE_FLOOR, but never by less than its own branch level's excess over
-        L beyond BRANCH_DEAD_ZONE. Its data and TPS residuals against the deciding branch's decisions
-        then move the states by 2^-noise_shift of the log2 difference, and every
-        measured cell moves the branch means. The restart symbol and the one
-        after it take their own levels and restart the means, because the
-        restart symbol's estimate comes from an incomplete pilot grid. Such a
-        symbol is weighed by the branch levels alone, as the means stand before
-        each cell, and its pilot carriers take the level measured last below
-        them.
+        A symbol is combined with the states left by the one before it. A
+        branch's excess over the lower branch level is the largest of its
+        state's excess beyond STATE_FLOOR, its offset plus its rise over the
+        other branch beyond a dead zone, and its offset pulled toward the
+        other branch's as it rises. Rises are taken against each branch's mean
+        of its new states. Data and TPS residuals against the deciding
+        branch's decisions then move the states by 2^-s of the log2
+        difference, with s the bit length of the symbols since the fresh
+        start, at most noise_shift, and every measured cell moves the branch
+        means. The restart symbol and the one after it take their own levels
+        and restart the means, because the restart symbol's estimate comes
+        from an incomplete pilot grid. Such a symbol is weighed by the branch
+        offsets alone, those held from the symbol before until
+        HELD_OFFSET_CELLS measured cells have restarted the means and then
+        those of the means as they stand before each cell, and its pilot
+        carriers take the level measured last below them.
         """
         B, S, K = Y.shape
         x = np.empty((S, K), dtype=complex)
@@ -440,6 +452,8 @@ class Receiver:
         fresh_symbols = set(restarts) | {r + 1 for r in restarts}
         state = None
         mean = np.full(B, floor_level)
+        state_level = np.full(B, floor_level)
+        since = 0
         for s in range(S):
             fresh = state is None or s in fresh_symbols
             data = data_mask[s]
@@ -465,20 +479,20 @@ class Receiver:
             cells = level[:, measured]
 
             if fresh:
+                since = 0
                 track = self.restarted_means(cells)
                 # each carrier sees the means after the measured cells below it
                 below = np.cumsum(measured) - measured
-                seen = np.where(below > 0, track[:, np.maximum(below - 1, 0)], 0.0)
-                offset = np.maximum(seen - seen.min(axis=0) - BRANCH_DEAD_ZONE, 0.0)
-                weight = 2.0 ** -np.where(below > 0, offset, 0.0)
-                mean = track[:, -1]
+                seen = track[:, np.maximum(below - 1, 0)]
+                held = self.offsets(mean)[:, None]
+                weight = 2.0 ** -np.where(below >= HELD_OFFSET_CELLS, self.offsets(seen), held)
+                mean = state_level = track[:, -1]
             else:
-                lowest = mean.min()
-                offset = np.maximum(mean - lowest - BRANCH_DEAD_ZONE, 0.0)
-                excess = np.maximum(state - lowest - STATE_FLOOR, offset[:, None])
-                weight = 2.0 ** -excess
-                mean = lfilter([2.0 ** -MEAN_SHIFT], [1, -(1 - 2.0 ** -MEAN_SHIFT)], cells, axis=1,
-                               zi=(mean * (1 - 2.0 ** -MEAN_SHIFT))[:, None])[0][:, -1]
+                since += 1
+                shift = min(since.bit_length(), self.noise_shift)
+                dead_zone = self.rise_dead_zone(since, self.noise_shift)
+                weight = 2.0 ** -self.excess(state, mean, state_level, dead_zone)
+                mean = self.running_means(cells, mean)
             weight = weight * scale[:, None]
             weights[s] = weight
             combined[s] = np.sum(power * weight, axis=0)
@@ -491,9 +505,53 @@ class Receiver:
                 carried = np.where(below >= 0, level[:, np.maximum(below, 0)], previous[:, None])
                 state = np.where(measured, level, carried)
             else:
-                moved = state + (level - state) / 2.0 ** self.noise_shift
+                moved = state + (level - state) / 2.0 ** shift
                 state = np.where(measured, moved, state)
+                state_level = self.running_means(state[:, measured], state_level)
         return x, combined, weights
+
+    @staticmethod
+    def offsets(levels):
+        """Offset of each branch level over the lowest, in log2 units."""
+        return np.maximum(levels - levels.min(axis=0) - BRANCH_DEAD_ZONE / STATE_UNIT, 0.0)
+
+    @staticmethod
+    def rise_dead_zone(since, shift_max):
+        """Dead zone of the rises, in state units, in symbol since of the states after a fresh start.
+
+        It starts at RISE_DEAD_ZONE and steps toward its settled value as the
+        states stepped in the symbol before.
+        """
+        settled = STATE_UNIT + (3 * STATE_UNIT) // 2 ** shift_max
+        zone = RISE_DEAD_ZONE
+        for before in range(1, since):
+            shift = min(before.bit_length(), shift_max)
+            zone = settled if shift == 0 else zone + (settled - zone + 2 ** (shift - 1)) // 2 ** shift
+        return zone
+
+    @classmethod
+    def excess(cls, state, levels, state_levels, dead_zone):
+        """Excess of each branch and carrier over the lower branch level, in log2 units.
+
+        state holds the states (branches by carriers), levels the branch means
+        and state_levels the means of the states, all in log2 units, and
+        dead_zone is in state units.
+        """
+        unit = float(STATE_UNIT)
+        offset = cls.offsets(levels)[:, None]
+        rise = np.maximum(state - state_levels[:, None], 0.0)
+        over = rise - rise[::-1]
+        pull = np.minimum(np.maximum(2 * over + 2 * offset - offset[::-1], offset),
+                          np.maximum(offset, offset[::-1]))
+        excess = np.maximum.reduce([state - levels.min() - STATE_FLOOR / unit,
+                                    offset + over - dead_zone / unit, pull])
+        return np.minimum(excess, EXCESS_MAX / unit)
+
+    @staticmethod
+    def running_means(cells, start):
+        """Branch means after the measured cells of a symbol, moving by 2^-MEAN_SHIFT from start."""
+        gain = 2.0 ** -MEAN_SHIFT
+        return lfilter([gain], [1, -(1 - gain)], cells, axis=1, zi=(start * (1 - gain))[:, None])[0][:, -1]
 
     @staticmethod
     def restarted_means(cells):
