@@ -122,3 +122,36 @@ def dc_removal(x, restarts=(0,), hold=None, trim=0):
                 out[a:b] = block - before
                 estimate = after[-1]
     return out
+
+
+def level_gain(x, target, starts, hold=None, step=2.0 ** -24, chunk=4096):
+    """Gain of r2c's level normalization for every sample of x (samples, branches).
+
+    Each branch's gain g moves by step (target - abs(Re g x) - abs(Im g x)) per
+    sample from its own start on, holds where hold is set, and before its start
+    keeps the value at which the mean over the next 2^15 samples would settle.
+    Sample n is scaled by the gain before its own update.
+    """
+    x = np.asarray(x)
+    samples, branches = x.shape
+    hold = np.zeros(samples, dtype=bool) if hold is None else np.asarray(hold, dtype=bool)
+    gain = np.empty((samples, branches))
+    for b in range(branches):
+        start = min(max(int(starts[b]), 0), max(samples - 1, 0))
+        magnitude = np.abs(x[:, b].real) + np.abs(x[:, b].imag)
+        settle = magnitude[start:start + (1 << 15)]
+        g = target / settle.mean() if len(settle) and settle.mean() > 0 else 1.0
+        gain[:start, b] = g
+
+        # g(n + 1) = a(n) g(n) + c(n), solved exactly over chunks short enough
+        # that the running product of a stays well away from underflow
+        a = np.where(hold, 1.0, 1.0 - step * magnitude)
+        c = np.where(hold, 0.0, step * target)
+        for first in range(start, samples, chunk):
+            last = min(first + chunk, samples)
+            product = np.cumprod(a[first:last])
+            after = product * (g + np.cumsum(c[first:last] / product))
+            gain[first, b] = g
+            gain[first + 1:last, b] = after[:-1]
+            g = after[-1]
+    return gain

@@ -12,6 +12,7 @@ from .tables import Tables
 
 AGC_BLOCK = 256
 SETTLED_DB = 6
+LEVEL_TARGET = 3268
 
 
 class Expected:
@@ -51,22 +52,25 @@ class Expected:
                                     notch_cw=bool(self.config.get("notch_enable", 1)),
                                     fades=self.case["channel"].get("fades", ()),
                                     noise_shift=self.config.get("noise_shift", 3),
-                                    thresholds=[self.config.get(f"spread_thr{i}", 0) for i in range(3)])
+                                    thresholds=[self.config.get(f"spread_thr{i}", 0) for i in range(3)],
+                                    level=(tuner.gain_linear(self.reference), self.level_starts,
+                                           self.config.get("level_target", LEVEL_TARGET)))
         self.offsets = [np.zeros(seg.symbols) for seg in self.segments]
         self.results = self.receiver.run(self.offsets)
 
     def undo_tuner(self, adc_i, adc_q, rows):
         """Pre-tuner estimate that keeps the steps of agc_word, as the block sees them."""
         # Divide out one gain per branch only, at the median word of the run.
-        # The block's level normalization moves by 2^-24 of its error per
-        # sample, so an AGC step reaches its channel estimate and noise states.
+        # The receiver follows the AGC steps with r2c's level normalization,
+        # which starts on the first settled block.
         words = rows[:, 4:6].astype(float)
-        reference = np.median(words, axis=0)
+        self.reference = reference = np.median(words, axis=0)
 
         # The AGC's first settling is divided out sample by sample. The block
         # acquires only after it, but the model's noise states start at the
         # first symbol and would carry the settling for several symbols.
         settled = np.repeat(self.agc_settled(rows, reference), AGC_BLOCK, axis=0)[:len(rows)]
+        self.level_starts = np.argmax(settled, axis=0)
         words = np.where(settled, reference, words)
         return tuner.undo(adc_i, adc_q, words, rows[:, 6], self.zero_if)
 

@@ -224,7 +224,7 @@ class Receiver:
     """
 
     def __init__(self, pre, genie, segments, starts, tables, tx_cells, fi_set=3, genie_channel=False,
-                 notch_cw=True, fades=(), noise_shift=3, thresholds=(0, 0, 0)):
+                 notch_cw=True, fades=(), noise_shift=3, thresholds=(0, 0, 0), level=None):
         samples, self.branches = pre.shape
         n = np.arange(samples)
         y = pre / genie["scale"]
@@ -233,10 +233,19 @@ class Receiver:
             for b in range(self.branches):
                 y[:, b] = notch(y[:, b], cw_hz)
         y = y * np.exp(-2j * np.pi * genie["freq_offset_hz"] / P.ADC_RATE * n)[:, None]
+        blanked = np.zeros(samples, dtype=bool)
         for at in genie["impulses"]:
-            y[max(at - BLANK_MARGIN, 0):at + genie["impulse_length"] + BLANK_MARGIN] = 0
+            blanked[max(at - BLANK_MARGIN, 0):at + genie["impulse_length"] + BLANK_MARGIN] = True
+        y[blanked] = 0
         for b in range(self.branches):
             y[:, b] = dsp.fft_mask(y[:, b], P.ADC_RATE, LPF_PASS_HZ, LPF_STOP_HZ)
+
+        # r2c's level normalization, on the filtered samples in ADC LSB
+        if level is not None:
+            to_adc, level_starts, target = level
+            gain = dsp.level_gain(y * (genie["scale"] * np.asarray(to_adc, dtype=float))[None, :], target,
+                                  level_starts, blanked)
+            y *= gain / gain[0][None, :]
         self.y = y
         self.genie = genie
         self.segments = segments

@@ -509,6 +509,38 @@ def dc_loop_hold_and_trim():
 
 
 @test
+def level_normalization_law():
+    from scv_model import dsp
+    rng = np.random.default_rng(5)
+    n, target, start = 120000, 3268, 1000
+    x = 300.0 * (rng.standard_normal((n, 2)) + 1j * rng.standard_normal((n, 2)))
+    x[60000:, 0] *= 2.0
+    hold = np.zeros(n, dtype=bool)
+    hold[90000:90400] = True
+    gain = dsp.level_gain(x, target, [start, start], hold)
+
+    # one sample at a time, as the interface specification states the loop
+    g = gain[start, 0]
+    direct = np.empty(n - start)
+    for i in range(start, n):
+        direct[i - start] = g
+        if not hold[i]:
+            y = g * x[i, 0]
+            g += 2.0 ** -24 * (target - abs(y.real) - abs(y.imag))
+    expect(np.abs(gain[start:, 0] - direct).max() < 1e-9 * direct.max(), "gain differs from the per-sample loop")
+    expect(np.all(gain[:start] == gain[start]), "gain moved before its start")
+    expect(np.all(gain[90001:90400, 0] == gain[90000, 0]), "gain moved on held samples")
+
+    # settled level and the time constant of a 6 dB step, 2^24 / (mean L1 of the input)
+    level = np.abs((gain[:, 1] * x[:, 1]).real) + np.abs((gain[:, 1] * x[:, 1]).imag)
+    expect(abs(level[20000:].mean() / target - 1) < 0.03, f"settled at {level[20000:].mean():.0f}")
+    magnitude = np.abs(x[60000:, 0].real) + np.abs(x[60000:, 0].imag)
+    tau = int(2.0 ** 24 / magnitude.mean())
+    moved = (gain[60000, 0] - gain[60000 + tau, 0]) / (gain[60000, 0] - gain[59999, 0] / 2)
+    expect(abs(moved - (1 - np.exp(-1))) < 0.05, f"step followed by {moved:.3f} after one time constant")
+
+
+@test
 def bit_error_counts():
     from scv_model import check, clean
     expect(clean.percentile_count(5.0) == 11 and clean.percentile_count(0.0) == 0, "Poisson percentile")
