@@ -109,6 +109,7 @@ class Expected:
         # Every step keeps the operands and order of rx.combine, because the
         # chosen window must match it to the last bit.
         weight = result.weights[s]
+        turn = np.exp(-1j * result.phase[s])
         conj_h = np.conj(result.H[:, s])
         power = np.abs(result.H[:, s])
         power **= 2
@@ -121,6 +122,7 @@ class Expected:
             if key not in scores:
                 product = conj_h.copy()
                 product *= self.receiver.spectrum(index, s, offset)
+                product *= turn
                 product *= weight
                 x = np.sum(product, axis=0)
                 x /= floor

@@ -148,6 +148,23 @@ def frequency_interpolate(grid, K, N, centre, fi_set):
     return out * np.exp(-2j * np.pi * k[None, :] * centre[:, None] / N)
 
 
+def common_phase(Y, continual, restarts=(0,)):
+    """Accumulated combined CPE of every symbol of Y (branches, symbols, carriers), in radians.
+
+    Postsync turns each symbol back by the common phase of its continual
+    pilots against those of the symbol before, summed over both branches
+    before the angle is taken and accumulated since the pilot history began.
+    A restart begins the sum again at zero.
+    """
+    S = Y.shape[1]
+    pilots = Y[:, :, continual]
+    phase = np.zeros(S)
+    for s in range(1, S):
+        if s not in restarts:
+            phase[s] = phase[s - 1] + np.angle(np.sum(pilots[:, s] * np.conj(pilots[:, s - 1])))
+    return phase
+
+
 def notch(x, freq_hz):
     """Remove a steady carrier at freq_hz, as a notch that has long since locked would."""
     n = np.arange(len(x))
@@ -352,23 +369,27 @@ class Receiver:
         cmap = self.tables.maps[seg.mode]
         N, K, S = seg.N, seg.K, seg.symbols
         H = np.empty_like(Y)
+        phase = np.zeros(S)
         data_mask = np.stack([cmap.data[seg.phase(s)] for s in range(S)])
         if self.genie_channel:
             for b in range(self.branches):
                 H[b] = np.sum(Y[b] * np.conj(cells), axis=0) / np.sum(np.abs(cells) ** 2, axis=0)
             centres, choice, spreads = np.zeros(S), np.full(S, 3), np.zeros(S)
         else:
+            lead = 0 if before is None else before.shape[1]
+            blocks = [Y] if before is None else [before, Y]
+            blocks += [] if after is None else [after]
+            extended = np.concatenate(blocks, axis=1)
+            marks = [r for r in before_restarts if r >= 0] + [r + lead for r in restarts]
+            turn = common_phase(extended, cmap.cp, marks or (0,))
+            extended = extended * np.exp(-1j * turn)[None, :, None]
+            Y, phase = extended[:, lead:lead + S], turn[lead:lead + S]
             grids = []
             for b in range(self.branches):
-                lead = 0 if before is None else before.shape[1]
-                blocks = [Y[b]] if before is None else [before[b], Y[b]]
-                blocks += [] if after is None else [after[b]]
-                extended = np.concatenate(blocks, axis=0)
-                pilots = np.zeros((len(extended), K), dtype=complex)
-                for s in range(len(extended)):
+                pilots = np.zeros((extended.shape[1], K), dtype=complex)
+                for s in range(extended.shape[1]):
                     sp = cmap.sp[seg.phase(s - lead)]
-                    pilots[s, sp] = extended[s, sp] / cmap.pilot_value[sp]
-                marks = [r for r in before_restarts if r >= 0] + [r + lead for r in restarts]
+                    pilots[s, sp] = extended[b, s, sp] / cmap.pilot_value[sp]
                 grids.append(temporal_interpolate(pilots, cmap, seg.phase(-lead), marks or (0,))[lead:lead + S])
             centres, choice, spreads = self.placement(index, grids, restarts, offsets)
             for b in range(self.branches):
@@ -399,7 +420,7 @@ class Receiver:
 
         result = SegmentResult(seg, cmap, self.tables.bitperm)
         result.Y, result.H, result.x, result.csi, result.mer, result.tps = Y, H, x, csi, mer, tps
-        result.weights = weights
+        result.weights, result.phase = weights, phase
         result.centres, result.sets, result.spreads = centres, choice, spreads
         return result
 
