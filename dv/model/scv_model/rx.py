@@ -54,10 +54,10 @@ def place_paths(profile, N, hint, kept=None):
     The profile repeats every N/3 samples. The bins after each of the two
     largest gaps between counted bins start a candidate interval (the second
     only when its gap holds a bin and is at least a quarter of the largest),
-    and the candidate whose span centre lies nearer hint modulo N/3 is taken
-    and unwrapped around hint. A candidate that starts at kept (the first path
-    of the last placement) stays unless the other lies nearer hint by more
-    than N/12. The ends of the interval are its outermost counted bins that
+    and the candidate whose power-weighted centre of counted bins lies nearer
+    hint modulo N/3 is taken and unwrapped around hint. A candidate that
+    starts at kept (the first path of the last placement) stays unless the
+    other's weighted centre lies nearer hint by more than N/12. The ends of the interval are its outermost counted bins that
     also reach PATH_OVER_MEAN times the noise mean. Returns None for a profile
     without a path.
     """
@@ -82,10 +82,11 @@ def place_paths(profile, N, hint, kept=None):
         strong = unwrapped[profile[members] >= PATH_OVER_MEAN * noise]
         ends = strong if len(strong) else unwrapped[[np.argmax(profile[members])]]
         first, last = ends[0] * period / bins, ends[-1] * period / bins
-        middle = (first + last) / 2.0
-        move = period * np.round((hint - middle) / period)
+        weights = profile[members]
+        centre = np.sum(weights * unwrapped) / np.sum(weights) * period / bins
+        move = period * np.round((hint - centre) / period)
         start = members[0] * period / bins
-        placements.append((abs(middle + move - hint), first + move, last + move, start))
+        placements.append((abs(centre + move - hint), first + move, last + move, start))
     best = min(placements)
     if kept is not None:
         for placement in placements:
