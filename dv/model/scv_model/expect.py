@@ -109,7 +109,7 @@ class Expected:
         # Every step keeps the operands and order of rx.combine, because the
         # chosen window must match it to the last bit.
         weight = result.weights[s]
-        turn = np.exp(-1j * result.phase[s])
+        turn = np.exp(-1j * result.phase[:, s])[:, None]
         conj_h = np.conj(result.H[:, s])
         power = np.abs(result.H[:, s])
         power **= 2

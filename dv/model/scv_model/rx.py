@@ -150,19 +150,18 @@ def frequency_interpolate(grid, K, N, centre, fi_set):
 
 
 def common_phase(Y, continual, restarts=(0,)):
-    """Accumulated combined CPE of every symbol of Y (branches, symbols, carriers), in radians.
+    """Accumulated CPE of every branch and symbol of Y (branches, symbols, carriers), in radians.
 
-    Postsync turns each symbol back by the common phase of its continual
-    pilots against those of the symbol before, summed over both branches
-    before the angle is taken and accumulated since the pilot history began.
-    A restart begins the sum again at zero.
+    Postsync turns each branch of a symbol back by the common phase of that
+    branch's continual pilots against those of the symbol before, accumulated
+    since the pilot history began. A restart begins the sum again at zero.
     """
-    S = Y.shape[1]
+    B, S = Y.shape[:2]
     pilots = Y[:, :, continual]
-    phase = np.zeros(S)
+    phase = np.zeros((B, S))
     for s in range(1, S):
         if s not in restarts:
-            phase[s] = phase[s - 1] + np.angle(np.sum(pilots[:, s] * np.conj(pilots[:, s - 1])))
+            phase[:, s] = phase[:, s - 1] + np.angle(np.sum(pilots[:, s] * np.conj(pilots[:, s - 1]), axis=1))
     return phase
 
 
@@ -370,7 +369,7 @@ class Receiver:
         cmap = self.tables.maps[seg.mode]
         N, K, S = seg.N, seg.K, seg.symbols
         H = np.empty_like(Y)
-        phase = np.zeros(S)
+        phase = np.zeros((self.branches, S))
         data_mask = np.stack([cmap.data[seg.phase(s)] for s in range(S)])
         if self.genie_channel:
             for b in range(self.branches):
@@ -383,8 +382,8 @@ class Receiver:
             extended = np.concatenate(blocks, axis=1)
             marks = [r for r in before_restarts if r >= 0] + [r + lead for r in restarts]
             turn = common_phase(extended, cmap.cp, marks or (0,))
-            extended = extended * np.exp(-1j * turn)[None, :, None]
-            Y, phase = extended[:, lead:lead + S], turn[lead:lead + S]
+            extended = extended * np.exp(-1j * turn)[:, :, None]
+            Y, phase = extended[:, lead:lead + S], turn[:, lead:lead + S]
             grids = []
             for b in range(self.branches):
                 pilots = np.zeros((extended.shape[1], K), dtype=complex)
