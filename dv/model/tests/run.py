@@ -509,6 +509,24 @@ def dc_loop_hold_and_trim():
 
 
 @test
+def common_phase_per_branch():
+    from scv_model.rx import common_phase
+    rng = np.random.default_rng(7)
+    B, S, K = 2, 9, 400
+    continual = np.zeros(K, dtype=bool)
+    continual[rng.choice(K, 40, replace=False)] = True
+    cells = rng.standard_normal((B, 1, K)) + 1j * rng.standard_normal((B, 1, K))
+    turns = np.cumsum(rng.uniform(-0.4, 0.4, (B, S)), axis=1)
+    noise = 0.01 * (rng.standard_normal((B, S, K)) + 1j * rng.standard_normal((B, S, K)))
+    Y = cells * np.exp(1j * turns)[:, :, None] + noise
+    phase = common_phase(Y, continual, (0, 5))
+    expected = np.concatenate([turns[:, :5] - turns[:, :1], turns[:, 5:] - turns[:, 5:6]], axis=1)
+    error = np.abs(np.angle(np.exp(1j * (phase - expected)))).max()
+    expect(error < 0.01, f"accumulated CPE off by {error:.3f} rad")
+    expect(np.all(phase[:, [0, 5]] == 0), "restart does not begin the sum again")
+
+
+@test
 def level_normalization_law():
     from scv_model import dsp
     rng = np.random.default_rng(5)
