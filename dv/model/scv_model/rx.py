@@ -487,8 +487,9 @@ class Receiver:
             if fresh:
                 reference = decision
             else:
+                # the states are in each branch's own scale, so the power must be as well
                 with np.errstate(divide="ignore"):
-                    score = np.log2(power) - state
+                    score = np.log2(power * scale[:, None]) - state
                 deciding = np.argmax(score, axis=0)
                 reference = decision[deciding, np.arange(K)][None, :]
             level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2 * scale[:, None], LEVEL_FLOOR))
