@@ -57,9 +57,10 @@ def place_paths(profile, N, hint, kept=None):
     and the candidate whose power-weighted centre of counted bins lies nearer
     hint modulo N/3 is taken and unwrapped around hint. A candidate that
     starts at kept (the first path of the last placement) stays unless the
-    other's weighted centre lies nearer hint by more than N/12. The ends of the interval are its outermost counted bins that
-    also reach PATH_OVER_MEAN times the noise mean. Returns None for a profile
-    without a path.
+    other's weighted centre lies nearer hint by more than N/12. The ends of
+    the interval are its outermost counted bins that also reach
+    PATH_OVER_MEAN times the noise mean. Returns None for a profile without a
+    path.
     """
     bins = len(profile)
     period = N / 3.0
