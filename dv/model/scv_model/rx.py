@@ -61,12 +61,13 @@ def place_paths(profile, N, hint, kept=None):
     The profile repeats every N/3 samples. The bins after each of the two
     largest gaps between counted bins start a candidate interval (the second
     only when its gap holds a bin and is at least a quarter of the largest),
-    and the candidate whose span centre lies nearer hint modulo N/3 is taken
-    and unwrapped around hint. A candidate that starts at kept (the first path
-    of the last placement) stays unless the other lies nearer hint by more
-    than N/12. The ends of the interval are its outermost counted bins that
-    also reach PATH_OVER_MEAN times the noise mean. Returns None for a profile
-    without a path.
+    and the candidate whose power-weighted centre of counted bins lies nearer
+    hint modulo N/3 is taken and unwrapped around hint. A candidate that
+    starts at kept (the first path of the last placement) stays unless the
+    other's weighted centre lies nearer hint by more than N/12. The ends of
+    the interval are its outermost counted bins that also reach
+    PATH_OVER_MEAN times the noise mean. Returns None for a profile without a
+    path.
     """
     bins = len(profile)
     period = N / 3.0
@@ -89,10 +90,11 @@ def place_paths(profile, N, hint, kept=None):
         strong = unwrapped[profile[members] >= PATH_OVER_MEAN * noise]
         ends = strong if len(strong) else unwrapped[[np.argmax(profile[members])]]
         first, last = ends[0] * period / bins, ends[-1] * period / bins
-        middle = (first + last) / 2.0
-        move = period * np.round((hint - middle) / period)
+        weights = profile[members]
+        centre = np.sum(weights * unwrapped) / np.sum(weights) * period / bins
+        move = period * np.round((hint - centre) / period)
         start = members[0] * period / bins
-        placements.append((abs(middle + move - hint), first + move, last + move, start))
+        placements.append((abs(centre + move - hint), first + move, last + move, start))
     best = min(placements)
     if kept is not None:
         for placement in placements:
@@ -153,6 +155,22 @@ def frequency_interpolate(grid, K, N, centre, fi_set):
     for i in range(FI_TAPS):
         out += taps[rows, i][None, :] * turned[:, start + i]
     return out * np.exp(-2j * np.pi * k[None, :] * centre[:, None] / N)
+
+
+def common_phase(Y, continual, restarts=(0,)):
+    """Accumulated CPE of every branch and symbol of Y (branches, symbols, carriers), in radians.
+
+    Postsync turns each branch of a symbol back by the common phase of that
+    branch's continual pilots against those of the symbol before, accumulated
+    since the pilot history began. A restart begins the sum again at zero.
+    """
+    B, S = Y.shape[:2]
+    pilots = Y[:, :, continual]
+    phase = np.zeros((B, S))
+    for s in range(1, S):
+        if s not in restarts:
+            phase[:, s] = phase[:, s - 1] + np.angle(np.sum(pilots[:, s] * np.conj(pilots[:, s - 1]), axis=1))
+    return phase
 
 
 def notch(x, freq_hz):
@@ -231,7 +249,7 @@ class Receiver:
     """
 
     def __init__(self, pre, genie, segments, starts, tables, tx_cells, fi_set=3, genie_channel=False,
-                 notch_cw=True, fades=(), noise_shift=3, thresholds=(0, 0, 0)):
+                 notch_cw=True, fades=(), noise_shift=3, thresholds=(0, 0, 0), level=None):
         samples, self.branches = pre.shape
         n = np.arange(samples)
         y = pre / genie["scale"]
@@ -240,10 +258,19 @@ class Receiver:
             for b in range(self.branches):
                 y[:, b] = notch(y[:, b], cw_hz)
         y = y * np.exp(-2j * np.pi * genie["freq_offset_hz"] / P.ADC_RATE * n)[:, None]
+        blanked = np.zeros(samples, dtype=bool)
         for at in genie["impulses"]:
-            y[max(at - BLANK_MARGIN, 0):at + genie["impulse_length"] + BLANK_MARGIN] = 0
+            blanked[max(at - BLANK_MARGIN, 0):at + genie["impulse_length"] + BLANK_MARGIN] = True
+        y[blanked] = 0
         for b in range(self.branches):
             y[:, b] = dsp.fft_mask(y[:, b], P.ADC_RATE, LPF_PASS_HZ, LPF_STOP_HZ)
+
+        # r2c's level normalization, on the filtered samples in ADC LSB
+        if level is not None:
+            to_adc, level_starts, target = level
+            gain = dsp.level_gain(y * (genie["scale"] * np.asarray(to_adc, dtype=float))[None, :], target,
+                                  level_starts, blanked)
+            y *= gain / gain[0][None, :]
         self.y = y
         self.genie = genie
         self.segments = segments
@@ -350,23 +377,27 @@ class Receiver:
         cmap = self.tables.maps[seg.mode]
         N, K, S = seg.N, seg.K, seg.symbols
         H = np.empty_like(Y)
+        phase = np.zeros((self.branches, S))
         data_mask = np.stack([cmap.data[seg.phase(s)] for s in range(S)])
         if self.genie_channel:
             for b in range(self.branches):
                 H[b] = np.sum(Y[b] * np.conj(cells), axis=0) / np.sum(np.abs(cells) ** 2, axis=0)
             centres, choice, spreads = np.zeros(S), np.full(S, 3), np.zeros(S)
         else:
+            lead = 0 if before is None else before.shape[1]
+            blocks = [Y] if before is None else [before, Y]
+            blocks += [] if after is None else [after]
+            extended = np.concatenate(blocks, axis=1)
+            marks = [r for r in before_restarts if r >= 0] + [r + lead for r in restarts]
+            turn = common_phase(extended, cmap.cp, marks or (0,))
+            extended = extended * np.exp(-1j * turn)[:, :, None]
+            Y, phase = extended[:, lead:lead + S], turn[:, lead:lead + S]
             grids = []
             for b in range(self.branches):
-                lead = 0 if before is None else before.shape[1]
-                blocks = [Y[b]] if before is None else [before[b], Y[b]]
-                blocks += [] if after is None else [after[b]]
-                extended = np.concatenate(blocks, axis=0)
-                pilots = np.zeros((len(extended), K), dtype=complex)
-                for s in range(len(extended)):
+                pilots = np.zeros((extended.shape[1], K), dtype=complex)
+                for s in range(extended.shape[1]):
                     sp = cmap.sp[seg.phase(s - lead)]
-                    pilots[s, sp] = extended[s, sp] / cmap.pilot_value[sp]
-                marks = [r for r in before_restarts if r >= 0] + [r + lead for r in restarts]
+                    pilots[s, sp] = extended[b, s, sp] / cmap.pilot_value[sp]
                 grids.append(temporal_interpolate(pilots, cmap, seg.phase(-lead), marks or (0,))[lead:lead + S])
             centres, choice, spreads = self.placement(index, grids, restarts, offsets)
             for b in range(self.branches):
@@ -397,7 +428,7 @@ class Receiver:
 
         result = SegmentResult(seg, cmap, self.tables.bitperm)
         result.Y, result.H, result.x, result.csi, result.mer, result.tps = Y, H, x, csi, mer, tps
-        result.weights = weights
+        result.weights, result.phase = weights, phase
         result.centres, result.sets, result.spreads = centres, choice, spreads
         return result
 
@@ -471,8 +502,9 @@ class Receiver:
             if fresh:
                 reference = decision
             else:
+                # the states are in each branch's own scale, so the power must be as well
                 with np.errstate(divide="ignore"):
-                    score = np.log2(power) - state
+                    score = np.log2(power * scale[:, None]) - state
                 deciding = np.argmax(score, axis=0)
                 reference = decision[deciding, np.arange(K)][None, :]
             level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2 * scale[:, None], LEVEL_FLOOR))
