@@ -531,31 +531,47 @@ def level_normalization_law():
     from scv_model import dsp
     rng = np.random.default_rng(5)
     n, target, start = 120000, 3268, 1000
-    x = 300.0 * (rng.standard_normal((n, 2)) + 1j * rng.standard_normal((n, 2)))
+    x = np.round(600.0 * (rng.standard_normal((n, 2)) + 1j * rng.standard_normal((n, 2))))
     x[60000:, 0] *= 2.0
     hold = np.zeros(n, dtype=bool)
     hold[90000:90400] = True
     gain = dsp.level_gain(x, target, [start, start], hold)
 
-    # one sample at a time, as the interface specification states the loop
-    g = gain[start, 0]
+    # the fixed-point loop of the interface specification, one sample at a time
+    def saturate(value):
+        return min(max(value, -(1 << 15)), (1 << 15) - 1)
+
+    word = int(round(gain[start, 0] * 2 ** 20))
     direct = np.empty(n - start)
     for i in range(start, n):
-        direct[i - start] = g
-        if not hold[i]:
-            y = g * x[i, 0]
-            g += 2.0 ** -24 * (target - abs(y.real) - abs(y.imag))
-    expect(np.abs(gain[start:, 0] - direct).max() < 1e-9 * direct.max(), "gain differs from the per-sample loop")
+        direct[i - start] = word * 2.0 ** -20
+        if hold[i]:
+            continue
+        truncated = word >> 8
+        y_re = saturate((truncated * int(x[i, 0].real) + (1 << 11)) >> 12)
+        y_im = saturate((truncated * int(x[i, 0].imag) + (1 << 11)) >> 12)
+        word += (truncated * (target - abs(y_re) - abs(y_im))) >> 16
+        word = min(max(word, 1 << 14), (1 << 26) - (1 << 8))
+    error = np.abs(gain[start:, 0] / direct - 1).max()
+    expect(error < 3e-3, f"gain differs from the fixed-point loop by {error:.2e}")
     expect(np.all(gain[:start] == gain[start]), "gain moved before its start")
     expect(np.all(gain[90001:90400, 0] == gain[90000, 0]), "gain moved on held samples")
 
-    # settled level and the time constant of a 6 dB step, 2^24 / (mean L1 of the input)
+    # settled level, and a 6 dB step followed with time constant 2^24 / target at any input scale
     level = np.abs((gain[:, 1] * x[:, 1]).real) + np.abs((gain[:, 1] * x[:, 1]).imag)
     expect(abs(level[20000:].mean() / target - 1) < 0.03, f"settled at {level[20000:].mean():.0f}")
-    magnitude = np.abs(x[60000:, 0].real) + np.abs(x[60000:, 0].imag)
-    tau = int(2.0 ** 24 / magnitude.mean())
-    moved = (gain[60000, 0] - gain[60000 + tau, 0]) / (gain[60000, 0] - gain[59999, 0] / 2)
-    expect(abs(moved - (1 - np.exp(-1))) < 0.05, f"step followed by {moved:.3f} after one time constant")
+    tau = int(2.0 ** 24 / target)
+    for scale in (1.0, 8.0):
+        step = dsp.level_gain(scale * x[:, :1], target, [start], hold)[:, 0]
+        inverse = 1.0 / step
+        moved = (inverse[60000 + tau] - inverse[60000]) / inverse[60000]
+        expect(abs(moved - (1 - np.exp(-1))) < 0.05, f"step followed by {moved:.3f} after one time constant")
+
+    # the clamp, reached by a branch that goes silent
+    quiet = x[:, :1].copy()
+    quiet[30000:] *= 1e-4
+    clamped = dsp.level_gain(quiet, target, [start])[:, 0]
+    expect(clamped.max() == dsp.LEVEL_HIGH, f"gain peaks at {clamped.max():.3f}, not at the clamp")
 
 
 @test
