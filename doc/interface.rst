@@ -552,6 +552,17 @@ read up to 3 dB high). This reads the profile against its own noise floor, so
 noise that blanked instants leave on every pilot raises the floor without
 counting as paths and widening the interpolator.
 
+A response enters the profile only when its strongest sample reaches 32 times
+(15 dB) the mean power of all its samples. Each branch has its own AGC, so a
+dead branch gives noise at the same level as a live branch, and its strongest
+sample stays well under that bound. Its responses are therefore left out, and
+the profile then follows the live branch alone, from every other symbol. A
+faded branch still enters, because the transform of its pilots gathers its
+paths far above its own noise (a single path at 0 dB SNR per carrier stands
+about 24 dB over the mean in 2K). Two live branches both enter. A response
+that is left out gives no window result, and a restart of the average waits
+for the first response that enters.
+
 Because the grid repeats the response every N/3 samples, two paths d apart
 read the same as two paths N/3 - d apart. Chest therefore forms two placements
 of the N/3 interval, each starting at the path that follows one of the two

@@ -1,11 +1,12 @@
 // Channel impulse response and window placement. The temporally interpolated
 // grid of one branch is written to the FFT aux buffer, transformed back, and
 // its power is averaged into a circular power-delay profile of N/3 samples in
-// the acquisition frame. A first scan finds the two largest gaps between
-// significant bins, and we place the N/3 interval after whichever of the two
-// puts the power-weighted centre of its paths nearer the middle of presync's
-// guard-correlation plateau. A second scan from that interval's start gives
-// the first path, the delay spread and the window target.
+// the acquisition frame, unless no sample stands 15 dB over the response's
+// own mean, as with a dead branch. A first scan finds the two largest gaps
+// between significant bins, and we place the N/3 interval after whichever of
+// the two puts the power-weighted centre of its paths nearer the middle of
+// presync's guard-correlation plateau. A second scan from that interval's
+// start gives the first path, the delay spread and the window target.
 module scv_ch_cir
   import scv_pkg::*;
 #(
@@ -58,6 +59,14 @@ module scv_ch_cir
   // raises the floor and does not widen the interpolator. The mean divides by
   // the power of two at or below the bin count, so it reads up to 3 dB high.
   localparam int unsigned FLOOR_SHIFT = 4;
+  // A response enters the profile only when its strongest sample reaches 32
+  // times its own mean power (15 dB). The AGC lifts a dead branch's noise to
+  // the level of a live branch, and 4096 noise samples pass 15 dB over their
+  // mean with a chance near 1e-10, whereas a single path at 0 dB SNR per
+  // carrier stands about 24 dB over the mean in 2K.
+  localparam int unsigned PEAK_SHIFT = 5;
+  localparam int unsigned POWER_W = 2 * FFT_W + 1;
+  localparam int unsigned TOTAL_W = POWER_W + MAX_FFT_LOG2;
   // 2/3 in Q16: one grid bin of the CIR is N/(3M) = 2/3 sample
   localparam logic [16:0] TWO_THIRDS = 17'd43691;
   localparam int unsigned PERIOD_W = MAX_FFT_LOG2 + 2;
@@ -72,6 +81,8 @@ module scv_ch_cir
     CIR_ZERO,
     CIR_START,
     CIR_WAIT,
+    CIR_SURVEY,
+    CIR_JUDGE,
     CIR_READ,
     CIR_FLOOR,
     CIR_GAPS,
@@ -152,7 +163,7 @@ module scv_ch_cir
       // write before the next sample arrives
       if (req_valid_q && aux_req_ready) begin
         req_valid_q <= 1'b0;
-        req_gap     <= req_q.write ? 2'd0 : 2'd3;
+        req_gap     <= (req_q.write || (state == CIR_SURVEY)) ? 2'd0 : 2'd3;
       end
       if (abort) begin
         req_valid_q <= 1'b0;
@@ -168,7 +179,8 @@ module scv_ch_cir
         req_q       <= '0;
         req_q.write <= 1'b1;
         req_q.addr  <= CARRIER_W'(index);
-      end else if (state == CIR_READ && !req_valid_q && (req_gap == '0) && (issued != size)) begin
+      end else if ((state == CIR_SURVEY || state == CIR_READ) && !req_valid_q && (req_gap == '0)
+                   && (issued != size)) begin
         req_valid_q <= 1'b1;
         req_q       <= '0;
         req_q.write <= 1'b0;
@@ -284,6 +296,37 @@ module scv_ch_cir
       power = PDP_W'(power_scaled >> 16);
     end
   end
+
+  // Strongest sample and total power of the response, from a first read
+  // that writes nothing
+  logic               survey_sq_valid;
+  logic               survey_valid;
+  logic [POWER_W-1:0] response_peak;
+  logic [TOTAL_W-1:0] response_total;
+  logic               shows_paths;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      survey_sq_valid <= 1'b0;
+      survey_valid    <= 1'b0;
+      response_peak   <= '0;
+      response_total  <= '0;
+    end else begin
+      survey_sq_valid <= aux_rsp_valid && (state == CIR_SURVEY);
+      survey_valid    <= survey_sq_valid;
+      if (state == CIR_WAIT) begin
+        response_peak  <= '0;
+        response_total <= '0;
+      end else if (survey_valid) begin
+        response_total <= response_total + TOTAL_W'(power_full);
+        if (power_full > response_peak) begin
+          response_peak <= power_full;
+        end
+      end
+    end
+  end
+
+  assign shows_paths = TOTAL_W'(response_peak) >= ((response_total >> log2_size) << PEAK_SHIFT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -718,8 +761,7 @@ module scv_ch_cir
           if (cir_done) begin
             issued   <= '0;
             returned <= '0;
-            pdp_max  <= '0;
-            state    <= CIR_READ;
+            state    <= CIR_SURVEY;
             if (pdp_fresh) begin
               pdp_exp      <= cir_exponent;
               align_left   <= 1'b0;
@@ -734,6 +776,27 @@ module scv_ch_cir
                                                               : {pdp_exp - cir_exponent, 1'b0};
             end
           end
+        end
+
+        CIR_SURVEY: begin
+          if (aux_req_valid && aux_req_ready) begin
+            issued <= issued + 1'b1;
+          end
+          if (survey_valid) begin
+            returned <= returned + 1'b1;
+            if (returned + 1'b1 == size) begin
+              state <= CIR_JUDGE;
+            end
+          end
+        end
+
+        // A response without paths leaves the profile as it was and gives no
+        // result. A pending restart waits for the next response.
+        CIR_JUDGE: begin
+          issued   <= '0;
+          returned <= '0;
+          pdp_max  <= '0;
+          state    <= shows_paths ? CIR_READ : CIR_IDLE;
         end
 
         CIR_READ: begin
@@ -967,6 +1030,10 @@ module scv_ch_cir
   a_grid_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
     (state == CIR_CAPTURE) |-> (grid_count <= size));
+
+  a_survey_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == CIR_JUDGE) |-> (issued == size) && (returned == size));
 
   a_threshold_set :
   assert property (@(posedge clk) disable iff (!rst_n)

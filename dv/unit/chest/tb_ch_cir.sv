@@ -20,6 +20,9 @@ module tb_ch_cir;
   int                                 level           [     MAX_PATHS];
   // Noise on every bin, with every 97th bin above 1/32 of the path power
   bit                                 noise_on;
+  // A dead branch: no path, and every 97th bin 14 dB over the others, which
+  // still leaves the strongest bin under 15 dB over the response's mean
+  bit                                 dead_on;
 
   logic                               clk;
   logic                               rst_n;
@@ -117,12 +120,16 @@ module tb_ch_cir;
   always_comb begin
     aux_rsp_valid = read_pipe[READ_LATENCY];
     aux_rsp       = '0;
-    if (noise_on) begin
-      aux_rsp.data.im = FFT_W'((int'(read_addr[READ_LATENCY]) % 97 == 50) ? 5800 : 2560);
-    end
-    for (int p = 0; p < path_count; p++) begin
-      if (int'(read_addr[READ_LATENCY]) == bin_of(delay_3[p])) begin
-        aux_rsp.data.re = FFT_W'(level[p]);
+    if (dead_on) begin
+      aux_rsp.data.im = FFT_W'((int'(read_addr[READ_LATENCY]) % 97 == 50) ? 10000 : 2000);
+    end else begin
+      if (noise_on) begin
+        aux_rsp.data.im = FFT_W'((int'(read_addr[READ_LATENCY]) % 97 == 50) ? 5800 : 2560);
+      end
+      for (int p = 0; p < path_count; p++) begin
+        if (int'(read_addr[READ_LATENCY]) == bin_of(delay_3[p])) begin
+          aux_rsp.data.re = FFT_W'(level[p]);
+        end
       end
     end
   end
@@ -181,6 +188,33 @@ module tb_ch_cir;
     measured = result;
   endtask
 
+  // One capture of the dead branch. Its response must not reach the
+  // profile, so a result, if one comes, must still read the live path alone.
+  task automatic dead_capture(string what, int path);
+    repeat (4) @(posedge clk);
+    dead_on <= 1'b1;
+    capture_start <= 1'b1;
+    @(posedge clk);
+    capture_start <= 1'b0;
+    for (int g = 0; g < GRID_VALUES; g++) begin
+      grid_valid <= 1'b1;
+      grid_h.re  <= CELL_W'(100 + g);
+      @(posedge clk);
+      grid_valid <= 1'b0;
+      repeat (3) @(posedge clk);
+    end
+    for (int c = 0; c < 20_000; c++) begin
+      @(posedge clk);
+      if (result.valid) begin
+        check_near({what, " spread"}, int'(result.spread), 0, TOLERANCE);
+        check_near({what, " target"}, int'(result.target), path - guard_samples(guard) / 2,
+                   TOLERANCE);
+      end
+    end
+    dead_on <= 1'b0;
+    @(posedge clk);
+  endtask
+
   task automatic check_near(string what, int value, int expected, int tolerance);
     if (value < expected - tolerance || value > expected + tolerance) begin
       $display("ERROR: %s %0d, expected %0d +- %0d", what, value, expected, tolerance);
@@ -231,6 +265,7 @@ module tb_ch_cir;
     guard         = GUARD_1_4;
     path_count    = 0;
     noise_on      = 1'b0;
+    dead_on       = 1'b0;
     plateau_lead  = '0;
     plateau_trail = '0;
     if (!$value$plusargs("edge_shift=%d", shift)) shift = 0;
@@ -247,8 +282,8 @@ module tb_ch_cir;
     set_plateau(shift, 150, 0);
     measure(measured);
     check_near("faded-plateau spread", int'(measured.spread), 409, TOLERANCE);
-    check_near("faded-plateau target", int'(measured.target),
-               shift - (guard_samples(guard) - 410) / 2, TOLERANCE);
+    check_near("faded-plateau target", int'(measured.target), shift - (guard_samples(guard
+               ) - 410) / 2, TOLERANCE);
 
     two_paths(shift, 546, 30000, 1'b0);
     // The early path faded 8 dB at the start of the fill. The plateau middle
@@ -331,6 +366,32 @@ module tb_ch_cir;
     check_near("noisy target", int'(measured.target), shift + 60 - guard_samples(guard) / 2,
                TOLERANCE);
     check_near("noisy set", int'(measured.fi_set), 0, 0);
+    noise_on   = 1'b0;
+
+    // Branch 1 dead, branches alternating. The dead branch's first response
+    // after a restart does not start the average, and later ones leave it.
+    delay_3[0] = 3 * (shift + 40);
+    level[0]   = 30000;
+    set_plateau(shift + 40, 300, 0);
+    pulse_restart();
+    dead_capture("dead-first", shift + 40);
+    for (int i = 0; i < 4; i++) begin
+      measure(measured);
+      check_near("live spread", int'(measured.spread), 0, TOLERANCE);
+      check_near("live target", int'(measured.target), shift + 40 - guard_samples(guard) / 2,
+                 TOLERANCE);
+      dead_capture("dead", shift + 40);
+    end
+
+    // A faded branch whose path stands 20 dB over the noise of each bin
+    // still shows it, so it starts the average alone
+    noise_on = 1'b1;
+    level[0] = 2560 * 10;
+    pulse_restart();
+    measure(measured);
+    check_near("faded spread", int'(measured.spread), 0, TOLERANCE);
+    check_near("faded target", int'(measured.target), shift + 40 - guard_samples(guard) / 2,
+               TOLERANCE);
     noise_on = 1'b0;
 
     if (errors != 0) begin
