@@ -65,6 +65,10 @@ module scv_ch_cir
   // mean with a chance near 1e-10, whereas a single path at 0 dB SNR per
   // carrier stands about 24 dB over the mean in 2K.
   localparam int unsigned PEAK_SHIFT = 5;
+  // The reduced build transforms 32 bins or fewer, where two paths reach
+  // only about six times the mean. There the bound is an eighth of the bin
+  // count, which keeps its paths but no longer tells noise from them.
+  localparam int unsigned PEAK_MARGIN_LOG2 = 3;
   localparam int unsigned POWER_W = 2 * FFT_W + 1;
   localparam int unsigned TOTAL_W = POWER_W + MAX_FFT_LOG2;
   // 2/3 in Q16: one grid bin of the CIR is N/(3M) = 2/3 sample
@@ -304,6 +308,7 @@ module scv_ch_cir
   logic [POWER_W-1:0] response_peak;
   logic [TOTAL_W-1:0] response_total;
   logic               shows_paths;
+  logic [        3:0] peak_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,7 +331,9 @@ module scv_ch_cir
     end
   end
 
-  assign shows_paths = TOTAL_W'(response_peak) >= ((response_total >> log2_size) << PEAK_SHIFT);
+  assign peak_shift = (log2_size < 4'(PEAK_SHIFT + PEAK_MARGIN_LOG2))
+                    ? log2_size - 4'(PEAK_MARGIN_LOG2) : 4'(PEAK_SHIFT);
+  assign shows_paths = TOTAL_W'(response_peak) >= ((response_total >> log2_size) << peak_shift);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
