@@ -114,11 +114,13 @@ module scv_ctrl_tps
   logic                            full;
   logic                            do_pop;
   logic                            do_push;
+  logic [ENTRY_W-1:0]              push_entry;
 
   assign empty = (level_q == '0);
   assign full = (level_q == LEVEL_W'(DEPTH));
   assign do_pop = pop && !empty;
   assign do_push = push_q && (!full || do_pop);
+  assign push_entry = {push_start_q, push_count_q, push_bit_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,16 +148,32 @@ module scv_ctrl_tps
 
   always_ff @(posedge clk) begin
     if (do_push) begin
-      entries_q[tail_q] <= {push_start_q, push_count_q, push_bit_q};
+      entries_q[tail_q] <= push_entry;
     end
   end
 
+  // Registered head word
+  // The word feeds the read mux in regs, so it leaves a flop. We form it from
+  // the pointers after this cycle's push and pop, and a push into a FIFO that
+  // is empty after the pop goes straight to the word.
+  logic [PTR_W-1:0] head_next;
+  logic word_valid_next;
+  logic [ENTRY_W-1:0] word_entry_next;
+
+  assign head_next = head_q + PTR_W'(do_pop);
+  assign word_valid_next = (level_q - LEVEL_W'(do_pop) + LEVEL_W'(do_push)) != '0;
+  assign word_entry_next = (do_push && tail_q == head_next) ? push_entry : entries_q[head_next];
+
   // TPS_FIFO layout: [0] raw bit, [8:1] symbol count, [9] chain start, [31] valid
-  always_comb begin
-    word = '0;
-    if (!empty) begin
-      word[ENTRY_W-1:0]  = entries_q[head_q];
-      word[APB_DATA_W-1] = 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word <= '0;
+    end else begin
+      word <= '0;
+      if (word_valid_next) begin
+        word[ENTRY_W-1:0]  <= word_entry_next;
+        word[APB_DATA_W-1] <= 1'b1;
+      end
     end
   end
 
@@ -175,6 +193,10 @@ module scv_ctrl_tps
   a_cells_before_result :
   assert property (@(posedge clk) disable iff (!rst_n)
     tps_cell.valid && ref_valid_q |-> tps_cell.count != ref_count_q);
+
+  a_word_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    word[APB_DATA_W-1] == !empty && (empty || word[ENTRY_W-1:0] == entries_q[head_q]));
 
   a_no_overflow_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) push_q && !full |=> !overflow);
