@@ -28,6 +28,10 @@ EXCESS_MAX = 4095
 RISE_DEAD_ZONE = 512
 # A fresh symbol keeps the offsets held from the symbol before for this many measured cells
 HELD_OFFSET_CELLS = 32
+# A cell of a fresh symbol sees the means of branch 0 and 1 over the cells
+# accepted at least this many cycles before it, one cell every CELL_CYCLES
+MEAN_LAG_CYCLES = (13, 14)
+CELL_CYCLES = 4
 # The branch means settle to this gain once enough cells have restarted them
 MEAN_SHIFT = 8
 # symbols on either side of a segment boundary whose pilots the temporal interpolation can reach
@@ -467,7 +471,7 @@ class Receiver:
         from an incomplete pilot grid. Such a symbol is weighed by the branch
         offsets alone, those held from the symbol before until
         HELD_OFFSET_CELLS measured cells have restarted the means and then
-        those of the means as they stand before each cell, and its pilot
+        those of the means as they stand when each cell enters, and its pilot
         carriers take the level measured last below them.
         """
         B, S, K = Y.shape
@@ -484,6 +488,8 @@ class Receiver:
         state = None
         mean = np.full(B, floor_level)
         state_level = np.full(B, floor_level)
+        last_level = np.full(B, floor_level)
+        lag = [-(-cycles // CELL_CYCLES) for cycles in MEAN_LAG_CYCLES]
         since = 0
         for s in range(S):
             fresh = state is None or s in fresh_symbols
@@ -513,11 +519,16 @@ class Receiver:
             if fresh:
                 since = 0
                 track = self.restarted_means(cells)
-                # each carrier sees the means after the measured cells below it
-                below = np.cumsum(measured) - measured
-                seen = track[:, np.maximum(below - 1, 0)]
+
+                # each carrier sees the means over the measured cells at least lag carriers below it
+                carriers = np.arange(K)
+                count = np.cumsum(measured)
+                seen_cells = np.stack([np.where(carriers >= lag[b], count[np.maximum(carriers - lag[b], 0)], 0)
+                                       for b in range(B)])
+                seen = np.stack([track[b, np.maximum(seen_cells[b] - 1, 0)] for b in range(B)])
                 held = self.offsets(mean)[:, None]
-                weight = 2.0 ** -np.where(below >= HELD_OFFSET_CELLS, self.offsets(seen), held)
+                live = seen_cells[min(1, B - 1)] >= HELD_OFFSET_CELLS
+                weight = 2.0 ** -np.where(live, self.offsets(seen), held)
                 mean = state_level = track[:, -1]
             else:
                 since += 1
@@ -533,13 +544,13 @@ class Receiver:
             if fresh:
                 # pilots carry the level of the nearest measured carrier below them
                 below = np.maximum.accumulate(np.where(measured, np.arange(K), -1))
-                previous = state[:, -1] if state is not None else np.full(B, floor_level)
-                carried = np.where(below >= 0, level[:, np.maximum(below, 0)], previous[:, None])
+                carried = np.where(below >= 0, level[:, np.maximum(below, 0)], last_level[:, None])
                 state = np.where(measured, level, carried)
             else:
                 moved = state + (level - state) / 2.0 ** shift
                 state = np.where(measured, moved, state)
                 state_level = self.running_means(state[:, measured], state_level)
+            last_level = cells[:, -1]
         return x, combined, weights
 
     @staticmethod
