@@ -3,7 +3,8 @@
 import numpy as np
 
 from . import params as P
-from .cases import QAM16, QPSK, case, segment
+from .cases import QAM16, QAM64, QPSK, case, segment
+from .cases_channel import MOBILE_DOPPLER_HZ
 from .check_channel import CELL_MER_DB
 from .fi_tables import FI_SPREAD_THR
 
@@ -87,6 +88,13 @@ CASES = {
                                        config=AUTO_SET, run=dict(CSI_RUN), min_symbols=6),
                                   CSI_ROWS),
 
+    # the use case 1 channel in 2K: a 0 dB echo at 80 % of the guard, every path of every branch fading
+    "mobile_csi_scale_2k_g4": judged(case([segment("2k", "g4", QAM64, 20)],
+                                          {"snr_db": 28.0, "freq_offset": 0.36, "paths": [[0.0, 0.0], [409.6, 0.0]],
+                                           "doppler_hz": MOBILE_DOPPLER_HZ},
+                                          config=AUTO_SET, run={"csi_scale": 1}, min_symbols=6),
+                                     ("files", "tuner", "LP idle", "symbols delivered", "CSI scale against the model")),
+
     # first acquisition on a -6 dB echo at 78 % of the guard, every path fading at 28.9 Hz
     "doppler_echo_csi_2k_g4": judged(case([segment("2k", "g4", QAM16, 20)],
                                           {"snr_db": 30.0, "freq_offset": 0.29, "paths": [[0.0, 0.0], [400.8, -6.0]],
@@ -111,6 +119,12 @@ CASES = {
                                          {"snr_db": 30.0, "freq_offset": 0.33, "branch_gain_db": [0.0, -300.0]},
                                          run={"hard_decisions": 1}, min_symbols=6),
                                     STREAM_ROWS + ("hard decisions",)),
+
+    # the same stimulus with branch 0 dead instead: every hard decision and the CSI of every data cell
+    "dead_b0_decisions_2k_g32": judged(case([segment("2k", "g32", QPSK, 20)],
+                                            {"snr_db": 30.0, "freq_offset": 0.33, "branch_gain_db": [-300.0, 0.0]},
+                                            run={"hard_decisions": 1, "csi_every_cell": 1}, min_symbols=6),
+                                       STREAM_ROWS + ("hard decisions", "CSI of every data cell")),
 
     # branch 1 19 dB down, judged symbol by symbol against a second run of the
     # same stimulus with branch 1 dead (dead_decisions_2k_g32, same seed)

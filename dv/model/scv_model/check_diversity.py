@@ -15,8 +15,9 @@ from .mapping import mer_against
 ALIGN_CELL_DB = 6.0
 # carriers this close to the ADC's 0 Hz carry part of the DC loop's estimate
 DC_REACH = 2
-# one-sided 99 % point of a normal scatter
+# one-sided and two-sided 99 % points of a normal scatter
 NORMAL_99 = 2.326
+NORMAL_99_TWO_SIDED = 2.576
 
 
 def sent_cells(model, tx):
@@ -245,6 +246,99 @@ def check_tone_carriers(checker):
                               f"before estimation noise")
 
 
+# One branch dead: CSI of every data cell
+
+def csi_close(observed, expected):
+    """Cells within the tolerance of the CSI row, max(8, 15 %) of the model's value."""
+    return np.abs(observed - expected) <= np.maximum(8, 0.15 * expected)
+
+
+def away_from_dc(model, tx, carriers):
+    """Carriers further from the ADC's 0 Hz than DC_REACH."""
+    seg, _ = model.segment_of(tx)
+    return np.abs(carriers - ((seg.K - 1) // 2 - model.case["channel"]["freq_offset"])) > DC_REACH
+
+
+def check_csi_every_cell(checker):
+    """CSI of every data cell of every delivered symbol against the model's.
+
+    The two data carriers next to the ADC's 0 Hz are left out, because the
+    block's DC loop takes part of their content and the model has no DC loop.
+    """
+    name = "CSI of every data cell"
+    model = checker.model
+    own = first_occurrences(checker)
+    delivered = sorted(tx for _, tx in delivered_by_count(checker))
+    unseen = [tx for tx in delivered if tx not in own]
+    misses, cells_total = [], 0
+    for tx in delivered:
+        if tx not in own:
+            continue
+        result, s = model.result_of(tx)
+        occ = own[tx]
+        carriers = occ[:, 1]
+        data = data_of(model, tx, carriers) & away_from_dc(model, tx, carriers)
+        observed = occ[data, 7]
+        expected = result.csi[s, carriers[data]]
+        cells_total += int(data.sum())
+        far = ~csi_close(observed, expected)
+        misses += [(tx, int(k), int(rtl), int(ref))
+                   for k, rtl, ref in zip(carriers[data][far], observed[far], expected[far])]
+    compared = len(delivered) - len(unseen)
+    ok = compared >= model.run["min_symbols"] and not misses and not unseen
+    detail = (f"{cells_total} data cells of {compared} delivered symbols (at least {model.run['min_symbols']}), "
+              f"{len(misses)} outside max(8, 15 %) of the model")
+    if misses:
+        detail += "; symbol:carrier CSI/model " + " ".join(f"{tx}:{k} {rtl}/{ref}" for tx, k, rtl, ref in misses[:24])
+        detail += " ..." if len(misses) > 24 else ""
+    if unseen:
+        detail += f"; delivered without a monitor symbol: {unseen}"
+    return checker.report.add(name, ok, detail)
+
+
+# Mean CSI of each symbol under frequency-selective fading
+
+def check_csi_scale(checker):
+    """Each delivered symbol's mean data-cell CSI against the model's mean over the same cells.
+
+    The allowed ratio comes from the model's own scatter. The mean CSI of each
+    symbol over its even and over its odd data cells differ by twice the
+    standard error of the whole mean, and we pool that over the delivered
+    symbols. The block's mean may then lie off the model's by the two-sided
+    99 % point of the difference of two means that each carry this scatter.
+    """
+    name = "CSI scale against the model"
+    model = checker.model
+    own = first_occurrences(checker)
+    delivered = sorted(tx for _, tx in delivered_by_count(checker))
+    unseen = [tx for tx in delivered if tx not in own]
+    rows, halves = [], []
+    for tx in delivered:
+        if tx not in own:
+            continue
+        result, s = model.result_of(tx)
+        occ = own[tx]
+        carriers = occ[:, 1]
+        data = data_of(model, tx, carriers)
+        expected = result.csi[s, carriers[data]].astype(float)
+        rows.append((tx, occ[data, 7].mean(), expected.mean()))
+        even, odd = expected[0::2].mean(), expected[1::2].mean()
+        halves.append((even - odd) / (even + odd))
+    if len(rows) < model.run["min_symbols"]:
+        return checker.report.add(name, False, f"{len(rows)} delivered symbols on the monitor, "
+                                               f"{model.run['min_symbols']} needed")
+    scatter = np.sqrt(np.mean(np.square(halves)))
+    limit = NORMAL_99_TWO_SIDED * np.sqrt(2) * scatter
+    apart = [(tx, rtl, ref) for tx, rtl, ref in rows if abs(rtl / ref - 1) > limit]
+    detail = (f"{len(rows)} delivered symbols, limit {100 * limit:.1f} % (model's scatter of a symbol mean "
+              f"{100 * scatter:.2f} %); CSI/model " + " ".join(f"{tx}:{rtl:.1f}/{ref:.1f}" for tx, rtl, ref in rows))
+    if apart:
+        detail += "; beyond the limit: " + " ".join(f"{tx} ({100 * (rtl / ref - 1):+.1f} %)" for tx, rtl, ref in apart)
+    if unseen:
+        detail += f"; delivered without a monitor symbol: {unseen}"
+    return checker.report.add(name, not apart and not unseen, detail)
+
+
 def finish(checker):
     run = checker.model.run
     if run.get("hard_decisions", 0):
@@ -253,3 +347,7 @@ def finish(checker):
         check_against_reference(checker)
     if run.get("tone_symbols", 0):
         check_tone_carriers(checker)
+    if run.get("csi_every_cell", 0):
+        check_csi_every_cell(checker)
+    if run.get("csi_scale", 0):
+        check_csi_scale(checker)

@@ -16,7 +16,7 @@ ROOT = os.path.dirname(os.path.dirname(MODEL))
 SCRATCH = os.path.join(ROOT, "build", "model", "selftest")
 sys.path.insert(0, MODEL)
 
-from scv_model import cases, check_channel, emulate, fileio, gen, tuner  # noqa: E402
+from scv_model import cases, check_channel, check_diversity, emulate, fileio, gen, tuner  # noqa: E402
 from scv_model import params as P  # noqa: E402
 from scv_model.check import Checker, Report  # noqa: E402
 from scv_model.expect import Expected  # noqa: E402
@@ -471,6 +471,36 @@ def checker_diversity_rows():
     erase = np.nonzero(checker.hp[:, 0] == second)[0][::8]
     checker.hp[erase, 3] = 0
     expect(not rerun(checker, check_channel.check_zero_soft), "zero soft values on one symbol not found")
+
+    # The model's own CSI, as the checker computes it for the windows it finds,
+    # passes both CSI rows, and one cell or one symbol's scale off fails them.
+    # The emulator's CSI is not used, because a dead branch can take the
+    # decision on a carrier where its first state fell low, and which carrier
+    # that is moves with the window.
+    def own_csi(checker):
+        for occ, tx in checker.mon_aligned:
+            result, s = checker.model.result_of(tx)
+            occ[:, 7] = result.csi[s, occ[:, 1]]
+        return sorted(check_diversity.first_occurrences(checker).items())
+
+    for case, row, fault in (("dead_b0_decisions_2k_g32", check_diversity.check_csi_every_cell, "one cell 20 low"),
+                             ("mobile_csi_scale_2k_g4", check_diversity.check_csi_scale, "one symbol 5 % high")):
+        folder = os.path.join(SCRATCH, case)
+        shutil.rmtree(folder, ignore_errors=True)
+        gen.generate(case, folder, seed=1)
+        emulate.emulate(folder)
+        checker = Checker(folder)
+        checker.run()
+        symbols = own_csi(checker)
+        expect(rerun(checker, row), f"{case}: the model's own CSI must pass")
+        occ = symbols[len(symbols) // 2][1]
+        if row is check_diversity.check_csi_every_cell:
+            cell = np.nonzero(occ[:, 2] == 0)[0][100]
+            occ[cell, 7] = max(occ[cell, 7] - 20, 0)
+        else:
+            occ[:, 7] = np.round(occ[:, 7] * 1.05)
+        expect(not rerun(checker, row), f"{case}: {fault} not found")
+
 
 @test
 def checker_drops_and_hierarchy():
