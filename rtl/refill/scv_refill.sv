@@ -280,8 +280,9 @@ module scv_refill
 
   // Trips of the ring
   logic    [             SLOT_W-1:0] slot;
+  logic    [                    2:0] run_age;
+  logic                              ring_read;
   logic                              go;
-  logic                              advance;
   trip_e                             trip_now;
   trip_e                             trip_q;
   logic    [            COUNT_W-1:0] trips;
@@ -292,10 +293,14 @@ module scv_refill
   v_pair_t                           v_stage0;
   v_pair_t                           v_stage1;
 
+  // The ring turns every cycle in a run. Its reads start once the last loads
+  // have landed, and its first trip once the first reads have come back.
+  assign ring_read = (state == ST_RUN) && (run_age >= 3'd4);
+
   always_comb begin
     go = 1'b0;
     trip_now = TRIP_HOLD;
-    if (state == ST_RUN && slot == '0) begin
+    if (state == ST_RUN && slot == '0 && run_age == 3'd7) begin
       case (phase)
         PH_SUM: begin
           go = !v_empty;
@@ -314,27 +319,23 @@ module scv_refill
               && (32'(out_count) + 32'(spread_pending) + 2 <= OUT_DEPTH);
           trip_now = TRIP_SPREAD;
         end
-        default: begin
-          // Idle trips carry the last terms out of the lane pipelines
-          go = (pushed != total);
-          trip_now = TRIP_HOLD;
-        end
+        default: ;
       endcase
+      if (!go) begin
+        trip_now = TRIP_HOLD;
+      end
     end else if (slot != '0) begin
       trip_now = trip_q;
     end
   end
 
-  assign advance = go || (slot != '0);
-  assign v_pop   = go && (phase == PH_SUM);
+  assign v_pop = go && (phase == PH_SUM);
 
   always_ff @(posedge clk) begin
     if (v_pop) begin
       v_stage0 <= v_head;
     end
-    if (advance) begin
-      v_stage1 <= v_stage0;
-    end
+    v_stage1 <= v_stage0;
   end
 
   // Lanes
@@ -350,11 +351,11 @@ module scv_refill
         .clk         (clk),
         .rst_n       (rst_n),
         .load        (lane_load[l]),
+        .load_slot   (SLOT_W'(loaded[l])),
         .load_item   ((state == ST_PAD) ? '0 : load_item),
-        .advance     (advance),
+        .ring_read   (ring_read),
+        .slot        (slot),
         .trip        (trip_now),
-        .slot_first  (slot == '0),
-        .slot_last   (32'(slot) == SLOTS - 1),
         .mode_8k     (mode_8k),
         .low_if      (low_if),
         .odd_carriers(total[0]),
@@ -509,6 +510,7 @@ module scv_refill
       v_credit       <= '0;
       e_credit       <= '0;
       slot           <= '0;
+      run_age        <= '0;
       trip_q         <= TRIP_HOLD;
       trips          <= '0;
       spread_pending <= '0;
@@ -548,12 +550,17 @@ module scv_refill
       end
 
       // Ring trips
-      if (advance) begin
-        slot <= (32'(slot) == SLOTS - 1) ? '0 : slot + 1'b1;
+      slot <= (32'(slot) == SLOTS - 1) ? '0 : slot + 1'b1;
+      if (state != ST_RUN) begin
+        run_age <= '0;
+      end else if (run_age != 3'd7) begin
+        run_age <= run_age + 1'b1;
+      end
+      if (slot == '0) begin
+        trip_q <= trip_now;
       end
       if (go) begin
-        trip_q <= trip_now;
-        trips  <= trips + 1'b1;
+        trips <= trips + 1'b1;
       end
       if (go && phase == PH_SUM && total_known && trips + 1'b1 == total) begin
         phase <= PH_SCALE;
@@ -672,8 +679,8 @@ module scv_refill
       accept && state == ST_RUN && written != '0 |-> !in_cell.hdr.first);
   a_write_bound :
   assert property (@(posedge clk) disable iff (!rst_n) accept && state == ST_RUN |-> 32'(written) < CARRIERS_8K);
-  a_trip_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) slot != '0 |-> state == ST_RUN);
+  a_trip_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) trip_now != TRIP_HOLD |-> state == ST_RUN);
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {state, phase, in_ready, out_valid, blank_ready}

@@ -3,7 +3,9 @@
 // Every instant visits the lane's complex multiplier once per trip of the ring,
 // and a trip is one carrier. The first pass adds H X times the instant's
 // twiddle into its sum, two short trips turn the sum into the rebuilt sample,
-// and the second pass spreads the sample back over the carriers.
+// and the second pass spreads the sample back over the carriers. The ring sits
+// in a small register file addressed by slot, and while the unit runs it turns
+// every cycle, with whole trips of no work where the next carrier is not ready.
 module scv_refill_lane
   import scv_pkg::*;
   import scv_refill_pkg::*;
@@ -12,11 +14,11 @@ module scv_refill_lane
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  logic                                    load,
+    input  logic        [      SLOT_W-1:0]          load_slot,
     input  item_t                                   load_item,
-    input  logic                                    advance,
+    input  logic                                    ring_read,
+    input  logic        [      SLOT_W-1:0]          slot,
     input  trip_e                                   trip,
-    input  logic                                    slot_first,
-    input  logic                                    slot_last,
     input  logic                                    mode_8k,
     input  logic                                    low_if,
     input  logic                                    odd_carriers,
@@ -31,14 +33,37 @@ module scv_refill_lane
 );
 
   localparam int unsigned STAGES = 5;
-  localparam int unsigned STORE = SLOTS - STAGES;
   localparam int unsigned PROD_W = R_W + TW_W;
+  localparam int unsigned OCTANT_W = SINE_ADDR_W - 1;
+  localparam int unsigned READ_AHEAD = 3;
 
   typedef struct packed {
-    trip_e trip;
-    logic  first;
-    logic  last;
+    trip_e             trip;
+    logic              first;
+    logic              last;
+    logic              write;
+    logic [SLOT_W-1:0] slot;
   } mark_t;
+
+  function automatic logic [SLOT_W-1:0] slot_plus(logic [SLOT_W-1:0] base, int unsigned offset);
+    int unsigned sum;
+    sum = 32'(base) + offset;
+    return SLOT_W'((sum >= SLOTS) ? sum - SLOTS : sum);
+  endfunction
+
+  // Sine of the first octant beside the sine of its mirror, so one read gives
+  // both the sine and the cosine of any quarter-wave index
+  typedef logic [(1 << OCTANT_W)-1:0][2*SINE_W-1:0] octant_table_t;
+
+  function automatic octant_table_t octant_table();
+    octant_table_t table_words;
+    for (int i = 0; i < (1 << OCTANT_W); i++) begin
+      table_words[i] = {SINE_QUARTER[i], SINE_QUARTER[(1<<SINE_ADDR_W)-1-i]};
+    end
+    return table_words;
+  endfunction
+
+  localparam octant_table_t OCTANT = octant_table();
 
   function automatic logic signed [R_W-1:0] saturate_r(logic signed [ACC_W:0] value);
     if (value > (ACC_W + 1)'((1 << (R_W - 1)) - 1)) begin
@@ -62,63 +87,102 @@ module scv_refill_lane
     return saturate_r(rounded);
   endfunction
 
-  item_t ring[STORE];
-  item_t stage_item[STAGES];
-  mark_t stage_mark[STAGES];
-  logic shift;
+  item_t              stage_item  [STAGES];
+  mark_t              stage_mark  [STAGES];
 
-  assign shift = load || advance;
+  // Ring storage
+  logic  [SLOT_W-1:0] read_slot;
+  logic               read_enable;
+  logic  [       1:0] read_pipe;
+  logic               head_valid;
+  item_t              head;
+
+  // The register file answers two cycles after the read, so the read runs
+  // that far ahead of the slot count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_slot   <= '0;
+      read_enable <= 1'b0;
+      read_pipe   <= '0;
+    end else begin
+      read_slot   <= slot_plus(slot, READ_AHEAD);
+      read_enable <= ring_read;
+      read_pipe   <= {read_pipe[0], read_enable};
+    end
+  end
+
+  assign head_valid = read_pipe[1];
+
+  scv_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH($bits(item_t))
+  ) u_ring (
+      .clk  (clk),
+      .we   (stage_mark[STAGES-1].write),
+      .waddr(stage_mark[STAGES-1].slot),
+      .wdata(stage_item[STAGES-1]),
+      .re   (read_enable),
+      .raddr(read_slot),
+      .rdata(head)
+  );
 
   // Stage 1: table read and the phase for the next trip
-  logic [SINE_ADDR_W-1:0] index;
+  logic [OCTANT_W-1:0] octant_index;
   logic [1:0] quadrant;
+  logic mirrored;
+  logic [2*SINE_W-1:0] table_word;
   logic [SINE_W-1:0] table_sin_q, table_cos_q;
   logic [1:0] quadrant_q;
 
-  assign quadrant = ring[0].phase[TURN_W-1-:2];
-  assign index = ring[0].phase[TURN_W-3-:SINE_ADDR_W];
+  assign quadrant = head.phase[TURN_W-1-:2];
+  assign mirrored = head.phase[TURN_W-3];
+  assign octant_index = mirrored ? ~head.phase[TURN_W-4-:OCTANT_W] : head.phase[TURN_W-4-:OCTANT_W];
+  assign table_word = OCTANT[octant_index];
 
   always_ff @(posedge clk) begin
-    if (shift) begin
-      table_sin_q <= SINE_QUARTER[index];
-      table_cos_q <= SINE_QUARTER[~index];
-      quadrant_q  <= quadrant;
-    end
+    table_sin_q <= mirrored ? table_word[SINE_W-1:0] : table_word[2*SINE_W-1:SINE_W];
+    table_cos_q <= mirrored ? table_word[2*SINE_W-1:SINE_W] : table_word[SINE_W-1:0];
+    quadrant_q  <= quadrant;
   end
 
   always_ff @(posedge clk) begin
-    if (shift) begin
-      if (load) begin
-        stage_item[0] <= load_item;
-      end else begin
-        stage_item[0] <= ring[0];
-        case (trip)
-          TRIP_SUM, TRIP_SPREAD: stage_item[0].phase <= ring[0].phase + ring[0].step;
-          TRIP_SCALE: begin
-            stage_item[0].acc_re <= ACC_W'(to_sample(ring[0].acc_re, mode_8k));
-            stage_item[0].acc_im <= ACC_W'(to_sample(ring[0].acc_im, mode_8k));
-            stage_item[0].phase <= ring[0].phase - (odd_carriers ? ring[0].step : ring[0].step << 1)
-                - (TURN_W'(ring[0].mix) << (TURN_W - PHASE_W + 1));
-          end
-          TRIP_MIRROR: stage_item[0].phase <= '0;
-          default: ;
-        endcase
-      end
+    if (load) begin
+      stage_item[0] <= load_item;
+    end else begin
+      stage_item[0] <= head;
+      case (trip)
+        TRIP_SUM, TRIP_SPREAD: stage_item[0].phase <= head.phase + head.step;
+        TRIP_SCALE: begin
+          stage_item[0].acc_re <= ACC_W'(to_sample(head.acc_re, mode_8k));
+          stage_item[0].acc_im <= ACC_W'(to_sample(head.acc_im, mode_8k));
+          stage_item[0].phase <= head.phase - (odd_carriers ? head.step : head.step << 1)
+              - (TURN_W'(head.mix) << (TURN_W - PHASE_W + 1));
+        end
+        TRIP_MIRROR: stage_item[0].phase <= '0;
+        default: ;
+      endcase
     end
   end
 
+  // Load writes its slot, a read of the ring writes its own slot back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < STAGES; s++) begin
-        stage_mark[s] <= '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0};
+        stage_mark[s] <= '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0, write: 1'b0, slot: '0};
       end
-    end else if (shift) begin
+    end else begin
       stage_mark[0] <= load ?
-      '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0}
+      '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0, write: 1'b1, slot: load_slot}
       :
-      '{trip: trip, first: slot_first, last: slot_last};
+      '{
+          trip: trip,
+          first: (trip != TRIP_HOLD) && (slot == '0),
+          last: (trip != TRIP_HOLD) && (32'(slot) == SLOTS - 1),
+          write: head_valid,
+          slot: slot
+      };
       for (int s = 1; s < STAGES; s++) begin
-        stage_mark[s] <= load ? '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0} : stage_mark[s-1];
+        stage_mark[s] <= stage_mark[s-1];
       end
     end
   end
@@ -127,27 +191,25 @@ module scv_refill_lane
   logic signed [TW_W-1:0] cos_q, sin_q;
 
   always_ff @(posedge clk) begin
-    if (shift) begin
-      stage_item[1] <= stage_item[0];
-      case (quadrant_q)
-        2'd0: begin
-          cos_q <= TW_W'(table_cos_q);
-          sin_q <= TW_W'(table_sin_q);
-        end
-        2'd1: begin
-          cos_q <= -TW_W'(table_sin_q);
-          sin_q <= TW_W'(table_cos_q);
-        end
-        2'd2: begin
-          cos_q <= -TW_W'(table_cos_q);
-          sin_q <= -TW_W'(table_sin_q);
-        end
-        default: begin
-          cos_q <= TW_W'(table_sin_q);
-          sin_q <= -TW_W'(table_cos_q);
-        end
-      endcase
-    end
+    stage_item[1] <= stage_item[0];
+    case (quadrant_q)
+      2'd0: begin
+        cos_q <= TW_W'(table_cos_q);
+        sin_q <= TW_W'(table_sin_q);
+      end
+      2'd1: begin
+        cos_q <= -TW_W'(table_sin_q);
+        sin_q <= TW_W'(table_cos_q);
+      end
+      2'd2: begin
+        cos_q <= -TW_W'(table_cos_q);
+        sin_q <= -TW_W'(table_sin_q);
+      end
+      default: begin
+        cos_q <= TW_W'(table_sin_q);
+        sin_q <= -TW_W'(table_cos_q);
+      end
+    endcase
   end
 
   // Stage 3: the four products
@@ -165,64 +227,58 @@ module scv_refill_lane
   end
 
   always_ff @(posedge clk) begin
-    if (shift) begin
-      stage_item[2] <= stage_item[1];
-      p_rc <= operand_re * cos_q;
-      p_rs <= operand_re * sin_q;
-      p_ic <= operand_im * cos_q;
-      p_is <= operand_im * sin_q;
-    end
+    stage_item[2] <= stage_item[1];
+    p_rc <= operand_re * cos_q;
+    p_rs <= operand_re * sin_q;
+    p_ic <= operand_im * cos_q;
+    p_is <= operand_im * sin_q;
   end
 
   // Stage 4: combine for the trip and drop the twiddle scale
   logic signed [TERM_W-1:0] sum_re, sum_im;
 
   always_ff @(posedge clk) begin
-    if (shift) begin
-      logic signed [PROD_W:0] wide_re, wide_im;
-      stage_item[3] <= stage_item[2];
-      case (stage_mark[2].trip)
-        TRIP_SUM: begin
-          wide_re = (PROD_W + 1)'(p_rc) - (PROD_W + 1)'(p_is);
-          wide_im = (PROD_W + 1)'(p_rs) + (PROD_W + 1)'(p_ic);
-        end
-        TRIP_SPREAD: begin
-          wide_re = (PROD_W + 1)'(p_rc) + (PROD_W + 1)'(p_is);
-          wide_im = (PROD_W + 1)'(p_ic) - (PROD_W + 1)'(p_rs);
-        end
-        default: begin
-          wide_re = (PROD_W + 1)'(p_rc) + (PROD_W + 1)'(p_is);
-          wide_im = (PROD_W + 1)'(p_rs) - (PROD_W + 1)'(p_ic);
-        end
-      endcase
-      sum_re <= TERM_W'(wide_re >>> (TW_W - 1));
-      sum_im <= TERM_W'(wide_im >>> (TW_W - 1));
-    end
+    logic signed [PROD_W:0] wide_re, wide_im;
+    stage_item[3] <= stage_item[2];
+    case (stage_mark[2].trip)
+      TRIP_SUM: begin
+        wide_re = (PROD_W + 1)'(p_rc) - (PROD_W + 1)'(p_is);
+        wide_im = (PROD_W + 1)'(p_rs) + (PROD_W + 1)'(p_ic);
+      end
+      TRIP_SPREAD: begin
+        wide_re = (PROD_W + 1)'(p_rc) + (PROD_W + 1)'(p_is);
+        wide_im = (PROD_W + 1)'(p_ic) - (PROD_W + 1)'(p_rs);
+      end
+      default: begin
+        wide_re = (PROD_W + 1)'(p_rc) + (PROD_W + 1)'(p_is);
+        wide_im = (PROD_W + 1)'(p_rs) - (PROD_W + 1)'(p_ic);
+      end
+    endcase
+    sum_re <= TERM_W'(wide_re >>> (TW_W - 1));
+    sum_im <= TERM_W'(wide_im >>> (TW_W - 1));
   end
 
   // Stage 5: accumulate, add the mirror or hand the term out
   always_ff @(posedge clk) begin
-    if (shift) begin
-      stage_item[4] <= stage_item[3];
-      if (stage_item[3].valid) begin
-        case (stage_mark[3].trip)
-          TRIP_SUM: begin
-            stage_item[4].acc_re <= stage_item[3].acc_re + ACC_W'(sum_re);
-            stage_item[4].acc_im <= stage_item[3].acc_im + ACC_W'(sum_im);
+    stage_item[4] <= stage_item[3];
+    if (stage_item[3].valid) begin
+      case (stage_mark[3].trip)
+        TRIP_SUM: begin
+          stage_item[4].acc_re <= stage_item[3].acc_re + ACC_W'(sum_re);
+          stage_item[4].acc_im <= stage_item[3].acc_im + ACC_W'(sum_im);
+        end
+        TRIP_MIRROR: begin
+          if (low_if) begin
+            stage_item[4].acc_re <= ACC_W'(saturate_r(
+                (ACC_W + 1)'(stage_item[3].acc_re) + (ACC_W + 1)'(sum_re)
+            ));
+            stage_item[4].acc_im <= ACC_W'(saturate_r(
+                (ACC_W + 1)'(stage_item[3].acc_im) + (ACC_W + 1)'(sum_im)
+            ));
           end
-          TRIP_MIRROR: begin
-            if (low_if) begin
-              stage_item[4].acc_re <= ACC_W'(saturate_r(
-                  (ACC_W + 1)'(stage_item[3].acc_re) + (ACC_W + 1)'(sum_re)
-              ));
-              stage_item[4].acc_im <= ACC_W'(saturate_r(
-                  (ACC_W + 1)'(stage_item[3].acc_im) + (ACC_W + 1)'(sum_im)
-              ));
-            end
-          end
-          default: ;
-        endcase
-      end
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -235,7 +291,7 @@ module scv_refill_lane
       term_re     <= '0;
       term_im     <= '0;
     end else begin
-      term_valid  <= advance && !load && (stage_mark[3].trip == TRIP_SPREAD);
+      term_valid  <= stage_mark[3].trip == TRIP_SPREAD;
       term_first  <= stage_mark[3].first;
       term_last   <= stage_mark[3].last;
       term_branch <= stage_item[3].branch;
@@ -244,20 +300,15 @@ module scv_refill_lane
     end
   end
 
-  // Storage part of the ring
-  always_ff @(posedge clk) begin
-    if (shift) begin
-      for (int s = 0; s < STORE - 1; s++) begin
-        ring[s] <= ring[s+1];
-      end
-      ring[STORE-1] <= stage_item[4];
-    end
-  end
-
 `ifndef SYNTHESIS
   // Assertions
-  a_one_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) !(load && advance));
+  a_load_outside_trips :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> trip == TRIP_HOLD && !ring_read);
+  a_load_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> 32'(load_slot) < SLOTS);
+  a_ring_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_mark[STAGES-1].write && read_enable |-> stage_mark[STAGES-1].slot != read_slot);
   a_term_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(term_valid));
 `endif

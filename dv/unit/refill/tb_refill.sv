@@ -248,10 +248,8 @@ module tb_refill;
         took <= 1'b0;
         slot_index <= 0;
       end else begin
-        took <= dut.g_lane[l].u_lane.shift && !dut.g_lane[l].u_lane.load
-            && (dut.g_lane[l].u_lane.stage_mark[3].trip == TRIP_MIRROR);
-        if (dut.g_lane[l].u_lane.shift && !dut.g_lane[l].u_lane.load
-            && (dut.g_lane[l].u_lane.stage_mark[3].trip == TRIP_MIRROR)) begin
+        took <= (dut.g_lane[l].u_lane.stage_mark[3].trip == TRIP_MIRROR);
+        if (dut.g_lane[l].u_lane.stage_mark[3].trip == TRIP_MIRROR) begin
           slot_index <= dut.g_lane[l].u_lane.stage_mark[3].first ? 1 : slot_index + 1;
         end
         if (took && dut.g_lane[l].u_lane.stage_item[4].valid) begin
