@@ -31,10 +31,10 @@ module scv_refill
     output logic       [1:0] busy_modes
 );
 
-  localparam int unsigned V_DEPTH = 16;
-  localparam int unsigned E_DEPTH = 8;
-  localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned CREDIT_W = 5;
+  localparam int unsigned V_DEPTH = 4;
+  localparam int unsigned E_DEPTH = 3;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned CREDIT_W = 3;
   localparam int unsigned COUNT_W = CARRIER_W + 1;
   localparam int unsigned TAU_W = WIN_OFS_W + 10;
   localparam int unsigned BUF_AW = $clog2(CARRIERS_8K);
