@@ -35,6 +35,8 @@ module scv_refill
   localparam int unsigned E_DEPTH = 3;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned CREDIT_W = 3;
+  localparam int unsigned DECIDE_INTERVAL = 12;
+  localparam int unsigned SPACING_W = $clog2(DECIDE_INTERVAL);
   localparam int unsigned COUNT_W = CARRIER_W + 1;
   localparam int unsigned TAU_W = WIN_OFS_W + 10;
   localparam int unsigned BUF_AW = $clog2(CARRIERS_8K);
@@ -144,23 +146,24 @@ module scv_refill
   end
 
   // Buffer, written at the input's pace and read by both passes
-  logic                  ram_en;
-  logic                  ram_we;
-  logic   [  BUF_AW-1:0] ram_addr;
-  entry_t                ram_wdata;
-  entry_t                ram_rdata;
-  logic   [         1:0] read_pipe;
-  logic   [         1:0] read_second;
-  logic                  accept;
-  logic                  ram_second;
-  logic                  total_known;
-  logic   [ COUNT_W-1:0] written;
-  logic   [ COUNT_W-1:0] total;
-  logic   [ COUNT_W-1:0] fetched;
-  logic                  second_fetch;
-  logic                  want_read;
-  logic   [CREDIT_W-1:0] v_credit;
-  logic   [CREDIT_W-1:0] e_credit;
+  logic                   ram_en;
+  logic                   ram_we;
+  logic   [   BUF_AW-1:0] ram_addr;
+  entry_t                 ram_wdata;
+  entry_t                 ram_rdata;
+  logic   [          1:0] read_pipe;
+  logic   [          1:0] read_second;
+  logic                   accept;
+  logic                   ram_second;
+  logic                   total_known;
+  logic   [  COUNT_W-1:0] written;
+  logic   [  COUNT_W-1:0] total;
+  logic   [  COUNT_W-1:0] fetched;
+  logic                   second_fetch;
+  logic                   want_read;
+  logic   [ CREDIT_W-1:0] v_credit;
+  logic   [ CREDIT_W-1:0] e_credit;
+  logic   [SPACING_W-1:0] decide_wait;
 
   scv_ram_sp #(
       .DEPTH(CARRIERS_8K),
@@ -177,7 +180,8 @@ module scv_refill
   assign accept = in_valid && in_ready;
   assign want_read = (state == ST_RUN) && (second_fetch
       ? ((fetched < total) && (32'(e_credit) < E_DEPTH))
-      : ((fetched < written) && (32'(v_credit) < V_DEPTH) && (phase == PH_SUM)));
+      : ((fetched < written) && (32'(v_credit) < V_DEPTH) && (phase == PH_SUM)
+         && (decide_wait == '0)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,7 +227,8 @@ module scv_refill
   logic [$clog2(V_DEPTH+1)-1:0] v_count;
 
   scv_refill_decide #(
-      .V_W(V_W)
+      .V_W     (V_W),
+      .INTERVAL(DECIDE_INTERVAL)
   ) u_decide (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -509,6 +514,7 @@ module scv_refill
       second_fetch   <= 1'b0;
       v_credit       <= '0;
       e_credit       <= '0;
+      decide_wait    <= '0;
       slot           <= '0;
       run_age        <= '0;
       trip_q         <= TRIP_HOLD;
@@ -544,6 +550,11 @@ module scv_refill
       end
       v_credit <= v_credit + CREDIT_W'(want_read && !accept && !second_fetch) - CREDIT_W'(v_pop);
       e_credit <= e_credit + CREDIT_W'(want_read && !accept && second_fetch) - CREDIT_W'(e_pop);
+      if (want_read && !accept && !second_fetch) begin
+        decide_wait <= SPACING_W'(DECIDE_INTERVAL - 1);
+      end else if (decide_wait != '0) begin
+        decide_wait <= decide_wait - 1'b1;
+      end
       if (state == ST_RUN && !second_fetch && total_known && fetched == total && !(want_read && !accept)) begin
         second_fetch <= 1'b1;
         fetched      <= '0;
