@@ -8,6 +8,7 @@
 module scv_refill
   import scv_pkg::*;
   import scv_refill_pkg::*;
+  import scv_sine_pkg::SINE_W;
 #(
     parameter type chcell_t = scv_chcell_t,
     parameter type blank_rec_t = scv_blank_rec_t,
@@ -37,6 +38,9 @@ module scv_refill
   localparam int unsigned CREDIT_W = 3;
   localparam int unsigned DECIDE_INTERVAL = 12;
   localparam int unsigned SPACING_W = $clog2(DECIDE_INTERVAL);
+  localparam int unsigned RING_READ_AGE = 5;
+  localparam int unsigned RING_GO_AGE = RING_READ_AGE + 3;
+  localparam int unsigned AGE_W = $clog2(RING_GO_AGE + 1);
   localparam int unsigned COUNT_W = CARRIER_W + 1;
   localparam int unsigned TAU_W = WIN_OFS_W + 10;
   localparam int unsigned BUF_AW = $clog2(CARRIERS_8K);
@@ -285,7 +289,7 @@ module scv_refill
 
   // Trips of the ring
   logic    [             SLOT_W-1:0] slot;
-  logic    [                    2:0] run_age;
+  logic    [              AGE_W-1:0] run_age;
   logic                              ring_read;
   logic                              go;
   trip_e                             trip_now;
@@ -297,15 +301,16 @@ module scv_refill
   logic    [$clog2(OUT_DEPTH+1)-1:0] out_count;
   v_pair_t                           v_stage0;
   v_pair_t                           v_stage1;
+  v_pair_t                           v_stage2;
 
   // The ring turns every cycle in a run. Its reads start once the last loads
   // have landed, and its first trip once the first reads have come back.
-  assign ring_read = (state == ST_RUN) && (run_age >= 3'd4);
+  assign ring_read = (state == ST_RUN) && (32'(run_age) >= RING_READ_AGE);
 
   always_comb begin
     go = 1'b0;
     trip_now = TRIP_HOLD;
-    if (state == ST_RUN && slot == '0 && run_age == 3'd7) begin
+    if (state == ST_RUN && slot == '0 && 32'(run_age) == RING_GO_AGE) begin
       case (phase)
         PH_SUM: begin
           go = !v_empty;
@@ -341,6 +346,7 @@ module scv_refill
       v_stage0 <= v_head;
     end
     v_stage1 <= v_stage0;
+    v_stage2 <= v_stage1;
   end
 
   // Lanes
@@ -351,10 +357,29 @@ module scv_refill
   logic signed [NUM_LANES-1:0][  TERM_W-1:0] term_re;
   logic signed [NUM_LANES-1:0][  TERM_W-1:0] term_im;
 
+  // Twiddle tables, filled after every reset
+  logic                                      table_ready;
+  logic                                      table_we;
+  logic        [ TABLE_AW-1:0]               table_waddr;
+  logic        [ 4*SINE_W-1:0]               table_wdata;
+
+  scv_refill_table u_table (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (table_we),
+      .waddr(table_waddr),
+      .wdata(table_wdata),
+      .ready(table_ready)
+  );
+
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     scv_refill_lane u_lane (
         .clk         (clk),
         .rst_n       (rst_n),
+        .table_ready (table_ready),
+        .table_we    (table_we),
+        .table_waddr (table_waddr),
+        .table_wdata (table_wdata),
         .load        (lane_load[l]),
         .load_slot   (SLOT_W'(loaded[l])),
         .load_item   ((state == ST_PAD) ? '0 : load_item),
@@ -364,8 +389,8 @@ module scv_refill
         .mode_8k     (mode_8k),
         .low_if      (low_if),
         .odd_carriers(total[0]),
-        .v_re        (v_stage1.re),
-        .v_im        (v_stage1.im),
+        .v_re        (v_stage2.re),
+        .v_im        (v_stage2.im),
         .term_valid  (term_valid[l]),
         .term_first  (term_first[l]),
         .term_last   (term_last[l]),
@@ -564,7 +589,7 @@ module scv_refill
       slot <= (32'(slot) == SLOTS - 1) ? '0 : slot + 1'b1;
       if (state != ST_RUN) begin
         run_age <= '0;
-      end else if (run_age != 3'd7) begin
+      end else if (32'(run_age) != RING_GO_AGE) begin
         run_age <= run_age + 1'b1;
       end
       if (slot == '0) begin
@@ -594,7 +619,7 @@ module scv_refill
 
       case (state)
         ST_IDLE: begin
-          if (in_valid) begin
+          if (in_valid && table_ready) begin
             tag_q     <= in_cell.hdr.tag;
             low_if    <= !cfg.input_zif;
             mode_8k   <= (in_cell.hdr.tag.cfg.mode == MODE_8K);

@@ -6,6 +6,8 @@
 // and the second pass spreads the sample back over the carriers. The ring sits
 // in a small register file addressed by slot, and while the unit runs it turns
 // every cycle, with whole trips of no work where the next carrier is not ready.
+// The twiddles come from a register file filled after reset, addressed by the
+// table word that each instant carries for its present phase.
 module scv_refill_lane
   import scv_pkg::*;
   import scv_refill_pkg::*;
@@ -13,6 +15,10 @@ module scv_refill_lane
 (
     input  logic                                    clk,
     input  logic                                    rst_n,
+    input  logic                                    table_ready,
+    input  logic                                    table_we,
+    input  logic        [    TABLE_AW-1:0]          table_waddr,
+    input  logic        [    4*SINE_W-1:0]          table_wdata,
     input  logic                                    load,
     input  logic        [      SLOT_W-1:0]          load_slot,
     input  item_t                                   load_item,
@@ -32,9 +38,8 @@ module scv_refill_lane
     output logic signed [      TERM_W-1:0]          term_im
 );
 
-  localparam int unsigned STAGES = 5;
+  localparam int unsigned STAGES = 6;
   localparam int unsigned PROD_W = R_W + TW_W;
-  localparam int unsigned OCTANT_W = SINE_ADDR_W - 1;
   localparam int unsigned READ_AHEAD = 3;
 
   typedef struct packed {
@@ -50,20 +55,6 @@ module scv_refill_lane
     sum = 32'(base) + offset;
     return SLOT_W'((sum >= SLOTS) ? sum - SLOTS : sum);
   endfunction
-
-  // Sine of the first octant beside the sine of its mirror, so one read gives
-  // both the sine and the cosine of any quarter-wave index
-  typedef logic [(1 << OCTANT_W)-1:0][2*SINE_W-1:0] octant_table_t;
-
-  function automatic octant_table_t octant_table();
-    octant_table_t table_words;
-    for (int i = 0; i < (1 << OCTANT_W); i++) begin
-      table_words[i] = {SINE_QUARTER[i], SINE_QUARTER[(1<<SINE_ADDR_W)-1-i]};
-    end
-    return table_words;
-  endfunction
-
-  localparam octant_table_t OCTANT = octant_table();
 
   function automatic logic signed [R_W-1:0] saturate_r(logic signed [ACC_W:0] value);
     if (value > (ACC_W + 1)'((1 << (R_W - 1)) - 1)) begin
@@ -126,25 +117,23 @@ module scv_refill_lane
       .rdata(head)
   );
 
-  // Stage 1: table read and the phase for the next trip
-  logic [OCTANT_W-1:0] octant_index;
-  logic [1:0] quadrant;
-  logic mirrored;
-  logic [2*SINE_W-1:0] table_word;
-  logic [SINE_W-1:0] table_sin_q, table_cos_q;
-  logic [1:0] quadrant_q;
+  // Twiddle words
+  logic [4*SINE_W-1:0] table_word;
 
-  assign quadrant = head.phase[TURN_W-1-:2];
-  assign mirrored = head.phase[TURN_W-3];
-  assign octant_index = mirrored ? ~head.phase[TURN_W-4-:OCTANT_W] : head.phase[TURN_W-4-:OCTANT_W];
-  assign table_word = OCTANT[octant_index];
+  scv_ram_1r1w #(
+      .DEPTH(1 << TABLE_AW),
+      .WIDTH(4 * SINE_W)
+  ) u_table (
+      .clk  (clk),
+      .we   (table_we),
+      .waddr(table_waddr),
+      .wdata(table_wdata),
+      .re   (table_ready),
+      .raddr(head.twiddle.addr),
+      .rdata(table_word)
+  );
 
-  always_ff @(posedge clk) begin
-    table_sin_q <= mirrored ? table_word[SINE_W-1:0] : table_word[2*SINE_W-1:SINE_W];
-    table_cos_q <= mirrored ? table_word[2*SINE_W-1:SINE_W] : table_word[SINE_W-1:0];
-    quadrant_q  <= quadrant;
-  end
-
+  // Stage 1: the phase for the next trip, while the table is read
   always_ff @(posedge clk) begin
     if (load) begin
       stage_item[0] <= load_item;
@@ -187,60 +176,75 @@ module scv_refill_lane
     end
   end
 
-  // Stage 2: signed cosine and sine
-  logic signed [TW_W-1:0] cos_q, sin_q;
-
+  // Stage 2: wait for the table word
   always_ff @(posedge clk) begin
     stage_item[1] <= stage_item[0];
-    case (quadrant_q)
+  end
+
+  // Stage 3: signed cosine and sine, and the twiddle of the next trip
+  logic [2*SINE_W-1:0] table_entry;
+  logic [SINE_W-1:0] table_sin, table_cos;
+  logic signed [TW_W-1:0] cos_q, sin_q;
+
+  assign table_entry = stage_item[1].twiddle.half ? table_word[4*SINE_W-1-:2*SINE_W]
+      : table_word[2*SINE_W-1:0];
+  assign table_sin = stage_item[1].twiddle.mirrored ? table_entry[SINE_W-1:0]
+      : table_entry[2*SINE_W-1-:SINE_W];
+  assign table_cos = stage_item[1].twiddle.mirrored ? table_entry[2*SINE_W-1-:SINE_W]
+      : table_entry[SINE_W-1:0];
+
+  always_ff @(posedge clk) begin
+    stage_item[2] <= stage_item[1];
+    stage_item[2].twiddle <= twiddle_of(stage_item[1].phase);
+    case (stage_item[1].twiddle.quadrant)
       2'd0: begin
-        cos_q <= TW_W'(table_cos_q);
-        sin_q <= TW_W'(table_sin_q);
+        cos_q <= TW_W'(table_cos);
+        sin_q <= TW_W'(table_sin);
       end
       2'd1: begin
-        cos_q <= -TW_W'(table_sin_q);
-        sin_q <= TW_W'(table_cos_q);
+        cos_q <= -TW_W'(table_sin);
+        sin_q <= TW_W'(table_cos);
       end
       2'd2: begin
-        cos_q <= -TW_W'(table_cos_q);
-        sin_q <= -TW_W'(table_sin_q);
+        cos_q <= -TW_W'(table_cos);
+        sin_q <= -TW_W'(table_sin);
       end
       default: begin
-        cos_q <= TW_W'(table_sin_q);
-        sin_q <= -TW_W'(table_cos_q);
+        cos_q <= TW_W'(table_sin);
+        sin_q <= -TW_W'(table_cos);
       end
     endcase
   end
 
-  // Stage 3: the four products
+  // Stage 4: the four products
   logic signed [R_W-1:0] operand_re, operand_im;
   logic signed [PROD_W-1:0] p_rc, p_rs, p_ic, p_is;
 
   always_comb begin
-    if (stage_mark[1].trip == TRIP_SUM) begin
-      operand_re = R_W'($signed(v_re[stage_item[1].branch]));
-      operand_im = R_W'($signed(v_im[stage_item[1].branch]));
+    if (stage_mark[2].trip == TRIP_SUM) begin
+      operand_re = R_W'($signed(v_re[stage_item[2].branch]));
+      operand_im = R_W'($signed(v_im[stage_item[2].branch]));
     end else begin
-      operand_re = R_W'(stage_item[1].acc_re);
-      operand_im = R_W'(stage_item[1].acc_im);
+      operand_re = R_W'(stage_item[2].acc_re);
+      operand_im = R_W'(stage_item[2].acc_im);
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_item[2] <= stage_item[1];
+    stage_item[3] <= stage_item[2];
     p_rc <= operand_re * cos_q;
     p_rs <= operand_re * sin_q;
     p_ic <= operand_im * cos_q;
     p_is <= operand_im * sin_q;
   end
 
-  // Stage 4: combine for the trip and drop the twiddle scale
+  // Stage 5: combine for the trip and drop the twiddle scale
   logic signed [TERM_W-1:0] sum_re, sum_im;
 
   always_ff @(posedge clk) begin
     logic signed [PROD_W:0] wide_re, wide_im;
-    stage_item[3] <= stage_item[2];
-    case (stage_mark[2].trip)
+    stage_item[4] <= stage_item[3];
+    case (stage_mark[3].trip)
       TRIP_SUM: begin
         wide_re = (PROD_W + 1)'(p_rc) - (PROD_W + 1)'(p_is);
         wide_im = (PROD_W + 1)'(p_rs) + (PROD_W + 1)'(p_ic);
@@ -258,22 +262,22 @@ module scv_refill_lane
     sum_im <= TERM_W'(wide_im >>> (TW_W - 1));
   end
 
-  // Stage 5: accumulate, add the mirror or hand the term out
+  // Stage 6: accumulate, add the mirror or hand the term out
   always_ff @(posedge clk) begin
-    stage_item[4] <= stage_item[3];
-    if (stage_item[3].valid) begin
-      case (stage_mark[3].trip)
+    stage_item[5] <= stage_item[4];
+    if (stage_item[4].valid) begin
+      case (stage_mark[4].trip)
         TRIP_SUM: begin
-          stage_item[4].acc_re <= stage_item[3].acc_re + ACC_W'(sum_re);
-          stage_item[4].acc_im <= stage_item[3].acc_im + ACC_W'(sum_im);
+          stage_item[5].acc_re <= stage_item[4].acc_re + ACC_W'(sum_re);
+          stage_item[5].acc_im <= stage_item[4].acc_im + ACC_W'(sum_im);
         end
         TRIP_MIRROR: begin
           if (low_if) begin
-            stage_item[4].acc_re <= ACC_W'(saturate_r(
-                (ACC_W + 1)'(stage_item[3].acc_re) + (ACC_W + 1)'(sum_re)
+            stage_item[5].acc_re <= ACC_W'(saturate_r(
+                (ACC_W + 1)'(stage_item[4].acc_re) + (ACC_W + 1)'(sum_re)
             ));
-            stage_item[4].acc_im <= ACC_W'(saturate_r(
-                (ACC_W + 1)'(stage_item[3].acc_im) + (ACC_W + 1)'(sum_im)
+            stage_item[5].acc_im <= ACC_W'(saturate_r(
+                (ACC_W + 1)'(stage_item[4].acc_im) + (ACC_W + 1)'(sum_im)
             ));
           end
         end
@@ -291,12 +295,12 @@ module scv_refill_lane
       term_re     <= '0;
       term_im     <= '0;
     end else begin
-      term_valid  <= stage_mark[3].trip == TRIP_SPREAD;
-      term_first  <= stage_mark[3].first;
-      term_last   <= stage_mark[3].last;
-      term_branch <= stage_item[3].branch;
-      term_re     <= stage_item[3].valid ? sum_re : '0;
-      term_im     <= stage_item[3].valid ? sum_im : '0;
+      term_valid  <= stage_mark[4].trip == TRIP_SPREAD;
+      term_first  <= stage_mark[4].first;
+      term_last   <= stage_mark[4].last;
+      term_branch <= stage_item[4].branch;
+      term_re     <= stage_item[4].valid ? sum_re : '0;
+      term_im     <= stage_item[4].valid ? sum_im : '0;
     end
   end
 

@@ -24,8 +24,35 @@ package scv_refill_pkg;
     TRIP_SPREAD = 3'd4   // second pass: the sample's share of each carrier
   } trip_e;
 
+  // Twiddle table word address of a phase, with what turns the word into the
+  // cosine and sine: the table holds the first octant, each sine beside the
+  // sine of its mirror index, two entries a word
+  localparam int unsigned OCTANT_W = 9;
+  localparam int unsigned TABLE_AW = OCTANT_W - 1;
+
+  typedef struct packed {
+    logic [1:0]          quadrant;
+    logic                mirrored;
+    logic [TABLE_AW-1:0] addr;
+    logic                half;
+  } twiddle_t;
+
+  function automatic twiddle_t twiddle_of(logic [TURN_W-1:0] phase);
+    logic [OCTANT_W-1:0] index;
+    index = phase[TURN_W-3] ? ~phase[TURN_W-4-:OCTANT_W] : phase[TURN_W-4-:OCTANT_W];
+    return
+    '{
+        quadrant: phase[TURN_W-1-:2],
+        mirrored: phase[TURN_W-3],
+        addr: index[OCTANT_W-1:1],
+        half: index[0]
+    }
+    ;
+  endfunction
+
   // An instant in the ring. In the first pass acc holds the running sum, from
-  // the scale trip on it holds the rebuilt sample.
+  // the scale trip on it holds the rebuilt sample. The twiddle always follows
+  // the phase.
   typedef struct packed {
     logic                    valid;
     logic [BRANCH_W-1:0]     branch;
@@ -34,6 +61,7 @@ package scv_refill_pkg;
     logic [TURN_W-1:0]       phase;
     logic [TURN_W-1:0]       step;
     logic [PHASE_W-1:0]      mix;
+    twiddle_t                twiddle;
   } item_t;
 
 endpackage

@@ -248,16 +248,16 @@ module tb_refill;
         took <= 1'b0;
         slot_index <= 0;
       end else begin
-        took <= (dut.g_lane[l].u_lane.stage_mark[3].trip == TRIP_MIRROR);
-        if (dut.g_lane[l].u_lane.stage_mark[3].trip == TRIP_MIRROR) begin
-          slot_index <= dut.g_lane[l].u_lane.stage_mark[3].first ? 1 : slot_index + 1;
+        took <= (dut.g_lane[l].u_lane.stage_mark[4].trip == TRIP_MIRROR);
+        if (dut.g_lane[l].u_lane.stage_mark[4].trip == TRIP_MIRROR) begin
+          slot_index <= dut.g_lane[l].u_lane.stage_mark[4].first ? 1 : slot_index + 1;
         end
-        if (took && dut.g_lane[l].u_lane.stage_item[4].valid) begin
+        if (took && dut.g_lane[l].u_lane.stage_item[5].valid) begin
           int sample_re, sample_im;
-          sample_re = int'(dut.g_lane[l].u_lane.stage_item[4].acc_re);
-          sample_im = int'(dut.g_lane[l].u_lane.stage_item[4].acc_im);
+          sample_re = int'(dut.g_lane[l].u_lane.stage_item[5].acc_re);
+          sample_im = int'(dut.g_lane[l].u_lane.stage_item[5].acc_im);
           $fwrite(sample_file, "%0d %0d %0d %0d %0d %0d\n", dut.tag_q.count, l, slot_index - 1,
-                  dut.g_lane[l].u_lane.stage_item[4].branch, sample_re, sample_im);
+                  dut.g_lane[l].u_lane.stage_item[5].branch, sample_re, sample_im);
         end
       end
     end
