@@ -32,9 +32,9 @@ module scv_refill
     output logic       [1:0] busy_modes
 );
 
-  localparam int unsigned V_DEPTH = 4;
+  localparam int unsigned V_DEPTH = 2;
   localparam int unsigned E_DEPTH = 3;
-  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned CREDIT_W = 3;
   localparam int unsigned DECIDE_INTERVAL = 12;
   localparam int unsigned SPACING_W = $clog2(DECIDE_INTERVAL);
@@ -326,7 +326,7 @@ module scv_refill
         end
         PH_SPREAD: begin
           go = (32'(e_count) > 32'(spread_pending))
-              && (32'(out_count) + 32'(spread_pending) + 2 <= OUT_DEPTH);
+              && (32'(out_count) + 32'(spread_pending) + 1 <= OUT_DEPTH);
           trip_now = TRIP_SPREAD;
         end
         default: ;
