@@ -299,9 +299,8 @@ module scv_refill
   logic    [            COUNT_W-1:0] pushed;
   logic                              out_push_corr;
   logic    [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  v_pair_t                           v_stage0;
-  v_pair_t                           v_stage1;
-  v_pair_t                           v_stage2;
+  logic    [                    1:0] v_take;
+  v_pair_t                           v_stage;
 
   // The ring turns every cycle in a run. Its reads start once the last loads
   // have landed, and its first trip once the first reads have come back.
@@ -339,14 +338,14 @@ module scv_refill
     end
   end
 
-  assign v_pop = go && (phase == PH_SUM);
+  // The V pair is taken two cycles after its trip starts, when the trip's
+  // first instant reaches the multipliers, and held for the whole trip
+  assign v_pop = v_take[1];
 
   always_ff @(posedge clk) begin
     if (v_pop) begin
-      v_stage0 <= v_head;
+      v_stage <= v_head;
     end
-    v_stage1 <= v_stage0;
-    v_stage2 <= v_stage1;
   end
 
   // Lanes
@@ -389,8 +388,8 @@ module scv_refill
         .mode_8k     (mode_8k),
         .low_if      (low_if),
         .odd_carriers(total[0]),
-        .v_re        (v_stage2.re),
-        .v_im        (v_stage2.im),
+        .v_re        (v_stage.re),
+        .v_im        (v_stage.im),
         .term_valid  (term_valid[l]),
         .term_first  (term_first[l]),
         .term_last   (term_last[l]),
@@ -541,6 +540,7 @@ module scv_refill
       e_credit       <= '0;
       decide_wait    <= '0;
       slot           <= '0;
+      v_take         <= '0;
       run_age        <= '0;
       trip_q         <= TRIP_HOLD;
       trips          <= '0;
@@ -586,7 +586,8 @@ module scv_refill
       end
 
       // Ring trips
-      slot <= (32'(slot) == SLOTS - 1) ? '0 : slot + 1'b1;
+      slot   <= (32'(slot) == SLOTS - 1) ? '0 : slot + 1'b1;
+      v_take <= {v_take[0], go && (phase == PH_SUM)};
       if (state != ST_RUN) begin
         run_age <= '0;
       end else if (32'(run_age) != RING_GO_AGE) begin
