@@ -288,19 +288,20 @@ module scv_refill
   );
 
   // Trips of the ring
-  logic    [             SLOT_W-1:0] slot;
-  logic    [              AGE_W-1:0] run_age;
-  logic                              ring_read;
-  logic                              go;
-  trip_e                             trip_now;
-  trip_e                             trip_q;
-  logic    [            COUNT_W-1:0] trips;
-  logic    [                    1:0] spread_pending;
-  logic    [            COUNT_W-1:0] pushed;
-  logic                              out_push_corr;
-  logic    [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  logic    [                    1:0] v_take;
-  v_pair_t                           v_stage;
+  logic        [             SLOT_W-1:0]        slot;
+  logic        [              AGE_W-1:0]        run_age;
+  logic                                         ring_read;
+  logic                                         go;
+  trip_e                                        trip_now;
+  trip_e                                        trip_q;
+  logic        [            COUNT_W-1:0]        trips;
+  logic        [                    1:0]        spread_pending;
+  logic        [            COUNT_W-1:0]        pushed;
+  logic                                         out_push_corr;
+  logic        [$clog2(OUT_DEPTH+1)-1:0]        out_count;
+  logic        [                    1:0]        v_take;
+  v_pair_t                                      v_stage;
+  logic signed [       NUM_BRANCHES-1:0][V_W:0] v_sum;
 
   // The ring turns every cycle in a run. Its reads start once the last loads
   // have landed, and its first trip once the first reads have come back.
@@ -345,6 +346,9 @@ module scv_refill
   always_ff @(posedge clk) begin
     if (v_pop) begin
       v_stage <= v_head;
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        v_sum[b] <= (V_W + 1)'($signed(v_head.re[b])) + (V_W + 1)'($signed(v_head.im[b]));
+      end
     end
   end
 
@@ -390,6 +394,7 @@ module scv_refill
         .odd_carriers(total[0]),
         .v_re        (v_stage.re),
         .v_im        (v_stage.im),
+        .v_sum       (v_sum),
         .term_valid  (term_valid[l]),
         .term_first  (term_first[l]),
         .term_last   (term_last[l]),

@@ -30,6 +30,7 @@ module scv_refill_lane
     input  logic                                    odd_carriers,
     input  logic signed [NUM_BRANCHES-1:0][V_W-1:0] v_re,
     input  logic signed [NUM_BRANCHES-1:0][V_W-1:0] v_im,
+    input  logic signed [NUM_BRANCHES-1:0][  V_W:0] v_sum,
     output logic                                    term_valid,
     output logic                                    term_first,
     output logic                                    term_last,
@@ -40,6 +41,7 @@ module scv_refill_lane
 
   localparam int unsigned STAGES = 6;
   localparam int unsigned PROD_W = R_W + TW_W;
+  localparam int unsigned CROSS_W = PROD_W + 2;
   localparam int unsigned READ_AHEAD = 3;
 
   typedef struct packed {
@@ -181,10 +183,15 @@ module scv_refill_lane
     stage_item[1] <= stage_item[0];
   end
 
-  // Stage 3: signed cosine and sine, and the twiddle of the next trip
+  // Stage 3: signed cosine and sine, and the twiddle of the next trip. Every
+  // trip but the first pass turns the other way, so its sine is negated here
+  // and the mirror trip conjugates the result.
   logic [2*SINE_W-1:0] table_entry;
   logic [SINE_W-1:0] table_sin, table_cos;
+  logic signed [TW_W-1:0] cos_turn, sin_turn;
   logic signed [TW_W-1:0] cos_q, sin_q;
+  logic signed [TW_W:0] cos_sin_q;
+  logic signed [ R_W:0] acc_sum_q;
 
   assign table_entry = stage_item[1].twiddle.half ? table_word[4*SINE_W-1-:2*SINE_W]
       : table_word[2*SINE_W-1:0];
@@ -193,49 +200,66 @@ module scv_refill_lane
   assign table_cos = stage_item[1].twiddle.mirrored ? table_entry[2*SINE_W-1-:SINE_W]
       : table_entry[SINE_W-1:0];
 
+  always_comb begin
+    case (stage_item[1].twiddle.quadrant)
+      2'd0: begin
+        cos_turn = TW_W'(table_cos);
+        sin_turn = TW_W'(table_sin);
+      end
+      2'd1: begin
+        cos_turn = -TW_W'(table_sin);
+        sin_turn = TW_W'(table_cos);
+      end
+      2'd2: begin
+        cos_turn = -TW_W'(table_cos);
+        sin_turn = -TW_W'(table_sin);
+      end
+      default: begin
+        cos_turn = TW_W'(table_sin);
+        sin_turn = -TW_W'(table_cos);
+      end
+    endcase
+    if (stage_mark[1].trip != TRIP_SUM) begin
+      sin_turn = -sin_turn;
+    end
+  end
+
   always_ff @(posedge clk) begin
     stage_item[2] <= stage_item[1];
     stage_item[2].twiddle <= twiddle_of(stage_item[1].phase);
-    case (stage_item[1].twiddle.quadrant)
-      2'd0: begin
-        cos_q <= TW_W'(table_cos);
-        sin_q <= TW_W'(table_sin);
-      end
-      2'd1: begin
-        cos_q <= -TW_W'(table_sin);
-        sin_q <= TW_W'(table_cos);
-      end
-      2'd2: begin
-        cos_q <= -TW_W'(table_cos);
-        sin_q <= -TW_W'(table_sin);
-      end
-      default: begin
-        cos_q <= TW_W'(table_sin);
-        sin_q <= -TW_W'(table_cos);
-      end
-    endcase
+    cos_q <= cos_turn;
+    sin_q <= sin_turn;
+    cos_sin_q <= (TW_W + 1)'(cos_turn) + (TW_W + 1)'(sin_turn);
+    acc_sum_q <= (R_W + 1)'($signed(
+        stage_item[1].acc_re[R_W-1:0]
+    )) + (R_W + 1)'($signed(
+        stage_item[1].acc_im[R_W-1:0]
+    ));
   end
 
-  // Stage 4: the four products
+  // Stage 4: three products, (a + jb)(c + js) as ac, bs and (a + b)(c + s)
   logic signed [R_W-1:0] operand_re, operand_im;
-  logic signed [PROD_W-1:0] p_rc, p_rs, p_ic, p_is;
+  logic signed [R_W:0] operand_sum;
+  logic signed [PROD_W-1:0] p_ac, p_bs;
+  logic signed [CROSS_W-1:0] p_cross;
 
   always_comb begin
     if (stage_mark[2].trip == TRIP_SUM) begin
-      operand_re = R_W'($signed(v_re[stage_item[2].branch]));
-      operand_im = R_W'($signed(v_im[stage_item[2].branch]));
+      operand_re  = R_W'($signed(v_re[stage_item[2].branch]));
+      operand_im  = R_W'($signed(v_im[stage_item[2].branch]));
+      operand_sum = (R_W + 1)'($signed(v_sum[stage_item[2].branch]));
     end else begin
-      operand_re = R_W'(stage_item[2].acc_re);
-      operand_im = R_W'(stage_item[2].acc_im);
+      operand_re  = R_W'(stage_item[2].acc_re);
+      operand_im  = R_W'(stage_item[2].acc_im);
+      operand_sum = acc_sum_q;
     end
   end
 
   always_ff @(posedge clk) begin
     stage_item[3] <= stage_item[2];
-    p_rc <= operand_re * cos_q;
-    p_rs <= operand_re * sin_q;
-    p_ic <= operand_im * cos_q;
-    p_is <= operand_im * sin_q;
+    p_ac <= operand_re * cos_q;
+    p_bs <= operand_im * sin_q;
+    p_cross <= operand_sum * cos_sin_q;
   end
 
   // Stage 5: combine for the trip and drop the twiddle scale
@@ -244,20 +268,12 @@ module scv_refill_lane
   always_ff @(posedge clk) begin
     logic signed [PROD_W:0] wide_re, wide_im;
     stage_item[4] <= stage_item[3];
-    case (stage_mark[3].trip)
-      TRIP_SUM: begin
-        wide_re = (PROD_W + 1)'(p_rc) - (PROD_W + 1)'(p_is);
-        wide_im = (PROD_W + 1)'(p_rs) + (PROD_W + 1)'(p_ic);
-      end
-      TRIP_SPREAD: begin
-        wide_re = (PROD_W + 1)'(p_rc) + (PROD_W + 1)'(p_is);
-        wide_im = (PROD_W + 1)'(p_ic) - (PROD_W + 1)'(p_rs);
-      end
-      default: begin
-        wide_re = (PROD_W + 1)'(p_rc) + (PROD_W + 1)'(p_is);
-        wide_im = (PROD_W + 1)'(p_rs) - (PROD_W + 1)'(p_ic);
-      end
-    endcase
+    wide_re = (PROD_W + 1)'(p_ac) - (PROD_W + 1)'(p_bs);
+    if (stage_mark[3].trip == TRIP_SUM || stage_mark[3].trip == TRIP_SPREAD) begin
+      wide_im = (PROD_W + 1)'((CROSS_W + 1)'(p_cross) - (CROSS_W + 1)'(p_ac) - (CROSS_W + 1)'(p_bs));
+    end else begin
+      wide_im = (PROD_W + 1)'((CROSS_W + 1)'(p_ac) + (CROSS_W + 1)'(p_bs) - (CROSS_W + 1)'(p_cross));
+    end
     sum_re <= TERM_W'(wide_re >>> (TW_W - 1));
     sum_im <= TERM_W'(wide_im >>> (TW_W - 1));
   end
