@@ -33,7 +33,7 @@ module scv_refill
 );
 
   localparam int unsigned V_DEPTH = 2;
-  localparam int unsigned E_DEPTH = 3;
+  localparam int unsigned E_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned CREDIT_W = 3;
   localparam int unsigned DECIDE_INTERVAL = 12;
@@ -206,19 +206,17 @@ module scv_refill
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
-      ram_wdata <= '{
-          y: in_cell.y,
-          h: in_cell.h,
-          carrier: in_cell.hdr.carrier,
-          kind: in_cell.hdr.kind,
-          ref_bit: in_cell.hdr.ref_bit,
-          grid: in_cell.hdr.grid,
-          first: in_cell.hdr.first,
-          last: in_cell.hdr.last,
-          last_data: in_cell.hdr.last_data
-      };
-    end
+    ram_wdata <= '{
+        y: in_cell.y,
+        h: in_cell.h,
+        carrier: in_cell.hdr.carrier,
+        kind: in_cell.hdr.kind,
+        ref_bit: in_cell.hdr.ref_bit,
+        grid: in_cell.hdr.grid,
+        first: in_cell.hdr.first,
+        last: in_cell.hdr.last,
+        last_data: in_cell.hdr.last_data
+    };
   end
 
   // First decision and H X

@@ -18,7 +18,7 @@ module scv_refill_list
     output logic empty
 );
 
-  localparam int unsigned AHEAD = 4;
+  localparam int unsigned AHEAD = 2;
   localparam int unsigned AHEAD_W = $clog2(AHEAD + 1);
 
   logic               we_q;
