@@ -288,9 +288,32 @@ mirror term at low IF, because zeroing a real sample removes x + x* exp(-j 2
 phi)). It holds the symbol in a one-symbol buffer meanwhile, and a second pass
 over the buffer adds the transform of the rebuilt samples to every cell. A
 symbol without blanked instants passes straight through, so the unit adds
-latency only while impulses arrive. Three complex multipliers turn the
-instants with twiddles from the shared sine package. The cycle budget and the
-latency are given in the interface specification, section Impulse refill.
+latency only while impulses arrive. The cycle budget and the latency are
+given in the interface specification, section Impulse refill.
+
+The work is spread over three lanes. Each lane keeps a ring of 22 instants in
+a small register file addressed by slot, and every instant passes the lane's
+complex multiplier once per trip of the ring, one trip per carrier. While a
+symbol is worked on the ring turns every cycle, and a trip whose carrier is
+not ready yet (no decided cell, or no room at the output) simply does no
+work, so waiting costs a whole trip of 22 cycles. The complex product takes
+three real multipliers, ac, bs and (a + b)(c + s), which is exact in integers.
+We keep the twiddles in a second register file per lane that holds the first
+octant of the shared quarter-wave sine table, each sine beside the sine of
+its mirror index, so one read gives both the sine and the cosine. Every
+instant carries the table address of its present phase, so the table is
+addressed straight from the ring's read register. The tables are filled
+after every reset by ``scv_refill_table``, which rebuilds the sine package
+from its second differences (always -1, 0 or +1) and writes all three lanes
+at once. The unit takes no cell until the fill is done, about 520 cycles
+after a reset.
+
+The ring takes only one decided cell per trip, so ``scv_refill_decide`` works
+one cell at a time on four shared 12x12 multipliers (conj(H) Y of each
+branch, then abs(H)\ :sup:`2` of both, then H X of each branch), and the
+first pass spaces its buffer reads by 12 cycles to match. In an 8K symbol,
+for example, the decision is busy for 6817 x 12 = 81,804 of the 149,974
+cycles of the first pass.
 
 ``scv_eq`` combines the branches as sum(conj(H_b) Y_b / s_b) / sum(abs(H_b)^2 /
 s_b) with reciprocals from a seed table and Newton iterations, and passes each
@@ -369,8 +392,10 @@ Memories
    * - eq noise tracking, 2 x 6817 x 12
      - 164 kbit
    * - refill one-symbol buffer, 6817 x 117 (cells and channel estimates of
-       both branches) in 12 ``fakeram7_2048x39``, record queue 512 x 56
-     - 826 kbit
+       both branches) in 12 ``fakeram7_2048x39``, record queue 512 x 56,
+       rings 3 x 22 x 134 in 9 ``fakeregfile_32x46``, twiddle tables 3 x 256
+       x 64 in 6 ``fakeregfile_128x64``
+     - 884 kbit
    * - deint double buffer and output buffer, 4 x 6048 x 24
      - 581 kbit
    * - presync, 2 x 35 kbit

@@ -911,7 +911,8 @@ taken. It is taken only once the unit has let the previous symbol go, so cells
 never overtake each other. Every cell leaves exactly once, in order, with its
 header and tag unchanged. A reset empties the record queue and drops the
 symbol in the unit, and ``blank_ready`` rises in the second cycle after the
-reset ends.
+reset ends. After a reset the unit fills its twiddle tables, and it takes no
+cell in the first 514 cycles after the reset ends.
 
 Arithmetic
 ^^^^^^^^^^
@@ -978,7 +979,10 @@ lane's multiplier once per carrier, so one carrier of a pass takes 22 cycles
 whatever the number of instants. A corrected symbol takes K trips of the ring
 for the first pass, two trips for the sample and mirror steps and K trips for
 the second pass, that is 44 (K + 1) cycles. The first pass reads the buffer
-behind the writes, so it runs while chest delivers the symbol.
+behind the writes, so it runs while chest delivers the symbol. A trip whose
+carrier is not ready (its decided cell in the first pass, room for its cell
+at the output in the second) does no work and costs 22 cycles, which happens
+at the start of the first pass and when eq holds the output back.
 
 .. list-table::
    :header-rows: 1
@@ -1011,7 +1015,34 @@ that backpressure reaches the drain, never the time domain.
 
 A corrected symbol's first cell leaves about 22 (K + 2) cycles after its first
 cell entered, and its last cell about 44 (K + 1) cycles after. The unit test
-measures 37,597 and 75,085 cycles in 2K and 150,061 and 300,013 cycles in 8K.
+(``unit-refill``) measures the figures below. The sink of the stall case
+takes a third of the beats, and there some second-pass trips wait for room
+at the output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - mode
+     - first cell out (cycles)
+     - last cell out (cycles)
+   * - mixed and reset cases
+     - 2K
+     - 37,603 to 37,620
+     - 75,092 to 75,107
+   * - mixed and reset cases
+     - 8K
+     - 150,072 to 150,081
+     - 300,024 to 300,033
+   * - stall case
+     - 2K
+     - 37,605 to 37,623
+     - 75,173 to 75,277
+   * - stall case
+     - 8K
+     - 150,087 to 150,088
+     - 300,523 to 300,811
+
 The unit therefore adds up to 0.8 of a symbol period at guard 1/32 while
 impulses arrive, and a cycle otherwise.
 

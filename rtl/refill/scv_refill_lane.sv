@@ -1,13 +1,10 @@
 // One multiplier lane of the refill: a ring of instants, each turned once per carrier
 //
 // Every instant visits the lane's complex multiplier once per trip of the ring,
-// and a trip is one carrier. The first pass adds H X times the instant's
-// twiddle into its sum, two short trips turn the sum into the rebuilt sample,
-// and the second pass spreads the sample back over the carriers. The ring sits
-// in a small register file addressed by slot, and while the unit runs it turns
-// every cycle, with whole trips of no work where the next carrier is not ready.
-// The twiddles come from a register file filled after reset, addressed by the
-// table word that each instant carries for its present phase.
+// and a trip is one carrier. The first pass sums H X times the twiddle, two
+// short trips turn the sum into the rebuilt sample, and the second pass spreads
+// the sample back over the carriers. The ring and the twiddle table sit in
+// register files, and the ring turns every cycle while the unit runs.
 module scv_refill_lane
   import scv_pkg::*;
   import scv_refill_pkg::*;
