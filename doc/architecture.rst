@@ -305,8 +305,8 @@ instant carries the table address of its present phase, so the table is
 addressed straight from the ring's read register. The tables are filled
 after every reset by ``scv_refill_table``, which rebuilds the sine package
 from its second differences (always -1, 0 or +1) and writes all three lanes
-at once. The unit takes no cell until the fill is done, about 520 cycles
-after a reset.
+at once. A symbol to be corrected waits until the fill is done, about 520
+cycles after a reset, and a symbol that passes through does not wait.
 
 The ring takes only one decided cell per trip, so ``scv_refill_decide`` works
 one cell at a time on four shared 12x12 multipliers (conj(H) Y of each

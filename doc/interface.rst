@@ -911,8 +911,9 @@ taken. It is taken only once the unit has let the previous symbol go, so cells
 never overtake each other. Every cell leaves exactly once, in order, with its
 header and tag unchanged. A reset empties the record queue and drops the
 symbol in the unit, and ``blank_ready`` rises in the second cycle after the
-reset ends. After a reset the unit fills its twiddle tables, and it takes no
-cell in the first 514 cycles after the reset ends.
+reset ends. After a reset the unit fills its twiddle tables, so a symbol to
+be corrected waits at its lookup until the 514th cycle after the reset ends.
+A symbol that passes through does not wait.
 
 Arithmetic
 ^^^^^^^^^^
@@ -1028,20 +1029,20 @@ at the output.
      - last cell out (cycles)
    * - mixed and reset cases
      - 2K
-     - 37,603 to 37,620
-     - 75,092 to 75,107
+     - 37,605 to 37,623
+     - 75,093 to 75,111
    * - mixed and reset cases
      - 8K
-     - 150,072 to 150,081
-     - 300,024 to 300,033
+     - 150,066 to 150,087
+     - 300,018 to 300,039
    * - stall case
      - 2K
-     - 37,605 to 37,623
-     - 75,173 to 75,277
+     - 37,610 to 37,624
+     - 75,165 to 75,357
    * - stall case
      - 8K
-     - 150,087 to 150,088
-     - 300,523 to 300,811
+     - 150,071 to 150,073
+     - 300,401 to 300,508
 
 The unit therefore adds up to 0.8 of a symbol period at guard 1/32 while
 impulses arrive, and a cycle otherwise.

@@ -623,7 +623,7 @@ module scv_refill
 
       case (state)
         ST_IDLE: begin
-          if (in_valid && table_ready) begin
+          if (in_valid) begin
             tag_q     <= in_cell.hdr.tag;
             low_if    <= !cfg.input_zif;
             mode_8k   <= (in_cell.hdr.tag.cfg.mode == MODE_8K);
@@ -648,7 +648,7 @@ module scv_refill
         ST_DECIDE: begin
           if (overflow || jobs == '0) begin
             state <= ST_THROUGH;
-          end else begin
+          end else if (table_ready) begin
             state <= ST_PAD;
           end
         end
