@@ -8,6 +8,7 @@
 module scv_refill
   import scv_pkg::*;
   import scv_refill_pkg::*;
+  import scv_sine_pkg::SINE_W;
 #(
     parameter type chcell_t = scv_chcell_t,
     parameter type blank_rec_t = scv_blank_rec_t,
@@ -31,10 +32,15 @@ module scv_refill
     output logic       [1:0] busy_modes
 );
 
-  localparam int unsigned V_DEPTH = 16;
-  localparam int unsigned E_DEPTH = 8;
-  localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned CREDIT_W = 5;
+  localparam int unsigned V_DEPTH = 2;
+  localparam int unsigned E_DEPTH = 2;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned CREDIT_W = 3;
+  localparam int unsigned DECIDE_INTERVAL = 12;
+  localparam int unsigned SPACING_W = $clog2(DECIDE_INTERVAL);
+  localparam int unsigned RING_READ_AGE = 5;
+  localparam int unsigned RING_GO_AGE = RING_READ_AGE + 3;
+  localparam int unsigned AGE_W = $clog2(RING_GO_AGE + 1);
   localparam int unsigned COUNT_W = CARRIER_W + 1;
   localparam int unsigned TAU_W = WIN_OFS_W + 10;
   localparam int unsigned BUF_AW = $clog2(CARRIERS_8K);
@@ -144,23 +150,24 @@ module scv_refill
   end
 
   // Buffer, written at the input's pace and read by both passes
-  logic                  ram_en;
-  logic                  ram_we;
-  logic   [  BUF_AW-1:0] ram_addr;
-  entry_t                ram_wdata;
-  entry_t                ram_rdata;
-  logic   [         1:0] read_pipe;
-  logic   [         1:0] read_second;
-  logic                  accept;
-  logic                  ram_second;
-  logic                  total_known;
-  logic   [ COUNT_W-1:0] written;
-  logic   [ COUNT_W-1:0] total;
-  logic   [ COUNT_W-1:0] fetched;
-  logic                  second_fetch;
-  logic                  want_read;
-  logic   [CREDIT_W-1:0] v_credit;
-  logic   [CREDIT_W-1:0] e_credit;
+  logic                   ram_en;
+  logic                   ram_we;
+  logic   [   BUF_AW-1:0] ram_addr;
+  entry_t                 ram_wdata;
+  entry_t                 ram_rdata;
+  logic   [          1:0] read_pipe;
+  logic   [          1:0] read_second;
+  logic                   accept;
+  logic                   ram_second;
+  logic                   total_known;
+  logic   [  COUNT_W-1:0] written;
+  logic   [  COUNT_W-1:0] total;
+  logic   [  COUNT_W-1:0] fetched;
+  logic                   second_fetch;
+  logic                   want_read;
+  logic   [ CREDIT_W-1:0] v_credit;
+  logic   [ CREDIT_W-1:0] e_credit;
+  logic   [SPACING_W-1:0] decide_wait;
 
   scv_ram_sp #(
       .DEPTH(CARRIERS_8K),
@@ -177,7 +184,8 @@ module scv_refill
   assign accept = in_valid && in_ready;
   assign want_read = (state == ST_RUN) && (second_fetch
       ? ((fetched < total) && (32'(e_credit) < E_DEPTH))
-      : ((fetched < written) && (32'(v_credit) < V_DEPTH) && (phase == PH_SUM)));
+      : ((fetched < written) && (32'(v_credit) < V_DEPTH) && (phase == PH_SUM)
+         && (decide_wait == '0)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,19 +206,17 @@ module scv_refill
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
-      ram_wdata <= '{
-          y: in_cell.y,
-          h: in_cell.h,
-          carrier: in_cell.hdr.carrier,
-          kind: in_cell.hdr.kind,
-          ref_bit: in_cell.hdr.ref_bit,
-          grid: in_cell.hdr.grid,
-          first: in_cell.hdr.first,
-          last: in_cell.hdr.last,
-          last_data: in_cell.hdr.last_data
-      };
-    end
+    ram_wdata <= '{
+        y: in_cell.y,
+        h: in_cell.h,
+        carrier: in_cell.hdr.carrier,
+        kind: in_cell.hdr.kind,
+        ref_bit: in_cell.hdr.ref_bit,
+        grid: in_cell.hdr.grid,
+        first: in_cell.hdr.first,
+        last: in_cell.hdr.last,
+        last_data: in_cell.hdr.last_data
+    };
   end
 
   // First decision and H X
@@ -223,7 +229,8 @@ module scv_refill
   logic [$clog2(V_DEPTH+1)-1:0] v_count;
 
   scv_refill_decide #(
-      .V_W(V_W)
+      .V_W     (V_W),
+      .INTERVAL(DECIDE_INTERVAL)
   ) u_decide (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -279,23 +286,29 @@ module scv_refill
   );
 
   // Trips of the ring
-  logic    [             SLOT_W-1:0] slot;
-  logic                              go;
-  logic                              advance;
-  trip_e                             trip_now;
-  trip_e                             trip_q;
-  logic    [            COUNT_W-1:0] trips;
-  logic    [                    1:0] spread_pending;
-  logic    [            COUNT_W-1:0] pushed;
-  logic                              out_push_corr;
-  logic    [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  v_pair_t                           v_stage0;
-  v_pair_t                           v_stage1;
+  logic        [             SLOT_W-1:0]        slot;
+  logic        [              AGE_W-1:0]        run_age;
+  logic                                         ring_read;
+  logic                                         go;
+  trip_e                                        trip_now;
+  trip_e                                        trip_q;
+  logic        [            COUNT_W-1:0]        trips;
+  logic        [                    1:0]        spread_pending;
+  logic        [            COUNT_W-1:0]        pushed;
+  logic                                         out_push_corr;
+  logic        [$clog2(OUT_DEPTH+1)-1:0]        out_count;
+  logic        [                    1:0]        v_take;
+  v_pair_t                                      v_stage;
+  logic signed [       NUM_BRANCHES-1:0][V_W:0] v_sum;
+
+  // The ring turns every cycle in a run. Its reads start once the last loads
+  // have landed, and its first trip once the first reads have come back.
+  assign ring_read = (state == ST_RUN) && (32'(run_age) >= RING_READ_AGE);
 
   always_comb begin
     go = 1'b0;
     trip_now = TRIP_HOLD;
-    if (state == ST_RUN && slot == '0) begin
+    if (state == ST_RUN && slot == '0 && 32'(run_age) == RING_GO_AGE) begin
       case (phase)
         PH_SUM: begin
           go = !v_empty;
@@ -311,29 +324,29 @@ module scv_refill
         end
         PH_SPREAD: begin
           go = (32'(e_count) > 32'(spread_pending))
-              && (32'(out_count) + 32'(spread_pending) + 2 <= OUT_DEPTH);
+              && (32'(out_count) + 32'(spread_pending) + 1 <= OUT_DEPTH);
           trip_now = TRIP_SPREAD;
         end
-        default: begin
-          // Idle trips carry the last terms out of the lane pipelines
-          go = (pushed != total);
-          trip_now = TRIP_HOLD;
-        end
+        default: ;
       endcase
+      if (!go) begin
+        trip_now = TRIP_HOLD;
+      end
     end else if (slot != '0) begin
       trip_now = trip_q;
     end
   end
 
-  assign advance = go || (slot != '0);
-  assign v_pop   = go && (phase == PH_SUM);
+  // The V pair is taken two cycles after its trip starts, when the trip's
+  // first instant reaches the multipliers, and held for the whole trip
+  assign v_pop = v_take[1];
 
   always_ff @(posedge clk) begin
     if (v_pop) begin
-      v_stage0 <= v_head;
-    end
-    if (advance) begin
-      v_stage1 <= v_stage0;
+      v_stage <= v_head;
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        v_sum[b] <= (V_W + 1)'($signed(v_head.re[b])) + (V_W + 1)'($signed(v_head.im[b]));
+      end
     end
   end
 
@@ -345,21 +358,41 @@ module scv_refill
   logic signed [NUM_LANES-1:0][  TERM_W-1:0] term_re;
   logic signed [NUM_LANES-1:0][  TERM_W-1:0] term_im;
 
+  // Twiddle tables, filled after every reset
+  logic                                      table_ready;
+  logic                                      table_we;
+  logic        [ TABLE_AW-1:0]               table_waddr;
+  logic        [ 4*SINE_W-1:0]               table_wdata;
+
+  scv_refill_table u_table (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (table_we),
+      .waddr(table_waddr),
+      .wdata(table_wdata),
+      .ready(table_ready)
+  );
+
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     scv_refill_lane u_lane (
         .clk         (clk),
         .rst_n       (rst_n),
+        .table_ready (table_ready),
+        .table_we    (table_we),
+        .table_waddr (table_waddr),
+        .table_wdata (table_wdata),
         .load        (lane_load[l]),
+        .load_slot   (SLOT_W'(loaded[l])),
         .load_item   ((state == ST_PAD) ? '0 : load_item),
-        .advance     (advance),
+        .ring_read   (ring_read),
+        .slot        (slot),
         .trip        (trip_now),
-        .slot_first  (slot == '0),
-        .slot_last   (32'(slot) == SLOTS - 1),
         .mode_8k     (mode_8k),
         .low_if      (low_if),
         .odd_carriers(total[0]),
-        .v_re        (v_stage1.re),
-        .v_im        (v_stage1.im),
+        .v_re        (v_stage.re),
+        .v_im        (v_stage.im),
+        .v_sum       (v_sum),
         .term_valid  (term_valid[l]),
         .term_first  (term_first[l]),
         .term_last   (term_last[l]),
@@ -508,7 +541,10 @@ module scv_refill
       second_fetch   <= 1'b0;
       v_credit       <= '0;
       e_credit       <= '0;
+      decide_wait    <= '0;
       slot           <= '0;
+      v_take         <= '0;
+      run_age        <= '0;
       trip_q         <= TRIP_HOLD;
       trips          <= '0;
       spread_pending <= '0;
@@ -542,18 +578,29 @@ module scv_refill
       end
       v_credit <= v_credit + CREDIT_W'(want_read && !accept && !second_fetch) - CREDIT_W'(v_pop);
       e_credit <= e_credit + CREDIT_W'(want_read && !accept && second_fetch) - CREDIT_W'(e_pop);
+      if (want_read && !accept && !second_fetch) begin
+        decide_wait <= SPACING_W'(DECIDE_INTERVAL - 1);
+      end else if (decide_wait != '0) begin
+        decide_wait <= decide_wait - 1'b1;
+      end
       if (state == ST_RUN && !second_fetch && total_known && fetched == total && !(want_read && !accept)) begin
         second_fetch <= 1'b1;
         fetched      <= '0;
       end
 
       // Ring trips
-      if (advance) begin
-        slot <= (32'(slot) == SLOTS - 1) ? '0 : slot + 1'b1;
+      slot   <= (32'(slot) == SLOTS - 1) ? '0 : slot + 1'b1;
+      v_take <= {v_take[0], go && (phase == PH_SUM)};
+      if (state != ST_RUN) begin
+        run_age <= '0;
+      end else if (32'(run_age) != RING_GO_AGE) begin
+        run_age <= run_age + 1'b1;
+      end
+      if (slot == '0) begin
+        trip_q <= trip_now;
       end
       if (go) begin
-        trip_q <= trip_now;
-        trips  <= trips + 1'b1;
+        trips <= trips + 1'b1;
       end
       if (go && phase == PH_SUM && total_known && trips + 1'b1 == total) begin
         phase <= PH_SCALE;
@@ -601,7 +648,7 @@ module scv_refill
         ST_DECIDE: begin
           if (overflow || jobs == '0) begin
             state <= ST_THROUGH;
-          end else begin
+          end else if (table_ready) begin
             state <= ST_PAD;
           end
         end
@@ -672,8 +719,8 @@ module scv_refill
       accept && state == ST_RUN && written != '0 |-> !in_cell.hdr.first);
   a_write_bound :
   assert property (@(posedge clk) disable iff (!rst_n) accept && state == ST_RUN |-> 32'(written) < CARRIERS_8K);
-  a_trip_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) slot != '0 |-> state == ST_RUN);
+  a_trip_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) trip_now != TRIP_HOLD |-> state == ST_RUN);
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {state, phase, in_ready, out_valid, blank_ready}

@@ -1,9 +1,10 @@
 // One multiplier lane of the refill: a ring of instants, each turned once per carrier
 //
 // Every instant visits the lane's complex multiplier once per trip of the ring,
-// and a trip is one carrier. The first pass adds H X times the instant's
-// twiddle into its sum, two short trips turn the sum into the rebuilt sample,
-// and the second pass spreads the sample back over the carriers.
+// and a trip is one carrier. The first pass sums H X times the twiddle, two
+// short trips turn the sum into the rebuilt sample, and the second pass spreads
+// the sample back over the carriers. The ring and the twiddle table sit in
+// register files, and the ring turns every cycle while the unit runs.
 module scv_refill_lane
   import scv_pkg::*;
   import scv_refill_pkg::*;
@@ -11,17 +12,22 @@ module scv_refill_lane
 (
     input  logic                                    clk,
     input  logic                                    rst_n,
+    input  logic                                    table_ready,
+    input  logic                                    table_we,
+    input  logic        [    TABLE_AW-1:0]          table_waddr,
+    input  logic        [    4*SINE_W-1:0]          table_wdata,
     input  logic                                    load,
+    input  logic        [      SLOT_W-1:0]          load_slot,
     input  item_t                                   load_item,
-    input  logic                                    advance,
+    input  logic                                    ring_read,
+    input  logic        [      SLOT_W-1:0]          slot,
     input  trip_e                                   trip,
-    input  logic                                    slot_first,
-    input  logic                                    slot_last,
     input  logic                                    mode_8k,
     input  logic                                    low_if,
     input  logic                                    odd_carriers,
     input  logic signed [NUM_BRANCHES-1:0][V_W-1:0] v_re,
     input  logic signed [NUM_BRANCHES-1:0][V_W-1:0] v_im,
+    input  logic signed [NUM_BRANCHES-1:0][  V_W:0] v_sum,
     output logic                                    term_valid,
     output logic                                    term_first,
     output logic                                    term_last,
@@ -30,15 +36,24 @@ module scv_refill_lane
     output logic signed [      TERM_W-1:0]          term_im
 );
 
-  localparam int unsigned STAGES = 5;
-  localparam int unsigned STORE = SLOTS - STAGES;
+  localparam int unsigned STAGES = 6;
   localparam int unsigned PROD_W = R_W + TW_W;
+  localparam int unsigned CROSS_W = PROD_W + 2;
+  localparam int unsigned READ_AHEAD = 3;
 
   typedef struct packed {
-    trip_e trip;
-    logic  first;
-    logic  last;
+    trip_e             trip;
+    logic              first;
+    logic              last;
+    logic              write;
+    logic [SLOT_W-1:0] slot;
   } mark_t;
+
+  function automatic logic [SLOT_W-1:0] slot_plus(logic [SLOT_W-1:0] base, int unsigned offset);
+    int unsigned sum;
+    sum = 32'(base) + offset;
+    return SLOT_W'((sum >= SLOTS) ? sum - SLOTS : sum);
+  endfunction
 
   function automatic logic signed [R_W-1:0] saturate_r(logic signed [ACC_W:0] value);
     if (value > (ACC_W + 1)'((1 << (R_W - 1)) - 1)) begin
@@ -62,167 +77,225 @@ module scv_refill_lane
     return saturate_r(rounded);
   endfunction
 
-  item_t ring[STORE];
-  item_t stage_item[STAGES];
-  mark_t stage_mark[STAGES];
-  logic shift;
+  item_t              stage_item  [STAGES];
+  mark_t              stage_mark  [STAGES];
 
-  assign shift = load || advance;
+  // Ring storage
+  logic  [SLOT_W-1:0] read_slot;
+  logic               read_enable;
+  logic  [       1:0] read_pipe;
+  logic               head_valid;
+  item_t              head;
 
-  // Stage 1: table read and the phase for the next trip
-  logic [SINE_ADDR_W-1:0] index;
-  logic [1:0] quadrant;
-  logic [SINE_W-1:0] table_sin_q, table_cos_q;
-  logic [1:0] quadrant_q;
-
-  assign quadrant = ring[0].phase[TURN_W-1-:2];
-  assign index = ring[0].phase[TURN_W-3-:SINE_ADDR_W];
-
-  always_ff @(posedge clk) begin
-    if (shift) begin
-      table_sin_q <= SINE_QUARTER[index];
-      table_cos_q <= SINE_QUARTER[~index];
-      quadrant_q  <= quadrant;
+  // The register file answers two cycles after the read, so the read runs
+  // that far ahead of the slot count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_slot   <= '0;
+      read_enable <= 1'b0;
+      read_pipe   <= '0;
+    end else begin
+      read_slot   <= slot_plus(slot, READ_AHEAD);
+      read_enable <= ring_read;
+      read_pipe   <= {read_pipe[0], read_enable};
     end
   end
 
+  assign head_valid = read_pipe[1];
+
+  scv_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH($bits(item_t))
+  ) u_ring (
+      .clk  (clk),
+      .we   (stage_mark[STAGES-1].write),
+      .waddr(stage_mark[STAGES-1].slot),
+      .wdata(stage_item[STAGES-1]),
+      .re   (read_enable),
+      .raddr(read_slot),
+      .rdata(head)
+  );
+
+  // Twiddle words
+  logic [4*SINE_W-1:0] table_word;
+
+  scv_ram_1r1w #(
+      .DEPTH(1 << TABLE_AW),
+      .WIDTH(4 * SINE_W)
+  ) u_table (
+      .clk  (clk),
+      .we   (table_we),
+      .waddr(table_waddr),
+      .wdata(table_wdata),
+      .re   (table_ready),
+      .raddr(head.twiddle.addr),
+      .rdata(table_word)
+  );
+
+  // Stage 1: the phase for the next trip, while the table is read
   always_ff @(posedge clk) begin
-    if (shift) begin
-      if (load) begin
-        stage_item[0] <= load_item;
-      end else begin
-        stage_item[0] <= ring[0];
-        case (trip)
-          TRIP_SUM, TRIP_SPREAD: stage_item[0].phase <= ring[0].phase + ring[0].step;
-          TRIP_SCALE: begin
-            stage_item[0].acc_re <= ACC_W'(to_sample(ring[0].acc_re, mode_8k));
-            stage_item[0].acc_im <= ACC_W'(to_sample(ring[0].acc_im, mode_8k));
-            stage_item[0].phase <= ring[0].phase - (odd_carriers ? ring[0].step : ring[0].step << 1)
-                - (TURN_W'(ring[0].mix) << (TURN_W - PHASE_W + 1));
-          end
-          TRIP_MIRROR: stage_item[0].phase <= '0;
-          default: ;
-        endcase
-      end
+    if (load) begin
+      stage_item[0] <= load_item;
+    end else begin
+      stage_item[0] <= head;
+      case (trip)
+        TRIP_SUM, TRIP_SPREAD: stage_item[0].phase <= head.phase + head.step;
+        TRIP_SCALE: begin
+          stage_item[0].acc_re <= ACC_W'(to_sample(head.acc_re, mode_8k));
+          stage_item[0].acc_im <= ACC_W'(to_sample(head.acc_im, mode_8k));
+          stage_item[0].phase <= head.phase - (odd_carriers ? head.step : head.step << 1)
+              - (TURN_W'(head.mix) << (TURN_W - PHASE_W + 1));
+        end
+        TRIP_MIRROR: stage_item[0].phase <= '0;
+        default: ;
+      endcase
     end
   end
 
+  // Load writes its slot, a read of the ring writes its own slot back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < STAGES; s++) begin
-        stage_mark[s] <= '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0};
+        stage_mark[s] <= '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0, write: 1'b0, slot: '0};
       end
-    end else if (shift) begin
+    end else begin
       stage_mark[0] <= load ?
-      '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0}
+      '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0, write: 1'b1, slot: load_slot}
       :
-      '{trip: trip, first: slot_first, last: slot_last};
+      '{
+          trip: trip,
+          first: (trip != TRIP_HOLD) && (slot == '0),
+          last: (trip != TRIP_HOLD) && (32'(slot) == SLOTS - 1),
+          write: head_valid,
+          slot: slot
+      };
       for (int s = 1; s < STAGES; s++) begin
-        stage_mark[s] <= load ? '{trip: TRIP_HOLD, first: 1'b0, last: 1'b0} : stage_mark[s-1];
+        stage_mark[s] <= stage_mark[s-1];
       end
     end
   end
 
-  // Stage 2: signed cosine and sine
-  logic signed [TW_W-1:0] cos_q, sin_q;
-
+  // Stage 2: wait for the table word
   always_ff @(posedge clk) begin
-    if (shift) begin
-      stage_item[1] <= stage_item[0];
-      case (quadrant_q)
-        2'd0: begin
-          cos_q <= TW_W'(table_cos_q);
-          sin_q <= TW_W'(table_sin_q);
-        end
-        2'd1: begin
-          cos_q <= -TW_W'(table_sin_q);
-          sin_q <= TW_W'(table_cos_q);
-        end
-        2'd2: begin
-          cos_q <= -TW_W'(table_cos_q);
-          sin_q <= -TW_W'(table_sin_q);
-        end
-        default: begin
-          cos_q <= TW_W'(table_sin_q);
-          sin_q <= -TW_W'(table_cos_q);
-        end
-      endcase
-    end
+    stage_item[1] <= stage_item[0];
   end
 
-  // Stage 3: the four products
-  logic signed [R_W-1:0] operand_re, operand_im;
-  logic signed [PROD_W-1:0] p_rc, p_rs, p_ic, p_is;
+  // Stage 3: signed cosine and sine, and the twiddle of the next trip. Every
+  // trip but the first pass turns the other way, so its sine is negated here
+  // and the mirror trip conjugates the result.
+  logic [2*SINE_W-1:0] table_entry;
+  logic [SINE_W-1:0] table_sin, table_cos;
+  logic signed [TW_W-1:0] cos_turn, sin_turn;
+  logic signed [TW_W-1:0] cos_q, sin_q;
+  logic signed [TW_W:0] cos_sin_q;
+  logic signed [ R_W:0] acc_sum_q;
+
+  assign table_entry = stage_item[1].twiddle.half ? table_word[4*SINE_W-1-:2*SINE_W]
+      : table_word[2*SINE_W-1:0];
+  assign table_sin = stage_item[1].twiddle.mirrored ? table_entry[SINE_W-1:0]
+      : table_entry[2*SINE_W-1-:SINE_W];
+  assign table_cos = stage_item[1].twiddle.mirrored ? table_entry[2*SINE_W-1-:SINE_W]
+      : table_entry[SINE_W-1:0];
 
   always_comb begin
-    if (stage_mark[1].trip == TRIP_SUM) begin
-      operand_re = R_W'($signed(v_re[stage_item[1].branch]));
-      operand_im = R_W'($signed(v_im[stage_item[1].branch]));
-    end else begin
-      operand_re = R_W'(stage_item[1].acc_re);
-      operand_im = R_W'(stage_item[1].acc_im);
+    case (stage_item[1].twiddle.quadrant)
+      2'd0: begin
+        cos_turn = TW_W'(table_cos);
+        sin_turn = TW_W'(table_sin);
+      end
+      2'd1: begin
+        cos_turn = -TW_W'(table_sin);
+        sin_turn = TW_W'(table_cos);
+      end
+      2'd2: begin
+        cos_turn = -TW_W'(table_cos);
+        sin_turn = -TW_W'(table_sin);
+      end
+      default: begin
+        cos_turn = TW_W'(table_sin);
+        sin_turn = -TW_W'(table_cos);
+      end
+    endcase
+    if (stage_mark[1].trip != TRIP_SUM) begin
+      sin_turn = -sin_turn;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (shift) begin
-      stage_item[2] <= stage_item[1];
-      p_rc <= operand_re * cos_q;
-      p_rs <= operand_re * sin_q;
-      p_ic <= operand_im * cos_q;
-      p_is <= operand_im * sin_q;
+    stage_item[2] <= stage_item[1];
+    stage_item[2].twiddle <= twiddle_of(stage_item[1].phase);
+    cos_q <= cos_turn;
+    sin_q <= sin_turn;
+    cos_sin_q <= (TW_W + 1)'(cos_turn) + (TW_W + 1)'(sin_turn);
+    acc_sum_q <= (R_W + 1)'($signed(
+        stage_item[1].acc_re[R_W-1:0]
+    )) + (R_W + 1)'($signed(
+        stage_item[1].acc_im[R_W-1:0]
+    ));
+  end
+
+  // Stage 4: three products, (a + jb)(c + js) as ac, bs and (a + b)(c + s)
+  logic signed [R_W-1:0] operand_re, operand_im;
+  logic signed [R_W:0] operand_sum;
+  logic signed [PROD_W-1:0] p_ac, p_bs;
+  logic signed [CROSS_W-1:0] p_cross;
+
+  always_comb begin
+    if (stage_mark[2].trip == TRIP_SUM) begin
+      operand_re  = R_W'($signed(v_re[stage_item[2].branch]));
+      operand_im  = R_W'($signed(v_im[stage_item[2].branch]));
+      operand_sum = (R_W + 1)'($signed(v_sum[stage_item[2].branch]));
+    end else begin
+      operand_re  = R_W'(stage_item[2].acc_re);
+      operand_im  = R_W'(stage_item[2].acc_im);
+      operand_sum = acc_sum_q;
     end
   end
 
-  // Stage 4: combine for the trip and drop the twiddle scale
+  always_ff @(posedge clk) begin
+    stage_item[3] <= stage_item[2];
+    p_ac <= operand_re * cos_q;
+    p_bs <= operand_im * sin_q;
+    p_cross <= operand_sum * cos_sin_q;
+  end
+
+  // Stage 5: combine for the trip and drop the twiddle scale
   logic signed [TERM_W-1:0] sum_re, sum_im;
 
   always_ff @(posedge clk) begin
-    if (shift) begin
-      logic signed [PROD_W:0] wide_re, wide_im;
-      stage_item[3] <= stage_item[2];
-      case (stage_mark[2].trip)
-        TRIP_SUM: begin
-          wide_re = (PROD_W + 1)'(p_rc) - (PROD_W + 1)'(p_is);
-          wide_im = (PROD_W + 1)'(p_rs) + (PROD_W + 1)'(p_ic);
-        end
-        TRIP_SPREAD: begin
-          wide_re = (PROD_W + 1)'(p_rc) + (PROD_W + 1)'(p_is);
-          wide_im = (PROD_W + 1)'(p_ic) - (PROD_W + 1)'(p_rs);
-        end
-        default: begin
-          wide_re = (PROD_W + 1)'(p_rc) + (PROD_W + 1)'(p_is);
-          wide_im = (PROD_W + 1)'(p_rs) - (PROD_W + 1)'(p_ic);
-        end
-      endcase
-      sum_re <= TERM_W'(wide_re >>> (TW_W - 1));
-      sum_im <= TERM_W'(wide_im >>> (TW_W - 1));
+    logic signed [PROD_W:0] wide_re, wide_im;
+    stage_item[4] <= stage_item[3];
+    wide_re = (PROD_W + 1)'(p_ac) - (PROD_W + 1)'(p_bs);
+    if (stage_mark[3].trip == TRIP_SUM || stage_mark[3].trip == TRIP_SPREAD) begin
+      wide_im = (PROD_W + 1)'((CROSS_W + 1)'(p_cross) - (CROSS_W + 1)'(p_ac) - (CROSS_W + 1)'(p_bs));
+    end else begin
+      wide_im = (PROD_W + 1)'((CROSS_W + 1)'(p_ac) + (CROSS_W + 1)'(p_bs) - (CROSS_W + 1)'(p_cross));
     end
+    sum_re <= TERM_W'(wide_re >>> (TW_W - 1));
+    sum_im <= TERM_W'(wide_im >>> (TW_W - 1));
   end
 
-  // Stage 5: accumulate, add the mirror or hand the term out
+  // Stage 6: accumulate, add the mirror or hand the term out
   always_ff @(posedge clk) begin
-    if (shift) begin
-      stage_item[4] <= stage_item[3];
-      if (stage_item[3].valid) begin
-        case (stage_mark[3].trip)
-          TRIP_SUM: begin
-            stage_item[4].acc_re <= stage_item[3].acc_re + ACC_W'(sum_re);
-            stage_item[4].acc_im <= stage_item[3].acc_im + ACC_W'(sum_im);
+    stage_item[5] <= stage_item[4];
+    if (stage_item[4].valid) begin
+      case (stage_mark[4].trip)
+        TRIP_SUM: begin
+          stage_item[5].acc_re <= stage_item[4].acc_re + ACC_W'(sum_re);
+          stage_item[5].acc_im <= stage_item[4].acc_im + ACC_W'(sum_im);
+        end
+        TRIP_MIRROR: begin
+          if (low_if) begin
+            stage_item[5].acc_re <= ACC_W'(saturate_r(
+                (ACC_W + 1)'(stage_item[4].acc_re) + (ACC_W + 1)'(sum_re)
+            ));
+            stage_item[5].acc_im <= ACC_W'(saturate_r(
+                (ACC_W + 1)'(stage_item[4].acc_im) + (ACC_W + 1)'(sum_im)
+            ));
           end
-          TRIP_MIRROR: begin
-            if (low_if) begin
-              stage_item[4].acc_re <= ACC_W'(saturate_r(
-                  (ACC_W + 1)'(stage_item[3].acc_re) + (ACC_W + 1)'(sum_re)
-              ));
-              stage_item[4].acc_im <= ACC_W'(saturate_r(
-                  (ACC_W + 1)'(stage_item[3].acc_im) + (ACC_W + 1)'(sum_im)
-              ));
-            end
-          end
-          default: ;
-        endcase
-      end
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -235,29 +308,24 @@ module scv_refill_lane
       term_re     <= '0;
       term_im     <= '0;
     end else begin
-      term_valid  <= advance && !load && (stage_mark[3].trip == TRIP_SPREAD);
-      term_first  <= stage_mark[3].first;
-      term_last   <= stage_mark[3].last;
-      term_branch <= stage_item[3].branch;
-      term_re     <= stage_item[3].valid ? sum_re : '0;
-      term_im     <= stage_item[3].valid ? sum_im : '0;
-    end
-  end
-
-  // Storage part of the ring
-  always_ff @(posedge clk) begin
-    if (shift) begin
-      for (int s = 0; s < STORE - 1; s++) begin
-        ring[s] <= ring[s+1];
-      end
-      ring[STORE-1] <= stage_item[4];
+      term_valid  <= stage_mark[4].trip == TRIP_SPREAD;
+      term_first  <= stage_mark[4].first;
+      term_last   <= stage_mark[4].last;
+      term_branch <= stage_item[4].branch;
+      term_re     <= stage_item[4].valid ? sum_re : '0;
+      term_im     <= stage_item[4].valid ? sum_im : '0;
     end
   end
 
 `ifndef SYNTHESIS
   // Assertions
-  a_one_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) !(load && advance));
+  a_load_outside_trips :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> trip == TRIP_HOLD && !ring_read);
+  a_load_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> 32'(load_slot) < SLOTS);
+  a_ring_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_mark[STAGES-1].write && read_enable |-> stage_mark[STAGES-1].slot != read_slot);
   a_term_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(term_valid));
 `endif
