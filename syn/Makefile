@@ -64,8 +64,11 @@ GL_UNITS ?= regs ctrl deint
 GL_TARGET_regs  = test
 GL_TARGET_ctrl  = test
 GL_TARGET_deint = test_unit
-GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-           $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# The PDK's sequential cells are replaced by dv/gl/scv_gl_cells.v, because
+# its set/reset flop races in Verilator at zero delay.
+GL_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_CELLS = $(wildcard $(addprefix $(GL_CELL_DIR)/*_,$(addsuffix _RVT_*.v,AO OA INVBUF SIMPLE))) \
+           $(GL_CELL_DIR)/empty.v $(PROJECT)/dv/gl/scv_gl_cells.v
 GL_SRCS  = $(PROJECT)/rtl/pkg/scv_pkg.sv $(PROJECT)/rtl/regs/scv_regs_pkg.sv \
            $(wildcard $(PROJECT)/rtl/wrap/*.sv) $(GL_CELLS) $(PROJECT)/dv/gl/scv_gl_macros.v \
            $(PROJECT)/dv/unit/common/scv_tb_harness.sv
