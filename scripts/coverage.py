@@ -18,8 +18,10 @@ SIM_ONLY = re.compile(r'rtl/wrap/scv_(fakeram|regfile)_model\.sv$')
 
 
 def read_points(paths):
-    """Sum the counts of each source point over every run and instance."""
+    """Sum the counts of each source point over every run and instance, and keep the
+    lines each point stands for."""
     points = collections.defaultdict(int)
+    spans = {}
     for path in paths:
         with open(path, encoding='utf-8', errors='replace') as handle:
             for text in handle:
@@ -33,7 +35,8 @@ def read_points(paths):
                 key = (os.path.relpath(os.path.join(ROOT, keys['f']), ROOT), int(keys['l']),
                        keys.get('n', ''), keys['t'], keys.get('o', ''))
                 points[key] += int(count)
-    return points
+                spans[key] = keys.get('S', keys['l'])
+    return points, spans
 
 
 def check_regions(path, cache={}):
@@ -53,7 +56,7 @@ def check_regions(path, cache={}):
     return cache[path]
 
 
-def report(points, out_path):
+def report(points, spans, out_path):
     units = collections.defaultdict(lambda: {'line': [0, 0], 'branch': [0, 0]})
     missed = []
     for (path, line, column, kind, label), count in sorted(points.items()):
@@ -66,7 +69,7 @@ def report(points, out_path):
         if count:
             units[unit][kind][0] += 1
         else:
-            missed.append(f'{path}:{line}:{column} {kind} {label}')
+            missed.append(f'{path}:{line}:{column} {kind} {label} lines {spans[path, line, column, kind, label]}')
 
     if not units:
         sys.exit('coverage: no RTL coverage points were read')
@@ -101,12 +104,13 @@ def main():
         os.makedirs(DATA_DIR, exist_ok=True)
         env = dict(os.environ, COVERAGE='1')
         status = subprocess.call([sys.executable, os.path.join(ROOT, 'scripts', 'run_tests.py'),
-                                  '--list', 'dv/tests.txt', '--known', 'README.rst',
+                                  '--list', 'dv/tests.txt', '--other', 'dv/tests_seeds.txt',
+                                  '--known', 'README.rst',
                                   '-j', str(args.jobs)], cwd=ROOT, env=env)
     paths = sorted(glob.glob(os.path.join(DATA_DIR, '*.dat')))
     if not paths:
         sys.exit('coverage: no coverage data was written')
-    failed = report(read_points(paths), os.path.join(COV_DIR, 'uncovered.txt'))
+    failed = report(*read_points(paths), os.path.join(COV_DIR, 'uncovered.txt'))
     if status:
         print('coverage: the test run under coverage reported failures')
     return 1 if failed or status else 0
