@@ -59,19 +59,26 @@ $(addprefix pnr-,$(FULL_UNITS)): pnr-%:
 
 # Gate level: the unit testbench on the flat netlist that layout starts from,
 # in Verilator, then the reset check from unknown flops in Icarus. The
-# testbenches leave out their white-box probes under SCV_GATE_LEVEL.
-GL_UNITS ?= regs ctrl deint
+# testbenches leave out their white-box probes under SCV_GATE_LEVEL. A unit
+# whose makefile takes its design files in another variable names it in
+# GL_VAR_<unit> and adds its own testbench and harness.
+GL_UNITS ?= regs ctrl deint demap front
 GL_TARGET_regs  = test
 GL_TARGET_ctrl  = test
 GL_TARGET_deint = test_unit
+GL_TARGET_demap = test
+GL_TARGET_front = test_front
+GL_VAR_front    = RTL_SRCS
+
 # The PDK's sequential cells are replaced by dv/gl/scv_gl_cells.v, because
 # its set/reset flop races in Verilator at zero delay.
 GL_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS = $(wildcard $(addprefix $(GL_CELL_DIR)/*_,$(addsuffix _RVT_*.v,AO OA INVBUF SIMPLE))) \
            $(GL_CELL_DIR)/empty.v $(PROJECT)/dv/gl/scv_gl_cells.v
 GL_SRCS  = $(PROJECT)/rtl/pkg/scv_pkg.sv $(PROJECT)/rtl/regs/scv_regs_pkg.sv \
-           $(wildcard $(PROJECT)/rtl/wrap/*.sv) $(GL_CELLS) $(PROJECT)/dv/gl/scv_gl_macros.v \
-           $(PROJECT)/dv/unit/common/scv_tb_harness.sv
+           $(wildcard $(PROJECT)/rtl/wrap/*.sv) $(GL_CELLS) $(PROJECT)/dv/gl/scv_gl_macros.v
+GL_NETLIST = $(WORK_HOME)/results/asap7/scv_$*/base/1_2_yosys.v
+GL_BENCH   = $(if $(GL_VAR_$*),,$(PROJECT)/dv/unit/common/scv_tb_harness.sv $(PROJECT)/dv/unit/$*/tb_$*.sv)
 
 gl: $(addprefix gl-,$(GL_UNITS))
 
@@ -79,10 +86,9 @@ $(addprefix gl-,$(GL_UNITS)): gl-%:
 	$(ORFS) DESIGN_NAME=scv_$* synth
 	$(MAKE) -C $(PROJECT)/dv/unit/$* $(GL_TARGET_$*) BUILD_ROOT=$(PROJECT)/build/gl \
 	  SIM_DEFINES="+define+SCV_GATE_LEVEL -Wno-PINNOTFOUND" \
-	  SRCS="$(GL_SRCS) $(WORK_HOME)/results/asap7/scv_$*/base/1_2_yosys.v \
-	        $(PROJECT)/dv/unit/$*/tb_$*.sv"
+	  $(or $(GL_VAR_$*),SRCS)="$(GL_SRCS) $(GL_NETLIST) $(GL_BENCH)"
 	python3 $(PROJECT)/scripts/gl_reset_check.py --top scv_$* --out $(PROJECT)/build/gl/$*/reset \
-	  --netlist $(WORK_HOME)/results/asap7/scv_$*/base/1_2_yosys.v
+	  --netlist $(GL_NETLIST)
 
 $(addprefix pnr-small-,$(SMALL_UNITS)): pnr-small-%:
 	$(ORFS) DESIGN_NAME=$* SCV_SIZE=small finish
