@@ -56,24 +56,64 @@ def check_regions(path, cache={}):
     return cache[path]
 
 
+def source_line(path, number, cache={}):
+    if path not in cache:
+        with open(os.path.join(ROOT, path)) as handle:
+            cache[path] = handle.read().split('\n')
+    return cache[path][number - 1]
+
+
+def ends_in_return(path, label, span):
+    """Verilator 5.052 never counts the arm of an if or case that leaves its function
+    through a return, however often the arm runs. Such arms (a return last, or a case last
+    whose every item returns) are left out of the figures and listed apart."""
+    if label not in ('if', 'elsif', 'else', 'case'):
+        return False
+    number = max(int(value) for value in re.split(r'[,-]', span))
+    text = source_line(path, number)
+    if re.search(r'\breturn\b', text):
+        return True
+    if not re.match(r'\s*(unique\s+|priority\s+)?case\b', text):
+        return False
+    items = 0
+    while True:
+        number += 1
+        text = source_line(path, number).strip()
+        if text.startswith('endcase'):
+            return items > 0
+        if text and not re.search(r'\breturn\b', text):
+            return False
+        items += bool(text)
+
+
 def report(points, spans, out_path):
     units = collections.defaultdict(lambda: {'line': [0, 0], 'branch': [0, 0]})
     missed = []
+    uncountable = []
+    broken_rule = False
     for (path, line, column, kind, label), count in sorted(points.items()):
         if not path.startswith('rtl/') or SIM_ONLY.search(path):
             continue
         if not os.path.exists(os.path.join(ROOT, path)) or line in check_regions(path):
+            continue
+        span = spans[path, line, column, kind, label]
+        if ends_in_return(path, label, span):
+            uncountable.append(f'{path}:{line}:{column} {kind} {label} lines {span}')
+            if count:
+                # A count here means Verilator now counts such arms, so the rule must go
+                print(f'coverage: {path}:{line} ends in a return but counted {count}')
+                broken_rule = True
             continue
         unit = path.split('/')[1]
         units[unit][kind][1] += 1
         if count:
             units[unit][kind][0] += 1
         else:
-            missed.append(f'{path}:{line}:{column} {kind} {label} lines {spans[path, line, column, kind, label]}')
+            missed.append(f'{path}:{line}:{column} {kind} {label} lines {span}')
 
     if not units:
         sys.exit('coverage: no RTL coverage points were read')
-    failed = False
+    failed = broken_rule
     print('%-10s %18s %18s' % ('unit', 'lines', 'branches'))
     for unit in sorted(units):
         cells = []
@@ -86,6 +126,11 @@ def report(points, spans, out_path):
     with open(out_path, 'w') as handle:
         handle.write('\n'.join(missed) + '\n')
     print(f'{len(missed)} uncovered points listed in {os.path.relpath(out_path, ROOT)}')
+    apart_path = os.path.join(os.path.dirname(out_path), 'uncountable.txt')
+    with open(apart_path, 'w') as handle:
+        handle.write('\n'.join(uncountable) + '\n')
+    print(f'{len(uncountable)} function arms that end in a return left out, listed in '
+          f'{os.path.relpath(apart_path, ROOT)}')
     print(f'bar {BAR:.0f} % of lines and branches per unit: {"missed" if failed else "met"}')
     return failed
 
