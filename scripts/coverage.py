@@ -56,11 +56,15 @@ def check_regions(path, cache={}):
     return cache[path]
 
 
-def source_line(path, number, cache={}):
+def source_lines(path, cache={}):
     if path not in cache:
         with open(os.path.join(ROOT, path)) as handle:
             cache[path] = handle.read().split('\n')
-    return cache[path][number - 1]
+    return cache[path]
+
+
+def source_line(path, number):
+    return source_lines(path)[number - 1]
 
 
 def ends_in_return(path, label, span):
@@ -86,6 +90,49 @@ def ends_in_return(path, label, span):
         items += bool(text)
 
 
+def elaboration_functions(path, cache={}):
+    """Lines of the functions that only constants call (a localparam, or another such
+    function), which Verilator evaluates while it builds the model, so their points
+    never count. A function of a package is never taken, because other files call it."""
+    if path not in cache:
+        text = source_lines(path)
+        lines = set()
+        if not re.search(r'^\s*package\b', '\n'.join(text), re.M):
+            bodies = {}
+            for index, line in enumerate(text):
+                match = re.match(r'\s*function\b.*?(?<![$\w])(\w+)\s*\(', line)
+                if match:
+                    end = next(number for number in range(index, len(text))
+                               if text[number].strip().startswith('endfunction'))
+                    bodies[match.group(1)] = (index + 1, end + 1)
+            callers = {}
+            for name, (first, last) in bodies.items():
+                calls = callers[name] = []
+                for number, line in enumerate(text, 1):
+                    if first <= number <= last or not re.search(rf'\b{name}\s*\(', line):
+                        continue
+                    if number in check_regions(path):
+                        continue
+                    inside = [other for other, (start, end) in bodies.items() if start <= number <= end]
+                    if inside:
+                        calls.append(inside[0])
+                    elif re.match(r'\s*(localparam|parameter)\b', line):
+                        calls.append(None)
+                    else:
+                        calls.append('')
+            constant = {name for name, calls in callers.items() if calls}
+            while True:
+                keep = {name for name in constant
+                        if all(call is None or call in constant for call in callers[name])}
+                if keep == constant:
+                    break
+                constant = keep
+            for name in constant:
+                lines.update(range(bodies[name][0], bodies[name][1] + 1))
+        cache[path] = lines
+    return cache[path]
+
+
 def report(points, spans, out_path):
     units = collections.defaultdict(lambda: {'line': [0, 0], 'branch': [0, 0]})
     missed = []
@@ -97,11 +144,13 @@ def report(points, spans, out_path):
         if not os.path.exists(os.path.join(ROOT, path)) or line in check_regions(path):
             continue
         span = spans[path, line, column, kind, label]
-        if ends_in_return(path, label, span):
-            uncountable.append(f'{path}:{line}:{column} {kind} {label} lines {span}')
+        reason = ('constant function' if line in elaboration_functions(path)
+                  else 'arm ends in a return' if ends_in_return(path, label, span) else None)
+        if reason:
+            uncountable.append(f'{path}:{line}:{column} {kind} {label} lines {span} ({reason})')
             if count:
-                # A count here means Verilator now counts such arms, so the rule must go
-                print(f'coverage: {path}:{line} ends in a return but counted {count}')
+                # A count here means the rule no longer holds for this Verilator
+                print(f'coverage: {path}:{line} left out ({reason}) but counted {count}')
                 broken_rule = True
             continue
         unit = path.split('/')[1]
@@ -129,7 +178,7 @@ def report(points, spans, out_path):
     apart_path = os.path.join(os.path.dirname(out_path), 'uncountable.txt')
     with open(apart_path, 'w') as handle:
         handle.write('\n'.join(uncountable) + '\n')
-    print(f'{len(uncountable)} function arms that end in a return left out, listed in '
+    print(f'{len(uncountable)} points that Verilator cannot count left out, listed in '
           f'{os.path.relpath(apart_path, ROOT)}')
     print(f'bar {BAR:.0f} % of lines and branches per unit: {"missed" if failed else "met"}')
     return failed
