@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Reset check of a synthesized unit in Icarus: flops start unknown, inputs idle, and
-every output must be known from the first cycle after reset is released."""
+every control output must be known from the first cycle after reset is released. A
+payload output named with --payload may be unknown while its valid output is low."""
 import argparse
 import glob
 import os
@@ -30,7 +31,7 @@ def read_ports(netlist, top):
     return ports
 
 
-def write_bench(path, top, ports, clock, reset, cycles):
+def write_bench(path, top, ports, clock, reset, cycles, payloads):
     lines = ['`timescale 1ps/1ps', 'module tb_gl_reset;', '  integer cycle;', '  integer errors;']
     for direction, name, width in ports:
         kind = 'reg' if direction == 'input' else 'wire'
@@ -51,7 +52,8 @@ def write_bench(path, top, ports, clock, reset, cycles):
     lines.append(f'      @(negedge {clock});')
     for direction, name, width in ports:
         if direction == 'output':
-            lines.append(f'      if (^{name} === 1\'bx) begin')
+            known = f' && {payloads[name]} === 1\'b1' if name in payloads else ''
+            lines.append(f'      if (^{name} === 1\'bx{known}) begin')
             lines.append(f'        if (errors < 50) $display("unknown output {name} = %h in cycle %0d '
                          f'after reset", {name}, cycle);')
             lines.append('        errors = errors + 1;')
@@ -74,7 +76,10 @@ def main():
     parser.add_argument('--clock', default='clk')
     parser.add_argument('--reset', default='rst_n')
     parser.add_argument('--cycles', type=int, default=2000)
+    parser.add_argument('--payload', action='append', default=[], metavar='DATA:VALID',
+                        help='output DATA may be unknown while output VALID is low')
     args = parser.parse_args()
+    payloads = dict(pair.split(':', 1) for pair in args.payload)
 
     flow = os.environ.get('FLOW_HOME', '/opt/orfs/flow')
     cells = sorted(glob.glob(os.path.join(flow, 'platforms/asap7/verilog/stdcell/*RVT*.v')))
@@ -83,8 +88,12 @@ def main():
         sys.exit('gl: ASAP7 cell models not found')
     os.makedirs(args.out, exist_ok=True)
     bench = os.path.join(args.out, 'tb_gl_reset.v')
-    write_bench(bench, args.top, read_ports(args.netlist, args.top), args.clock, args.reset,
-                args.cycles)
+    ports = read_ports(args.netlist, args.top)
+    outputs = {name for direction, name, _ in ports if direction == 'output'}
+    for data, valid in payloads.items():
+        if data not in outputs or valid not in outputs:
+            sys.exit(f'gl: payload pair {data}:{valid} names no output of {args.top}')
+    write_bench(bench, args.top, ports, args.clock, args.reset, args.cycles, payloads)
     image = os.path.join(args.out, 'tb_gl_reset.vvp')
     macros = os.path.join(ROOT, 'dv', 'gl', 'scv_gl_macros.v')
     subprocess.run(['iverilog', '-g2012', '-gno-specify', '-o', image, '-s', 'tb_gl_reset', bench,

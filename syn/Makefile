@@ -69,6 +69,8 @@ GL_TARGET_deint = test_unit
 GL_TARGET_demap = test
 GL_TARGET_front = test_front
 GL_VAR_front    = RTL_SRCS
+GL_PAYLOAD_demap = out_cell:out_valid
+GL_PAYLOAD_front = out_sample:out_valid
 
 # The PDK's sequential cells are replaced by dv/gl/scv_gl_cells.v, because
 # its set/reset flop races in Verilator at zero delay.
@@ -88,7 +90,7 @@ $(addprefix gl-,$(GL_UNITS)): gl-%:
 	  SIM_DEFINES="+define+SCV_GATE_LEVEL -Wno-PINNOTFOUND" \
 	  $(or $(GL_VAR_$*),SRCS)="$(GL_SRCS) $(GL_NETLIST) $(GL_BENCH)"
 	python3 $(PROJECT)/scripts/gl_reset_check.py --top scv_$* --out $(PROJECT)/build/gl/$*/reset \
-	  --netlist $(GL_NETLIST)
+	  --netlist $(GL_NETLIST) $(addprefix --payload ,$(GL_PAYLOAD_$*))
 
 $(addprefix pnr-small-,$(SMALL_UNITS)): pnr-small-%:
 	$(ORFS) DESIGN_NAME=$* SCV_SIZE=small finish

@@ -118,6 +118,7 @@ CASES = {
     "hier_2k_a2": case([segment("2k", "g4", QAM64, 20, alpha=ALPHA2)]),
     "hier_2k_16qam_a4": case([segment("2k", "g8", QAM16, 20, alpha=ALPHA4)]),
     "hier_2k_a1": case([segment("2k", "g4", QAM64, 20, alpha=ALPHA1)]),
+    "hier_2k_16qam_a1": case([segment("2k", "g16", QAM16, 20, alpha=ALPHA1)]),
 
     # flow control, resets, cycle budget
     "fec_stall_2k": case([segment("2k", "g4", QAM16, 24)],
