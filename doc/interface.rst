@@ -1077,15 +1077,20 @@ handover at lock likewise moves no frequency.
 Postsync forms the combined CPE by summing the continual-pilot products of
 both branches before taking the angle, so each branch counts with its pilot
 power. A branch that carries mostly noise is weighed down further. When the
-summed products of a branch had the leading one of their magnitude d >= 2
-bits below that of the other branch, in the last symbol that compared with
-its previous one, they enter the next symbol's sums scaled by
-2\ :sup:`-d` (at most 2\ :sup:`-15`). For example, an antenna that receives
-only noise, raised to the target level by the AGC, sums to about a twelfth
-of a live branch over the 45 continual pilots of a DVB-T 2K map and enters
-with 2\ :sup:`-3` or 2\ :sup:`-4`. The pilot phase slope and the pilot
-correlation of the lock rule come from the same weighted sums. The preloads,
-the entry test of "Delivery" and the jump flag below take the combined CPE.
+summed products of a branch have the leading one of their magnitude d >= 2
+bits below that of the other branch, they enter the combined sums of the same
+symbol scaled by 2\ :sup:`-d` (at most 2\ :sup:`-15`). For example, an antenna
+that receives only noise, raised to the target level by the AGC, sums to about
+a twelfth of a live branch over the 45 continual pilots of a DVB-T 2K map and
+enters with 2\ :sup:`-3` or 2\ :sup:`-4`. This holds for the first pair after
+a restart as well, which in 2K with an integer offset of 0 gives the first
+rate preload. At equal weights the noise of a dead antenna alone can turn that
+pair's slope past the preload threshold of 512, and the pilot-store fill would
+then start at a wrong rate. With one branch dead and no timing error, every
+valid slope must stay below 512 in magnitude (``unit-postsync``, scenario
+``2k_dead``). The pilot phase slope and the pilot correlation of the lock rule
+come from the same weighted sums. The preloads, the entry test of "Delivery"
+and the jump flag below take the combined CPE.
 
 Every CPE that postsync reports (``cpe`` of each branch and ``cpe_combined``)
 is the phase at the band centre, carrier (K - 1)/2. A pilot sum turns with the

@@ -66,6 +66,11 @@ module scv_postsync
   localparam int unsigned NUM_VECTORS = NUM_BRANCHES + 7;
   localparam int signed SEARCH_RANGE = 128;
   localparam int unsigned WEIGHT_W = 4;
+  // Steps of the weight wait: the weights are taken once the last branch
+  // magnitude has passed its leading-one registers, and the combined angles
+  // start after the weighted quarter and half sums have settled
+  localparam logic [2:0] WEIGH_AT = 3'd2;
+  localparam logic [2:0] WEIGH_END = 3'd6;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -73,6 +78,7 @@ module scv_postsync
     ST_SEARCH,
     ST_PILOT,
     ST_ANGLES,
+    ST_WEIGH,
     ST_DRAIN,
     ST_FINISH
   } state_e;
@@ -236,21 +242,21 @@ module scv_postsync
   // ---------------------------------------------------------------------------
   // Estimators
   // ---------------------------------------------------------------------------
-  logic                                         est_clear;
-  logic                                         search_done;
-  logic signed [   INT_OFS_W-1:0]               best_shift;
-  logic        [    METRIC_W-1:0]               best_metric;
-  logic                                         search_half;
-  logic                                         peak_clear;
-  logic signed [NUM_BRANCHES-1:0][   SUM_W-1:0] cpe_re;
-  logic signed [NUM_BRANCHES-1:0][   SUM_W-1:0] cpe_im;
-  logic signed [             3:0][   SUM_W-1:0] quarter_re;
-  logic signed [             3:0][   SUM_W-1:0] quarter_im;
-  logic                                         pilot_done;
-  logic                                         drain_done;
-  logic        [NUM_BRANCHES-1:0][WEIGHT_W-1:0] weight_shift;
-  logic        [             1:0]               sp_phase;
-  logic                                         tps_prev_ok;
+  logic                                                    est_clear;
+  logic                                                    search_done;
+  logic signed [   INT_OFS_W-1:0]                          best_shift;
+  logic        [    METRIC_W-1:0]                          best_metric;
+  logic                                                    search_half;
+  logic                                                    peak_clear;
+  logic signed [NUM_BRANCHES-1:0][   SUM_W-1:0]            cpe_re;
+  logic signed [NUM_BRANCHES-1:0][   SUM_W-1:0]            cpe_im;
+  logic signed [NUM_BRANCHES-1:0][         3:0][SUM_W-1:0] branch_quarter_re;
+  logic signed [NUM_BRANCHES-1:0][         3:0][SUM_W-1:0] branch_quarter_im;
+  logic                                                    pilot_done;
+  logic                                                    drain_done;
+  logic        [NUM_BRANCHES-1:0][WEIGHT_W-1:0]            weight_shift;
+  logic        [             1:0]                          sp_phase;
+  logic                                                    tps_prev_ok;
 
   assign est_clear = (state == ST_SETUP) && (setup_step == 3'd0);
 
@@ -287,8 +293,7 @@ module scv_postsync
   scv_ps_pilots #(
       .CP_DEPTH (CP_LIST_8K),
       .TPS_DEPTH(TPS_DEPTH),
-      .SUM_W    (SUM_W),
-      .WEIGHT_W (WEIGHT_W)
+      .SUM_W    (SUM_W)
   ) u_pilots (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -301,13 +306,12 @@ module scv_postsync
       .in_sp         (post_hdr.map.sp),
       .in_index      (post_hdr.store_index),
       .in_y          (rot_y),
-      .weight_shift  (weight_shift),
       .tps_prev_valid(tps_prev_ok),
       .count         (tag.count),
       .cpe_re        (cpe_re),
       .cpe_im        (cpe_im),
-      .quarter_re    (quarter_re),
-      .quarter_im    (quarter_im),
+      .quarter_re    (branch_quarter_re),
+      .quarter_im    (branch_quarter_im),
       .pilot_done    (pilot_done),
       .drain_done    (drain_done),
       .sp_phase      (sp_phase),
@@ -340,19 +344,47 @@ module scv_postsync
   localparam int unsigned VEC_W = SUM_W + 1;
   localparam int unsigned VEC_IDX_W = $clog2(NUM_VECTORS + 1);
 
-  logic        [  VEC_IDX_W-1:0]              vector_index;
-  logic                                       vector_start;
-  logic                                       vector_done;
-  logic signed [      VEC_W-1:0]              vector_re;
-  logic signed [      VEC_W-1:0]              vector_im;
-  logic        [    ANGLE_W-1:0]              vector_angle;
-  logic        [        VEC_W:0]              vector_magnitude;
-  logic        [NUM_VECTORS-1:0][ANGLE_W-1:0] angles;
-  logic        [        VEC_W:0]              total_magnitude;
+  logic        [   VEC_IDX_W-1:0]                         vector_index;
+  logic                                                   vector_start;
+  logic                                                   vector_done;
+  logic signed [       VEC_W-1:0]                         vector_re;
+  logic signed [       VEC_W-1:0]                         vector_im;
+  logic        [     ANGLE_W-1:0]                         vector_angle;
+  logic        [         VEC_W:0]                         vector_magnitude;
+  logic        [ NUM_VECTORS-1:0][ANGLE_W-1:0]            angles;
+  logic        [         VEC_W:0]                         total_magnitude;
+
+  // Quarter sums of both branches, each branch at its weight. The weights
+  // settle during the wait after the branch vectors, before these are used.
+  logic signed [NUM_BRANCHES-1:0][        3:0][SUM_W-1:0] weighted_re;
+  logic signed [NUM_BRANCHES-1:0][        3:0][SUM_W-1:0] weighted_im;
+  logic signed [             3:0][  SUM_W-1:0]            quarter_re;
+  logic signed [             3:0][  SUM_W-1:0]            quarter_im;
+
+  always_ff @(posedge clk) begin
+    logic signed [SUM_W-1:0] sum_re;
+    logic signed [SUM_W-1:0] sum_im;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      for (int q = 0; q < 4; q++) begin
+        weighted_re[b][q] <= $signed(branch_quarter_re[b][q]) >>> weight_shift[b];
+        weighted_im[b][q] <= $signed(branch_quarter_im[b][q]) >>> weight_shift[b];
+      end
+    end
+    for (int q = 0; q < 4; q++) begin
+      sum_re = '0;
+      sum_im = '0;
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        sum_re = sum_re + $signed(weighted_re[b][q]);
+        sum_im = sum_im + $signed(weighted_im[b][q]);
+      end
+      quarter_re[q] <= sum_re;
+      quarter_im[q] <= sum_im;
+    end
+  end
 
   // Half-band sums, registered because the quarters are stable by the angle pass
-  logic signed [            1:0][  VEC_W-1:0] half_re;
-  logic signed [            1:0][  VEC_W-1:0] half_im;
+  logic signed [1:0][VEC_W-1:0] half_re;
+  logic signed [1:0][VEC_W-1:0] half_im;
 
   always_ff @(posedge clk) begin
     for (int h = 0; h < 2; h++) begin
@@ -420,6 +452,7 @@ module scv_postsync
   logic                        drain_any;
   logic                        frame_ok;
   logic        [          2:0] finish_wait;
+  logic        [          2:0] weigh_step;
 
   assign cp_prev_ok = cp_valid && (cp_mode == tag.cfg.mode) && (cp_offset == applied_offset)
                     && !tag.flags.restart;
@@ -489,11 +522,14 @@ module scv_postsync
   endfunction
 
   // Branch weights of the combined pilot sums
-  // In the last symbol that compared with its previous one, a branch whose
-  // whole-band pilot vector had its leading one d >= 2 bits below that of
-  // the strongest branch is scaled down by 2^-d in the next symbol's sums, so
-  // the noise of a dead or deeply faded antenna does not turn the combined
-  // CPE and slope. Branches closer than that keep equal weights.
+  // A branch whose whole-band pilot vector has its leading one d >= 2 bits
+  // below that of the strongest branch enters the combined sums of the same
+  // symbol scaled by 2^-d, so the noise of a dead or deeply faded antenna
+  // does not turn the combined CPE and slope. Branches closer than that keep
+  // equal weights. The weights come from the symbol itself and not from the
+  // one before, because the first pair after a restart has no symbol before
+  // it, and a dead antenna at full weight turns that pair's slope past the
+  // rate preload threshold.
   localparam int unsigned MSB_W = $clog2(VEC_W + 1);
 
   logic [NUM_BRANCHES-1:0][VEC_W:0] branch_magnitude;
@@ -529,7 +565,7 @@ module scv_postsync
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       weight_shift <= '0;
-    end else if (result_issue && frame_ok) begin
+    end else if (state == ST_WEIGH && weigh_step == WEIGH_AT) begin
       for (int b = 0; b < NUM_BRANCHES; b++) begin
         logic [MSB_W-1:0] below;
         below = strongest_msb - branch_msb[b];
@@ -580,6 +616,7 @@ module scv_postsync
       drain_any       <= 1'b0;
       frame_ok        <= 1'b0;
       finish_wait     <= '0;
+      weigh_step      <= '0;
       sym_release     <= 1'b0;
       result          <= '0;
     end else begin
@@ -654,7 +691,11 @@ module scv_postsync
             if (32'(vector_index) == NUM_BRANCHES) begin
               total_magnitude <= vector_magnitude;
             end
-            if (32'(vector_index) == NUM_VECTORS - 1) begin
+            if (32'(vector_index) == NUM_BRANCHES - 1) begin
+              vector_index <= vector_index + 1'b1;
+              weigh_step   <= '0;
+              state        <= ST_WEIGH;
+            end else if (32'(vector_index) == NUM_VECTORS - 1) begin
               for (int b = 0; b < NUM_BRANCHES; b++) begin
                 cpe_abs[b] <= cp_prev_ok ? cpe_abs[b] + (RAMP_W'(angles[b]) << (RAMP_W - ANGLE_W))
                                          : '0;
@@ -668,6 +709,15 @@ module scv_postsync
               vector_index <= vector_index + 1'b1;
               vector_start <= 1'b1;
             end
+          end
+        end
+
+        // Branch weights, then the combined sums through their registers
+        ST_WEIGH: begin
+          weigh_step <= weigh_step + 1'b1;
+          if (weigh_step == WEIGH_END) begin
+            vector_start <= 1'b1;
+            state        <= ST_ANGLES;
           end
         end
 

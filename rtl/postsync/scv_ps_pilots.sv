@@ -7,31 +7,29 @@ module scv_ps_pilots
 #(
     parameter int unsigned CP_DEPTH = CP_LIST_8K,
     parameter int unsigned TPS_DEPTH = 128,
-    parameter int unsigned SUM_W = 30,
-    parameter int unsigned WEIGHT_W = 4
+    parameter int unsigned SUM_W = 30
 ) (
-    input  logic                                                           clk,
-    input  logic                                                           rst_n,
-    input  logic                                                           clear,
-    input  logic                                                           in_valid,
-    input  logic                                                           in_pilot,
-    input  logic                                                           in_tps,
-    input  logic                                                           in_last,
-    input  logic          [                             1:0]               in_quarter,
-    input  logic          [                             3:0]               in_sp,
-    input  logic          [$clog2(CP_DEPTH + TPS_DEPTH)-1:0]               in_index,
-    input  scv_cell_val_t [                NUM_BRANCHES-1:0]               in_y,
-    input  logic          [                NUM_BRANCHES-1:0][WEIGHT_W-1:0] weight_shift,
-    input  logic                                                           tps_prev_valid,
-    input  logic          [                   SYM_CNT_W-1:0]               count,
-    output logic signed   [                NUM_BRANCHES-1:0][   SUM_W-1:0] cpe_re,
-    output logic signed   [                NUM_BRANCHES-1:0][   SUM_W-1:0] cpe_im,
-    output logic signed   [                             3:0][   SUM_W-1:0] quarter_re,
-    output logic signed   [                             3:0][   SUM_W-1:0] quarter_im,
-    output logic                                                           pilot_done,
-    output logic                                                           drain_done,
-    output logic          [                             1:0]               sp_phase,
-    output scv_tps_cell_t                                                  tps_cell
+    input  logic                                                                   clk,
+    input  logic                                                                   rst_n,
+    input  logic                                                                   clear,
+    input  logic                                                                   in_valid,
+    input  logic                                                                   in_pilot,
+    input  logic                                                                   in_tps,
+    input  logic                                                                   in_last,
+    input  logic          [                             1:0]                       in_quarter,
+    input  logic          [                             3:0]                       in_sp,
+    input  logic          [$clog2(CP_DEPTH + TPS_DEPTH)-1:0]                       in_index,
+    input  scv_cell_val_t [                NUM_BRANCHES-1:0]                       in_y,
+    input  logic                                                                   tps_prev_valid,
+    input  logic          [                   SYM_CNT_W-1:0]                       count,
+    output logic signed   [                NUM_BRANCHES-1:0][SUM_W-1:0]            cpe_re,
+    output logic signed   [                NUM_BRANCHES-1:0][SUM_W-1:0]            cpe_im,
+    output logic signed   [                NUM_BRANCHES-1:0][      3:0][SUM_W-1:0] quarter_re,
+    output logic signed   [                NUM_BRANCHES-1:0][      3:0][SUM_W-1:0] quarter_im,
+    output logic                                                                   pilot_done,
+    output logic                                                                   drain_done,
+    output logic          [                             1:0]                       sp_phase,
+    output scv_tps_cell_t                                                          tps_cell
 );
 
   localparam int unsigned STORE_DEPTH = CP_DEPTH + TPS_DEPTH;
@@ -141,30 +139,23 @@ module scv_ps_pilots
     z_item <= prod_item;
   end
 
-  // Branch combination for the quarter-band sums and the TPS value
-  // The quarter sums take each branch at its weight, the TPS value plainly
-  logic signed [ SUM_W-1:0] comb_re;
-  logic signed [ SUM_W-1:0] comb_im;
+  // TPS value over both branches
   logic signed [PROD_W+2:0] tps_sum;
-  flags_t                   comb_item;
+  logic                     comb_pilot;
+  logic                     comb_tps;
+  logic                     comb_last;
   logic                     comb_valid;
 
   always_ff @(posedge clk) begin
-    logic signed [ SUM_W-1:0] sum_re;
-    logic signed [ SUM_W-1:0] sum_im;
     logic signed [PROD_W+2:0] sum_tps;
-    sum_re  = '0;
-    sum_im  = '0;
     sum_tps = '0;
     for (int b = 0; b < NUM_BRANCHES; b++) begin
-      sum_re  = sum_re + SUM_W'($signed(z_re[b]) >>> (DROP + 32'(weight_shift[b])));
-      sum_im  = sum_im + SUM_W'($signed(z_im[b]) >>> (DROP + 32'(weight_shift[b])));
       sum_tps = sum_tps + (PROD_W + 3)'($signed(z_re[b]));
     end
-    comb_re   <= sum_re;
-    comb_im   <= sum_im;
-    tps_sum   <= sum_tps;
-    comb_item <= z_item;
+    tps_sum    <= sum_tps;
+    comb_pilot <= z_item.pilot;
+    comb_tps   <= z_item.tps;
+    comb_last  <= z_item.last;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -179,7 +170,18 @@ module scv_ps_pilots
     end
   end
 
-  // CPE and quarter-band accumulation
+  // CPE and quarter-band accumulation per branch. The branches are weighed
+  // only after the pass, when their whole-band magnitudes are known.
+  logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] term_re;
+  logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] term_im;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      term_re[b] = SUM_W'($signed(z_re[b]) >>> DROP);
+      term_im[b] = SUM_W'($signed(z_im[b]) >>> DROP);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpe_re     <= '0;
@@ -197,14 +199,14 @@ module scv_ps_pilots
       pilot_done <= 1'b0;
       if (z_valid && z_item.pilot) begin
         for (int b = 0; b < NUM_BRANCHES; b++) begin
-          cpe_re[b] <= cpe_re[b] + SUM_W'($signed(z_re[b]) >>> DROP);
-          cpe_im[b] <= cpe_im[b] + SUM_W'($signed(z_im[b]) >>> DROP);
+          cpe_re[b] <= cpe_re[b] + term_re[b];
+          cpe_im[b] <= cpe_im[b] + term_im[b];
+          quarter_re[b][z_item.quarter] <= quarter_re[b][z_item.quarter] + term_re[b];
+          quarter_im[b][z_item.quarter] <= quarter_im[b][z_item.quarter] + term_im[b];
         end
       end
-      if (comb_valid && comb_item.pilot) begin
-        quarter_re[comb_item.quarter] <= quarter_re[comb_item.quarter] + comb_re;
-        quarter_im[comb_item.quarter] <= quarter_im[comb_item.quarter] + comb_im;
-        pilot_done                    <= comb_item.last;
+      if (comb_valid && comb_pilot) begin
+        pilot_done <= comb_last;
       end
     end
   end
@@ -228,9 +230,9 @@ module scv_ps_pilots
       drain_done  <= 1'b0;
     end else begin
       tps_cell.valid <= 1'b0;
-      flush          <= comb_valid && !comb_item.pilot && comb_item.last;
+      flush          <= comb_valid && !comb_pilot && comb_last;
       drain_done     <= flush;
-      if (comb_valid && comb_item.tps) begin
+      if (comb_valid && comb_tps) begin
         tps_pending <= tps_prev_valid;
         tps_value   <= METRIC_W'(tps_sum >>> 2);
         if (tps_pending) begin

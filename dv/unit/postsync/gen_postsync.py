@@ -171,9 +171,6 @@ class Scenario:
         cpe_abs = np.zeros(2)
         jump_state = None        # (previous mean CPE, running mean jump), None after a restart
         jump_sure = True
-        # Weight shifts of the branches, and whether the model is sure of them
-        shifts = (0, 0)
-        shifts_sure = True
         drift_acc = 0
         common_phase = 0.0
         win_offset = 0
@@ -227,9 +224,20 @@ class Scenario:
             combined = 0.0
             combined_sure = True
             slope_word = 0
-            weights_sure = shifts_sure
+            weights_sure = True
             if prev_ok:
                 products = [pilots[b] * np.conj(cp_state[2][b]) for b in range(2)]
+                # Weights of this symbol, from its own branch magnitudes. A
+                # magnitude next to a power of two leaves the block's leading
+                # one open, and the model is sure only when either choice
+                # gives the same shifts.
+                logs = [np.log2(max(block_magnitude(pilots[b], cp_state[2][b]), 1.0))
+                        for b in range(2)]
+                choices = [{int(np.floor(v))} | ({int(np.floor(v)) - 1, int(np.floor(v)) + 1}
+                           if abs(v - np.round(v)) < MSB_MARGIN else set()) for v in logs]
+                options = {weight_shifts((m0, m1)) for m0 in choices[0] for m1 in choices[1]}
+                shifts = weight_shifts([int(np.floor(v)) for v in logs])
+                weights_sure = len(options) == 1
                 z = products[0] * 2.0 ** -shifts[0] + products[1] * 2.0 ** -shifts[1]
                 slope_word = slope_of(cm.cp_list, z, kc)
                 combined = np.angle(np.sum(z))
@@ -237,16 +245,6 @@ class Scenario:
                 # the rounding of every product
                 energy = sum(np.sum(np.abs(p)) for p in products)
                 combined_sure = weights_sure and abs(np.sum(z)) >= energy / 4
-                # Weights of the next symbol. A magnitude next to a power of two
-                # leaves the block's leading one open, and the model is sure only
-                # when either choice gives the same shifts.
-                logs = [np.log2(max(block_magnitude(pilots[b], cp_state[2][b]), 1.0))
-                        for b in range(2)]
-                choices = [{int(np.floor(v))} | ({int(np.floor(v)) - 1, int(np.floor(v)) + 1}
-                           if abs(v - np.round(v)) < MSB_MARGIN else set()) for v in logs]
-                options = {weight_shifts((m0, m1)) for m0 in choices[0] for m1 in choices[1]}
-                shifts = weight_shifts([int(np.floor(v)) for v in logs])
-                shifts_sure = len(options) == 1
             for b in range(2):
                 if prev_ok:
                     increments[b] = np.angle(np.sum(pilots[b] * np.conj(cp_state[2][b])))

@@ -41,6 +41,8 @@ package tb_postsync_pkg;
   localparam int unsigned CPE_TOL = 16;
 `endif
   localparam int unsigned SLOPE_TOL = 64;
+  // Slope magnitude from which ctrl preloads the sampling rate
+  localparam int unsigned SLOPE_PRELOAD = 512;
   // Band-centre CPE against the phase the model applied, for slopes within
   // the linear range of the centroid rule
   localparam int unsigned TRUTH_TOL = 160;
@@ -397,6 +399,7 @@ package tb_postsync_pkg;
     int tps_expected;
     int tps_received;
     int truth_checks;
+    int quiet_slopes;
     int tfd;
     int noise_branch = -1;
 
@@ -451,6 +454,15 @@ package tb_postsync_pkg;
           sb.check(slope < 0 || wrap_distance(int'(vif.result.slope), slope) <= SLOPE_TOL,
                    $sformatf("symbol %0d slope got %0d expected %0d", count, vif.result.slope, slope
                    ));
+          // With one branch carrying only noise the true slope is 0, and no
+          // pair may read a slope that would preload the rate, the first
+          // pair after the restart included
+          if (noise_branch >= 0 && vif.result.slope_valid) begin
+            sb.check(wrap_distance(int'(vif.result.slope), 0) < SLOPE_PRELOAD, $sformatf(
+                     "symbol %0d slope %0d with branch %0d dead", count, $signed(vif.result.slope),
+                     noise_branch));
+            quiet_slopes++;
+          end
           sb.check(int'(vif.result.count) == count, $sformatf("result count %0d", count));
           cpe_error[0] = wrap_distance(int'(vif.result.cpe[0]), cpe0);
           cpe_error[1] = wrap_distance(int'(vif.result.cpe[1]), cpe1);
@@ -705,6 +717,7 @@ module tb_postsync;
 
     sb.check(results.received == results.expected, $sformatf(
              "results received %0d of %0d", results.received, results.expected));
+    sb.check(noise_branch < 0 || results.quiet_slopes > 0, "no slope judged with a dead branch");
     sb.check(results.tps_received == results.tps_expected, $sformatf(
              "TPS cells received %0d of %0d", results.tps_received, results.tps_expected));
     $display(
