@@ -344,38 +344,30 @@ module scv_postsync
   localparam int unsigned VEC_W = SUM_W + 1;
   localparam int unsigned VEC_IDX_W = $clog2(NUM_VECTORS + 1);
 
-  logic        [   VEC_IDX_W-1:0]                         vector_index;
-  logic                                                   vector_start;
-  logic                                                   vector_done;
-  logic signed [       VEC_W-1:0]                         vector_re;
-  logic signed [       VEC_W-1:0]                         vector_im;
-  logic        [     ANGLE_W-1:0]                         vector_angle;
-  logic        [         VEC_W:0]                         vector_magnitude;
-  logic        [ NUM_VECTORS-1:0][ANGLE_W-1:0]            angles;
-  logic        [         VEC_W:0]                         total_magnitude;
+  logic        [  VEC_IDX_W-1:0]              vector_index;
+  logic                                       vector_start;
+  logic                                       vector_done;
+  logic signed [      VEC_W-1:0]              vector_re;
+  logic signed [      VEC_W-1:0]              vector_im;
+  logic        [    ANGLE_W-1:0]              vector_angle;
+  logic        [        VEC_W:0]              vector_magnitude;
+  logic        [NUM_VECTORS-1:0][ANGLE_W-1:0] angles;
+  logic        [        VEC_W:0]              total_magnitude;
 
   // Quarter sums of both branches, each branch at its weight. The weights
   // settle during the wait after the branch vectors, before these are used.
-  logic signed [NUM_BRANCHES-1:0][        3:0][SUM_W-1:0] weighted_re;
-  logic signed [NUM_BRANCHES-1:0][        3:0][SUM_W-1:0] weighted_im;
-  logic signed [             3:0][  SUM_W-1:0]            quarter_re;
-  logic signed [             3:0][  SUM_W-1:0]            quarter_im;
+  logic signed [            3:0][  SUM_W-1:0] quarter_re;
+  logic signed [            3:0][  SUM_W-1:0] quarter_im;
 
   always_ff @(posedge clk) begin
     logic signed [SUM_W-1:0] sum_re;
     logic signed [SUM_W-1:0] sum_im;
-    for (int b = 0; b < NUM_BRANCHES; b++) begin
-      for (int q = 0; q < 4; q++) begin
-        weighted_re[b][q] <= $signed(branch_quarter_re[b][q]) >>> weight_shift[b];
-        weighted_im[b][q] <= $signed(branch_quarter_im[b][q]) >>> weight_shift[b];
-      end
-    end
     for (int q = 0; q < 4; q++) begin
       sum_re = '0;
       sum_im = '0;
       for (int b = 0; b < NUM_BRANCHES; b++) begin
-        sum_re = sum_re + $signed(weighted_re[b][q]);
-        sum_im = sum_im + $signed(weighted_im[b][q]);
+        sum_re = sum_re + ($signed(branch_quarter_re[b][q]) >>> weight_shift[b]);
+        sum_im = sum_im + ($signed(branch_quarter_im[b][q]) >>> weight_shift[b]);
       end
       quarter_re[q] <= sum_re;
       quarter_im[q] <= sum_im;
