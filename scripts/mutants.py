@@ -238,23 +238,49 @@ def run_to_failure(command, cwd, timeout, log_path):
             time.sleep(0.2)
 
 
+def apply_row(row, root):
+    """Put a row's fault into the tree at root. Returns where it went, as locate does."""
+    found = locate(row, root)
+    if found is None:
+        return None
+    path, number, _ = found
+    target = os.path.join(root, path)
+    with open(target) as handle:
+        lines = handle.read().split('\n')
+    lines[number - 1] = lines[number - 1].replace(row['old'], row['new'])
+    with open(target, 'w') as handle:
+        handle.write('\n'.join(lines))
+    return found
+
+
+def apply(args):
+    """Copy rtl/ into a folder of its own and put one row's fault into the copy."""
+    rows = {row['id']: row for row in read_table(args.table)}
+    if args.id not in rows:
+        print(f'{args.id} is not in {args.table}')
+        return 1
+    row = rows[args.id]
+    shutil.rmtree(args.into, ignore_errors=True)
+    shutil.copytree(os.path.join(ROOT, 'rtl'), os.path.join(args.into, 'rtl'))
+    found = apply_row(row, args.into)
+    if found is None:
+        print(f"{row['id']} line gone: {row['file']}:{row['line']} no longer holds '{row['old']}'")
+        return 1
+    print(f"{row['id']} applied at {found[0]}:{found[1]} in {args.into}")
+    return 0
+
+
 def run_row(row, tests):
     """Apply one row to a fresh copy in its unit's folder and run its test.
     Returns (outcome, message, CPU seconds)."""
     copy = os.path.join(ROOT, 'build', 'mutants', row['unit'])
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns('build', '.git'))
-    found = locate(row, copy)
+    found = apply_row(row, copy)
     if found is None:
         return 'gone', (f"{row['id']} {row['unit']:9s} line gone: {row['file']}:{row['line']} "
                         f"no longer holds '{row['old']}', so the row must leave the table"), 0.0
     path, number, note = found
-    target = os.path.join(copy, path)
-    with open(target) as handle:
-        lines = handle.read().split('\n')
-    lines[number - 1] = lines[number - 1].replace(row['old'], row['new'])
-    with open(target, 'w') as handle:
-        handle.write('\n'.join(lines))
     where = f'{path}:{number}' + (f' ({note})' if note else '')
     unit_list = os.path.join('rtl', row['unit'], row['unit'] + '.f')
     os.makedirs(os.path.join(copy, 'build'), exist_ok=True)
@@ -389,12 +415,18 @@ def main():
     run_parser.add_argument('--known', help='file whose ``mutant:Mnn`` entries list known survivors')
     check_parser = sub.add_parser('check', help='locate every row without running it')
     check_parser.add_argument('--table', required=True)
+    apply_parser = sub.add_parser('apply', help='copy rtl/ into a folder and apply one row there')
+    apply_parser.add_argument('--table', required=True)
+    apply_parser.add_argument('--into', required=True)
+    apply_parser.add_argument('id')
     args = parser.parse_args()
     if args.verb == 'draw':
         draw(args)
         return 0
     if args.verb == 'check':
         return check(args)
+    if args.verb == 'apply':
+        return apply(args)
     return run(args)
 
 
