@@ -42,6 +42,10 @@ CASES = [
     ("2k_g1_clean_30db", 0, 0, 0, 30.0, 0.01, 0, False, False, 6, 0, 0, False, 0, True, 0),
     ("2k_g4_clean_30db", 0, 3, 0, 30.0, -0.01, 0, False, False, 6, 0, 0, False, 0, True, 0),
     ("2k_g2_clean_30db_blind", 0, 1, 1, 30.0, 0.0, 0, False, False, 6, 0, 0, False, 0, True, 0),
+    # Noiseless, no frequency offset: every sign product over the guard agrees,
+    # so the real part of the running sum reaches its full scale of two
+    # branches times the guard length at the peak
+    ("2k_g1_noiseless", 0, 0, 0, 300.0, 0.0, 0, False, False, 6, 0, 0, False, 0, True, 0),
     # Guard peaks a few samples after the end of the first ready window, so
     # that window holds only the rising edge and the next one starts on the
     # peak itself. The search must confirm from the next peak as usual.
