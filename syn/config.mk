@@ -31,10 +31,11 @@ export SYNTH_ARGS         = -noabc
 export SYNTH_SLANG_ARGS   = --unroll-limit=100000
 export ADDER_MAP_FILE    :=
 
-# The flow's memory check also counts constant tables, and the sine ROMs
-# (1024 x 16) fold into logic. Its limit is raised so they pass, and
+# The flow's memory check also counts constant tables, which fold into logic:
+# the sine ROMs (1024 x 16) and chest's interpolator coefficients (92 rows of
+# 256 bits, counted 128 deep). Its limit is raised so they pass, and
 # ram_limit.py then holds every writable array to 4,096 bits.
-export SYNTH_MEMORY_MAX_BITS = 16384
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 # Macros
 PLATFORM_ASAP7 = $(FLOW_HOME)/platforms/asap7
