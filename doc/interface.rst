@@ -2316,6 +2316,11 @@ length.
      - 17 (16, stops once decided)
      - 17 (all 16)
      - not a bound row
+   * - ``sync_blind_2k_etsi``
+     - 15
+     - 17 (4, stops at the first miss)
+     - 17 (three sets of 16, ``_set1`` to ``_set3``)
+     - not a bound row
 
 Predicted errors are twice the clean figure times the bits delivered in the last
 run, or 1.3 times the model's own count on those bits for a comparison with the

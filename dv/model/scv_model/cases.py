@@ -72,7 +72,7 @@ def segment(mode, guard, constel, symbols, alpha=0, gap=0, sp_start=0):
 
 
 def case(segments, channel=None, config=None, run=None, min_symbols=None, table_seed=1, lead=2000, draw=None,
-         tail=TAIL_SYMBOLS):
+         tail=TAIL_SYMBOLS, continual_2k="drawn"):
     chan = {"snr_db": 20.0, "freq_offset": 0.23, "sco_ppm": 0.0, "delay": 0.0,
             "paths": [[0.0, 0.0]], "level_db": 0.0}
     chan.update(channel or {})
@@ -85,7 +85,7 @@ def case(segments, channel=None, config=None, run=None, min_symbols=None, table_
         min_symbols = max(1, total - 14 if segments[0]["mode"] == 0 else total - 10)
     runs["min_symbols"] = min_symbols
     return {"segments": segments, "channel": chan, "config": cfg, "run": runs,
-            "table_seed": table_seed, "lead": lead, "draw": draw or {}, "tail": tail}
+            "table_seed": table_seed, "continual_2k": continual_2k, "lead": lead, "draw": draw or {}, "tail": tail}
 
 
 QPSK, QAM16, QAM64 = 0, 1, 2

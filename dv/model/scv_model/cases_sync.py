@@ -53,13 +53,13 @@ def from_model(name, checks, **run):
     return timed(CASES[name], checks, **run)
 
 
-def blind_set(first_seed):
-    """Use case 2 on 16 seeds from first_seed, with QPSK or 16-QAM drawn per trial."""
+def blind_set(first_seed, continual_2k="drawn", trials=16, need=15):
+    """Use case 2 on seeds from first_seed, with QPSK or 16-QAM drawn per trial."""
     return timed(
         case([segment("2k", "g16", QAM16, 17)], {"snr_db": 15.0}, config={"blind": 1}, min_symbols=1,
-             lead=0, tail=0,
+             lead=0, tail=0, continual_2k=continual_2k,
              draw={"guard": 1, "freq_offset": 64.0, "sco_ppm": 100.0, "delay": -2560.0}),
-        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15, "first_seed": first_seed,
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": trials, "need": need, "first_seed": first_seed,
          "constellations": (QPSK, QAM16), "locked": 1, "acq_register": 1, "symbol_errors": 1})
 
 
@@ -82,6 +82,16 @@ SYNC_CASES = {
 
     # a fourth set, drawn as the second, kept out of every tuning run
     "sync_blind_2k_set4": blind_set(49),
+
+    # use case 2 with the standard's 2K continual pilots, whose half-band
+    # centroids lie 0.373 N apart against about 0.455 N on the drawn lists
+    "sync_blind_2k_etsi_set1": blind_set(101, "standard"),
+    "sync_blind_2k_etsi_set2": blind_set(117, "standard"),
+    "sync_blind_2k_etsi_set3": blind_set(133, "standard"),
+
+    # CI screen of the sets above: the first four seeds of set 1, every one
+    # within the limit, stopping at the first miss
+    "sync_blind_2k_etsi": blind_set(101, "standard", trials=4, need=4),
 
     # CFG_LOCK with LOCK 1 and LOSS 1 at a non-zero integer offset, so the
     # confirming window is used. Guard-peak misses of the acquisition steps

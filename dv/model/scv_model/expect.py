@@ -22,7 +22,7 @@ class Expected:
             os.path.join(folder, "model.npz"))
         self.config = fileio.read_pairs(os.path.join(folder, "config.txt"))
         self.run = fileio.read_pairs(os.path.join(folder, "run.txt"))
-        self.tables = Tables(self.case["table_seed"])
+        self.tables = Tables(self.case["table_seed"], self.case.get("continual_2k", "drawn"))
         self.segments = build_segments(self.case)
         self.zero_if = bool(self.config["input_zif"])
         self.symbols = []

@@ -66,7 +66,7 @@ def draw(case, seed):
 def synthesize(case, seed):
     """Transmit and pass through the channel; returns everything the files need."""
     rng = np.random.default_rng(np.random.SeedSequence([seed, 0xC0F]))
-    tables = Tables(case["table_seed"])
+    tables = Tables(case["table_seed"], case.get("continual_2k", "drawn"))
     segments = build_segments(case)
     tx = []
     for seg in segments:

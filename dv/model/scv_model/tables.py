@@ -4,6 +4,14 @@ import numpy as np
 
 from . import params as P
 
+# 2K continual-pilot carrier indices of ETSI EN 300 744, section 4.5.3
+# (Location of continual pilot carriers), Table 7
+STANDARD_CP_2K = (
+    0, 48, 54, 87, 141, 156, 192, 201, 255, 279, 282, 333, 432, 450, 483,
+    525, 531, 618, 636, 714, 759, 765, 780, 804, 873, 888, 918, 939, 942, 969,
+    984, 1050, 1101, 1107, 1110, 1137, 1140, 1146, 1206, 1269, 1323, 1377, 1491, 1683, 1704,
+)
+
 
 def prbs_bits(count, state):
     """Reference bits from the 11-stage generator x^11 + x^2 + 1."""
@@ -19,7 +27,7 @@ def prbs_bits(count, state):
 class CarrierMap:
     """One mode's carrier structure and its derived index lists."""
 
-    def __init__(self, mode, rng):
+    def __init__(self, mode, rng, cp_list=None):
         self.mode = mode
         self.K = P.ACTIVE[mode]
         self.N = P.FFT_SIZE[mode]
@@ -41,6 +49,13 @@ class CarrierMap:
             pool = carriers[(carriers % 12 == 3 * phase) & (carriers != 0) & (carriers != self.K - 1)]
             need = share[phase] - sum(1 for c in chosen if c % 12 == 3 * phase)
             chosen += list(rng.choice(pool, size=need, replace=False))
+
+        # A given list replaces the drawn one after the draws, so the TPS
+        # carriers, reference bits and permutation stay those of the seed.
+        if cp_list is not None:
+            chosen = list(cp_list)
+            for phase in range(4):
+                assert sum(1 for c in chosen if c % 12 == 3 * phase) == share[phase], (mode, phase)
         self.cp_list = np.sort(np.array(chosen, dtype=np.int64))
         assert len(self.cp_list) == P.CONTINUAL[mode]
         self.cp = np.zeros(self.K, dtype=bool)
@@ -87,10 +102,13 @@ class CarrierMap:
 
 
 class Tables:
-    def __init__(self, seed):
+    def __init__(self, seed, continual_2k="drawn"):
+        if continual_2k not in ("drawn", "standard"):
+            raise ValueError(f"continual_2k must be drawn or standard, not {continual_2k!r}")
         root = np.random.SeedSequence([0x5C0F, seed])
         streams = [np.random.default_rng(s) for s in root.spawn(3)]
-        self.maps = {0: CarrierMap(0, streams[0]), 1: CarrierMap(1, streams[1])}
+        cp_2k = STANDARD_CP_2K if continual_2k == "standard" else None
+        self.maps = {0: CarrierMap(0, streams[0], cp_2k), 1: CarrierMap(1, streams[1])}
         self.bitperm = np.stack([streams[2].permutation(P.BITPERM_LEN) for _ in range(6)])
 
     def lines(self):

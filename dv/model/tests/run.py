@@ -21,7 +21,7 @@ from scv_model import params as P  # noqa: E402
 from scv_model.check import Checker, Report  # noqa: E402
 from scv_model.expect import Expected  # noqa: E402
 from scv_model.interleave import deinterleave, interleave  # noqa: E402
-from scv_model.tables import Tables  # noqa: E402
+from scv_model.tables import STANDARD_CP_2K, Tables  # noqa: E402
 
 TESTS = []
 
@@ -63,6 +63,22 @@ def tables_structure():
     for row in tables.bitperm:
         expect(np.array_equal(np.sort(row), np.arange(126)), "bit permutation")
     expect(Tables(1).maps[1].cp_list.tolist() == tables.maps[1].cp_list.tolist(), "tables repeat by seed")
+
+
+@test
+def tables_standard_continual():
+    drawn, standard = Tables(1), Tables(1, "standard")
+    cmap = standard.maps[0]
+    expect(cmap.cp_list.tolist() == list(STANDARD_CP_2K), "standard 2K list")
+    expect(np.array_equal(np.nonzero((cmap.cmap_words() >> 4) & 1)[0], cmap.cp_list), "continual bits from the list")
+    expect(np.array_equal(cmap.cplist_words()[:-1], cmap.cp_list), "continual-pilot list words")
+    expect(np.all(cmap.cp_list % 3 == 0), "continual pilots on the pilot grid")
+    for phase in range(4):
+        expect(cmap.data[phase].sum() == P.DATA_CELLS[0], f"data cells in phase {phase}")
+    for name in ("tps_list", "ref", "symperm"):
+        expect(np.array_equal(getattr(cmap, name), getattr(drawn.maps[0], name)), f"2K {name} as drawn")
+    expect(np.array_equal(standard.maps[1].cmap_words(), drawn.maps[1].cmap_words()), "8K map as drawn")
+    expect(np.array_equal(standard.bitperm, drawn.bitperm), "bit permutations as drawn")
 
 
 @test
