@@ -280,9 +280,9 @@ the last search window and the confirming one, and in 8K or without a
 confirmation the first two symbols of the fill. The second preload comes from
 the result two symbols after the one the first came from, and a last preload
 from the result two symbols after a steep second one. Slope and CPE are in
-units of 2\ :sup:`-16` turn per symbol. The slope converts to the rate word
-as for the timing loop (see "Frequency and timing loops"), and the CPE
-converts to carriers by a factor of 1 - 2\ :sup:`g-5`, where g is the guard
+units of 2\ :sup:`-16` turn per symbol. A rate preload takes the timing drift
+that postsync forms from the slope and converts it to the rate word exactly
+(see "Frequency and timing loops"), and the CPE converts to carriers by a factor of 1 - 2\ :sup:`g-5`, where g is the guard
 code (0 for 1/32 to 3 for 1/4), which approximates 1/(1 + guard). The confirming pair is
 read at a carrier shift that the NCO does not hold yet, and a shift of k
 carriers turns every pilot by k Ng / N turns per symbol, so that part (k
@@ -1091,7 +1091,7 @@ move the centroid. For example, a 2K list with C = 678.9, L = 330.2 and
 U = 1273.8 gives a ratio of -0.183, and without the correction a slope of 6554
 (0.1 turn) would shift the CPE by -1202. The correction uses the slope exactly
 as the result reports it, so a saturated slope leaves part of the share in. When
-``slope_valid`` is 0, both CPEs and the slope read 0.
+``slope_valid`` is 0, both CPEs, the slope and the drift read 0.
 
 The rule is linear in the slope. For a pure sampling-rate offset, a pure
 frequency offset or both, every reported CPE must stay within 160 of the
@@ -1161,22 +1161,40 @@ to the next. It reads true up to half a turn, which an 8K symbol reaches at
 about 1.2 samples of timing drift (about 117 ppm at guard 1/4). The quarter
 bands of the same pilots resolve the turn, so up to 2.4 samples of drift per
 symbol (for example +-234 ppm at 8K, guard 1/4) the slope saturates with the
-right sign instead of wrapping. The first valid slope
-after the integer search preloads the resampler rate. The preload gain takes
-one turn of slope per symbol as 2\ :sup:`32`/N rate LSB, which leaves a few ppm
-at large clock offsets, for example about 9 ppm of 117 ppm in 8K guard 1/4. A
-second shot removes that rest. The rate
-change reaches the resampler while the next window is already being framed, so
-the slope of the result that follows the preload still reads the old rate and
-is dropped. The first valid slope of a result at least two symbol counts after
-the preload goes into the rate at the preload gain. After either shot the ramp
-predicts the drift of the old rate (the slope / 32 in ``timing_drift``) for the
-one symbol framed before the shot took effect, and the next result ends that
-prediction and its own slope is dropped, so the pilot store sees no timing
-step. In that example the preload is taken
-from the result of symbol 4, the second shot from the result of symbol 6, the
-slope of symbol 7 is dropped, and the timing loop takes over from symbol 8. When the first slope is too small for a preload,
-neither shot is taken. The timing loop follows the slope with ``TIM_KP``
+right sign instead of wrapping.
+
+The slope depends on the pilot list as well as on the drift, because the two
+half-band centroids that it is measured between lie U - L carriers apart (see
+the CPE rule above). A drift of d samples per symbol turns them apart by
+d (U - L) / N turn. Postsync therefore also reports the drift itself as
+``drift``, the slope times N / (2 (U - L)), rounded and held within +-32767.
+One LSB of ``drift`` is 2\ :sup:`-15` sample per symbol for any list. The
+scale is formed in every pilot pass from the centroid sums that the CPE rule
+uses, with a quotient of 14 fraction bits that saturates at 4, and ``drift``
+reads 0 when either half holds no pilot. For example, the standard's 2K list
+(U - L = 0.373 N) gives a scale of 1.342, and a drift of 0.1 sample per symbol
+reads as a slope of 2442 and a drift of 3277. The drift must stay within 160
+LSB of the drift applied, in flat channels with the slope up to 0.12 turn
+(``unit-postsync``, scenarios ``2k_rate`` and ``8k_rate``).
+
+A drift of d samples per symbol is a rate error of d / (N + Ng). The first
+valid drift after the integer search preloads the resampler rate with
+2\ :sup:`16`/(N + Ng) rate LSB per drift LSB. Ctrl forms the guard's factor
+N / (N + Ng) on its loop datapath as a product of four shift-and-add terms,
+which is within 2\ :sup:`-32` of it at guard 1/4. The rate change reaches the
+resampler while the next window is already being framed, so the drift of
+the result that follows the preload still reads the old rate and is dropped.
+The first valid drift of a result at least two symbol counts after the
+preload goes into the rate in the same way, as a second shot that removes
+what noise and a saturated slope left. After either shot the ramp predicts
+the drift of the old rate (``drift`` / 32 in ``timing_drift``, in
+2\ :sup:`-10` sample) for the one symbol framed before the shot took effect,
+and the next result ends that prediction and its own drift is dropped, so the
+pilot store sees no timing step. In the example of "Acquisition timeline" the
+preload is taken from the result of symbol 4, the second shot from the result of symbol 6, the
+drift of symbol 7 is dropped, and the timing loop takes over from symbol 8.
+When the first slope is too small for a preload (see "Acquisition timeline"),
+neither shot is taken. The timing loop follows the drift with ``TIM_KP``
 widened by two shifts and ``TIM_KI`` widened by four until lock, and with the
 configured gains from then on.
 

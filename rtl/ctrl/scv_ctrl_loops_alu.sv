@@ -32,7 +32,7 @@ module scv_ctrl_loops_alu
     output logic signed [ RATE_W-1:0] rate_offset
 );
 
-  localparam int DRIFT_SHIFT = 5;
+  localparam int DRIFT_SHIFT = 4;
   localparam logic signed [LOOP_W-1:0] RATE_NOMINAL = LOOP_W'(64'h8000_0000) <<< FRAC;
 
   logic signed [ LOOP_W-1:0] regs_q      [NUM_REGS];

@@ -45,6 +45,9 @@ package scv_ctrl_loops_pkg;
     SH_HALF,
     SH_QUARTER,
     SH_GUARD,
+    SH_GUARD_2,
+    SH_GUARD_4,
+    SH_GUARD_8,
     SH_D_PRE,
     SH_D_KI,
     SH_D_KP,
@@ -158,7 +161,7 @@ package scv_ctrl_loops_pkg;
       PROG_TRACK: begin
         case (int'(step))
           0: op = make_op(R_TMP, R_ZERO, R_IN, SH_FRAC, 1'b0, 1'b0);
-          1: op = make_op(R_TMP, R_TMP, R_IN, SH_GUARD, 1'b1, 1'b0);
+          1: op = make_op(R_TMP, R_TMP, R_TMP, SH_GUARD, 1'b1, 1'b0);
           2: op = make_op(R_D_INT, R_D_INT, R_TMP, SH_D_KI, 1'b0, 1'b0);
           3: op = make_op(R_TMP, R_TMP, R_D_STEP, SH_HALF, 1'b1, 1'b0);
           4: op = make_op(R_TMP, R_TMP, R_D_STEP, SH_QUARTER, 1'b1, 1'b0);
@@ -177,15 +180,23 @@ package scv_ctrl_loops_pkg;
           default: op = make_op(R_RATE_OUT, R_TMP, R_T_PRE, SH_T_KP, 1'b1, 1'b1);
         endcase
       end
-      // Rate preload and the second rate shot. The slope goes into the base
-      // word at the preload gain. The symbol already framed still drifts at
-      // the old rate, so the ramp predicts that drift for it, and
-      // PROG_SHOT_END takes the prediction away one result later.
+      // Rate preload and the second rate shot. A drift of d samples per
+      // symbol is a rate error of d / (N + Ng), so the drift is scaled by
+      // N / (N + Ng) = 1 / (1 + x) with x = 2^(g - 5) before it goes into the
+      // base word. We form (1 - x)(1 + x^2)(1 + x^4)(1 + x^8), which is
+      // within x^16 of it. The symbol already framed still drifts at the old rate, so the
+      // ramp predicts that drift for it, and PROG_SHOT_END takes the
+      // prediction away one result later.
       PROG_PRELOAD, PROG_RATE_SHOT: begin
         case (int'(step))
-          0: op = make_op(R_RATE_BASE, R_RATE_BASE, R_IN, SH_PRELOAD, 1'b1, 1'b0);
-          1: op = make_op(R_T_INT, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
-          2: op = make_op(R_T_PRE, R_ZERO, R_IN, SH_FRAC, 1'b0, 1'b0);
+          0: op = make_op(R_TMP, R_ZERO, R_IN, SH_FRAC, 1'b0, 1'b0);
+          1: op = make_op(R_TMP, R_TMP, R_TMP, SH_GUARD, 1'b1, 1'b0);
+          2: op = make_op(R_TMP, R_TMP, R_TMP, SH_GUARD_2, 1'b0, 1'b0);
+          3: op = make_op(R_TMP, R_TMP, R_TMP, SH_GUARD_4, 1'b0, 1'b0);
+          4: op = make_op(R_TMP, R_TMP, R_TMP, SH_GUARD_8, 1'b0, 1'b0);
+          5: op = make_op(R_RATE_BASE, R_RATE_BASE, R_TMP, SH_PRELOAD, 1'b1, 1'b0);
+          6: op = make_op(R_T_INT, R_ZERO, R_ZERO, SH_NONE, 1'b0, 1'b0);
+          7: op = make_op(R_T_PRE, R_ZERO, R_IN, SH_FRAC, 1'b0, 1'b0);
           default: op = make_op(R_RATE_OUT, R_RATE_BASE, R_ZERO, SH_NONE, 1'b0, 1'b1);
         endcase
       end
@@ -231,11 +242,11 @@ package scv_ctrl_loops_pkg;
   // Shift amounts, positive to the left
   // Inputs convert by powers of two. One carrier is 2^23/N NCO LSB, a CPE of
   // one turn per symbol is about 2^24/N derotator LSB (we ignore the guard),
-  // and a pilot phase slope of one turn per symbol is taken as 2^32/N rate
-  // LSB, which assumes the two phase vectors sit about N/2.4 carriers apart.
-  // Loop terms act on the pre-filter, which holds its input with FRAC fraction
-  // bits, and a gain of k is a further right shift by k. The rate terms are
-  // subtracted, because a positive slope asks for a lower rate word.
+  // and the timing drift of postsync, 2^-14 sample per symbol and LSB, is
+  // 2^17/N rate LSB per LSB before the guard's share comes off. Loop terms act
+  // on the pre-filter, which holds its input with FRAC fraction bits, and a
+  // gain of k is a further right shift by k. The rate terms are subtracted,
+  // because a positive drift asks for a lower rate word.
   function automatic logic signed [SHIFT_W-1:0] shift_amount(shift_e kind, gains_t g);
     // Integer arithmetic, the results fit in SHIFT_W
     /* verilator lint_off UNUSEDSIGNAL */
@@ -248,12 +259,15 @@ package scv_ctrl_loops_pkg;
       SH_INT:     amount = FRAC + 23 - int'(g.log2n);
       SH_FACQ_KI: amount = 7 - int'(g.log2n) - int'(g.acq_ki);
       SH_FACQ_KP: amount = 7 - int'(g.log2n) - int'(g.acq_kp);
-      SH_T_KI:    amount = 16 - int'(g.log2n) - int'(g.tim_ki);
-      SH_T_KP:    amount = 16 - int'(g.log2n) - int'(g.tim_kp);
-      SH_PRELOAD: amount = FRAC + 16 - int'(g.log2n);
+      SH_T_KI:    amount = 17 - int'(g.log2n) - int'(g.tim_ki);
+      SH_T_KP:    amount = 17 - int'(g.log2n) - int'(g.tim_kp);
+      SH_PRELOAD: amount = 17 - int'(g.log2n);
       SH_HALF:    amount = -1;
       SH_QUARTER: amount = -2;
-      SH_GUARD:   amount = FRAC - 5 + int'(g.guard);
+      SH_GUARD:   amount = int'(g.guard) - 5;
+      SH_GUARD_2: amount = 2 * (int'(g.guard) - 5);
+      SH_GUARD_4: amount = 4 * (int'(g.guard) - 5);
+      SH_GUARD_8: amount = 8 * (int'(g.guard) - 5);
       SH_D_PRE:   amount = -int'(g.trk_pre);
       SH_D_KI:    amount = -int'(g.trk_ki);
       SH_D_KP:    amount = -int'(g.trk_kp);

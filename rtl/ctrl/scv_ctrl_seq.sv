@@ -463,7 +463,7 @@ module scv_ctrl_seq
           preload_count_q <= postsync_result.count;
           preload_seen_q  <= 1'b1;
           preload_req     <= slope_large;
-          preload_slope   <= postsync_result.slope;
+          preload_slope   <= postsync_result.drift;
           restart_q       <= slope_steep || freq_restart;
           coarse_req      <= freq_step;
           coarse_frac     <= freq_value;
@@ -476,7 +476,7 @@ module scv_ctrl_seq
           preload_again_q <= !slope_steep;
           restart_q <= slope_steep || freq_restart;
           preload_req <= slope_again;
-          preload_slope <= postsync_result.slope;
+          preload_slope <= postsync_result.drift;
           coarse_req <= freq_step;
           coarse_frac <= freq_value;
         end
@@ -487,7 +487,7 @@ module scv_ctrl_seq
       if (lock_measure) begin
         time_req      <= postsync_result.slope_valid && loops_free;
         time_tracking <= locked_q;
-        time_slope    <= postsync_result.slope;
+        time_slope    <= postsync_result.drift;
         // Frequency tracking on the combined CPE of the branches
         if (postsync_result.slope_valid && loops_free && !handover_wait_q && !handover_armed_q) begin
           track_req <= 1'b1;
@@ -587,7 +587,7 @@ module scv_ctrl_seq
               preload_fresh_q <= slope_large || cpe_large;
               preload_again_q <= 1'b0;
               preload_req     <= slope_large;
-              preload_slope   <= postsync_result.slope;
+              preload_slope   <= postsync_result.drift;
               coarse_req      <= cpe_large;
               coarse_frac     <= freq_carriers;
             end else begin
@@ -639,7 +639,7 @@ module scv_ctrl_seq
               preload_fresh_q <= slope_large || confirm_large;
               preload_again_q <= 1'b0;
               preload_req     <= slope_large;
-              preload_slope   <= postsync_result.slope;
+              preload_slope   <= postsync_result.drift;
               coarse_req      <= confirm_large;
               coarse_frac     <= confirm_carriers;
             end

@@ -380,6 +380,7 @@ package scv_pkg;
     logic signed [NUM_BRANCHES-1:0][PHASE_W-1:0] cpe;
     logic signed [PHASE_W-1:0] cpe_combined;  // angle of the branches' weighted pilot product sum
     logic signed [PHASE_W-1:0] slope;
+    logic signed [PHASE_W-1:0] drift;  // timing drift from the slope, 2^-14 sample per symbol
     logic slope_valid;  // previous symbol read at the same offset
     logic jumped;  // combined CPE jumped against the previous symbols, kept out of the pilot store
     logic int_valid;

@@ -319,19 +319,24 @@ module scv_postsync
 
   logic                         centroid_ready;
   logic signed [RATIO_FRAC+1:0] centroid_ratio;
+  logic                         scale_ready;
+  logic        [RATIO_FRAC-1:0] centroid_scale;
 
   scv_ps_centroid #(
       .RATIO_FRAC(RATIO_FRAC)
   ) u_centroid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (est_clear),
-      .in_valid  (post_valid && post_hdr.pass == PASS_PILOT),
-      .in_carrier(post_hdr.carrier),
-      .centre    (centre),
-      .start     (pilot_done),
-      .ready     (centroid_ready),
-      .ratio     (centroid_ratio)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (est_clear),
+      .in_valid   (post_valid && post_hdr.pass == PASS_PILOT),
+      .in_carrier (post_hdr.carrier),
+      .centre     (centre),
+      .fft_bits   (4'(fft_log2(tag.cfg.mode))),
+      .start      (pilot_done),
+      .ready      (centroid_ready),
+      .ratio      (centroid_ratio),
+      .scale_ready(scale_ready),
+      .scale      (centroid_scale)
   );
 
   // ---------------------------------------------------------------------------
@@ -480,6 +485,31 @@ module scv_postsync
     correction_product <= slope_word * centroid_ratio;
     correction <= ANGLE_W'((correction_product + (CORRECTION_W'(1) <<< (CORRECTION_SHIFT - 1)))
                            >>> CORRECTION_SHIFT);
+  end
+
+  // Timing drift per symbol
+  // A drift of d samples per symbol turns the half-band centroids, U - L
+  // carriers apart, by d (U - L) / N turn. Half the scale N/(2 (U - L)) turns
+  // the slope into the drift in 2^-14 sample, whatever the pilot list, so a
+  // slope saturated at half a turn still fits the word.
+  localparam int unsigned SCALE_FRAC = RATIO_FRAC - 2;
+  localparam int unsigned DRIFT_PROD_W = PHASE_W + RATIO_FRAC + 1;
+  localparam logic signed [DRIFT_PROD_W-1:0] DRIFT_MAX = (DRIFT_PROD_W'(1) <<< (PHASE_W - 1)) - 1;
+
+  logic signed [DRIFT_PROD_W-1:0] drift_product;
+  logic signed [DRIFT_PROD_W-1:0] drift_rounded;
+  logic signed [     PHASE_W-1:0] drift_word;
+
+  always_ff @(posedge clk) begin
+    drift_product <= slope_word * $signed({1'b0, centroid_scale});
+    drift_rounded <= (drift_product + (DRIFT_PROD_W'(1) <<< SCALE_FRAC)) >>> (SCALE_FRAC + 1);
+    if (drift_rounded > DRIFT_MAX) begin
+      drift_word <= PHASE_W'(DRIFT_MAX);
+    end else if (drift_rounded < -DRIFT_MAX) begin
+      drift_word <= PHASE_W'(-DRIFT_MAX);
+    end else begin
+      drift_word <= PHASE_W'(drift_rounded);
+    end
   end
 
   function automatic logic [PHASE_W-1:0] centre_phase(logic [ANGLE_W-1:0] angle);
@@ -696,6 +726,7 @@ module scv_postsync
             // The slope compares pilots with the previous symbol, like the CPE, so
             // it reads 0 where that symbol used another offset or a restart came
             result.slope <= frame_ok ? slope_word : '0;
+            result.drift <= frame_ok ? drift_word : '0;
             result.slope_valid <= frame_ok;
             result.jumped <= jumped_q;
             result.int_valid <= int_found;
@@ -813,6 +844,9 @@ module scv_postsync
   // settles in the slope pipeline long before the result leaves
   a_centroid_ready :
   assert property (@(posedge clk) disable iff (!rst_n) phase_judge |-> centroid_ready);
+
+  a_scale_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) result_issue |-> $past(scale_ready, 4));
 
   a_correction_settled :
   assert property (@(posedge clk) disable iff (!rst_n) phase_judge |=> !result_issue [* 12]);

@@ -1,9 +1,10 @@
 // Position of the continual-pilot centroid against the band centre, as a
 // fraction of the distance between the half-band centroids that the phase
-// slope is measured over. We sum the carrier offsets of the pilots that the
-// pilot pass actually reads, so a firmware-loaded list is followed, and after
-// the pass one shift-and-subtract division turns the sums into the ratio.
-// The ratio reads 0 when either half of the band holds no pilot.
+// slope is measured over, and the scale from that distance to N/2. We sum the
+// carrier offsets of the pilots that the pilot pass actually reads, so a
+// firmware-loaded list is followed, and after the pass one shift-and-subtract
+// divider turns the sums into the ratio and then into the scale. Both read 0
+// when either half of the band holds no pilot.
 module scv_ps_centroid
   import scv_pkg::*;
   import scv_ps_pkg::*;
@@ -17,10 +18,13 @@ module scv_ps_centroid
     input logic                 in_valid,
     input logic [CARRIER_W-1:0] in_carrier,
     input logic [CARRIER_W-1:0] centre,
+    input logic [          3:0] fft_bits,
     input logic                 start,
 
     output logic                         ready,
-    output logic signed [RATIO_FRAC+1:0] ratio
+    output logic signed [RATIO_FRAC+1:0] ratio,
+    output logic                         scale_ready,
+    output logic        [RATIO_FRAC-1:0] scale
 );
 
   localparam int unsigned OFFSET_W = CARRIER_W + 1;
@@ -29,7 +33,9 @@ module scv_ps_centroid
   localparam int unsigned PROD_W = SUM_W + COUNT_W + 1;
   localparam int unsigned DEN_W = PROD_W + COUNT_W + 2;
   localparam int unsigned QUOT_W = RATIO_FRAC + 1;
-  localparam int unsigned STEP_W = $clog2(QUOT_W + 4);
+  localparam int unsigned STEP_W = $clog2(2 * QUOT_W + 6);
+  localparam int unsigned RATIO_END = 4 + QUOT_W;
+  localparam int unsigned SCALE_END = RATIO_END + 1 + QUOT_W;
 
   // Carrier offsets of the pilots, by half band
   logic                       pilot_q;
@@ -75,9 +81,10 @@ module scv_ps_centroid
     end
   end
 
-  // Numerator and denominator
+  // Numerators and denominators
   // With n pilots, of which n_l below and n_u above the centre, and offset
-  // sums s_l and s_u, the ratio is (s_l + s_u) n_l n_u / (n (s_u n_l - s_l n_u)).
+  // sums s_l and s_u, the ratio is (s_l + s_u) n_l n_u / (n (s_u n_l - s_l n_u)),
+  // and the scale N/(2 (U - L)) is N n_l n_u / (2 (s_u n_l - s_l n_u)).
   // One product per stage keeps every stage within the cycle.
   logic signed [COUNT_W:0] lower_n;
   logic signed [COUNT_W:0] upper_n;
@@ -94,6 +101,7 @@ module scv_ps_centroid
   logic signed [  PROD_W:0] partial;
   logic signed [ DEN_W-1:0] numerator;
   logic signed [ DEN_W-1:0] denominator;
+  logic signed [ DEN_W-1:0] pair_product;
 
   // Division
   logic        [STEP_W-1:0] step;
@@ -116,25 +124,34 @@ module scv_ps_centroid
     partial      <= offset_total * lower_n;
     denominator  <= spread * total_n;
     numerator    <= partial * upper_n;
+    pair_product <= lower_n * upper_n;
   end
+
+  logic dividing;
+  assign dividing = (32'(step) >= 4 && 32'(step) < RATIO_END)
+                 || (32'(step) > RATIO_END && 32'(step) < SCALE_END);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step      <= '0;
-      busy      <= 1'b0;
-      ready     <= 1'b0;
-      negative  <= 1'b0;
-      remainder <= '0;
-      divisor   <= '0;
-      quotient  <= '0;
-      ratio     <= '0;
+      step        <= '0;
+      busy        <= 1'b0;
+      ready       <= 1'b0;
+      scale_ready <= 1'b0;
+      negative    <= 1'b0;
+      remainder   <= '0;
+      divisor     <= '0;
+      quotient    <= '0;
+      ratio       <= '0;
+      scale       <= '0;
     end else if (clear) begin
-      busy  <= 1'b0;
-      ready <= 1'b0;
+      busy        <= 1'b0;
+      ready       <= 1'b0;
+      scale_ready <= 1'b0;
     end else if (start) begin
-      step  <= '0;
-      busy  <= 1'b1;
-      ready <= 1'b0;
+      step        <= '0;
+      busy        <= 1'b1;
+      ready       <= 1'b0;
+      scale_ready <= 1'b0;
     end else if (busy) begin
       step <= step + 1'b1;
 
@@ -147,18 +164,36 @@ module scv_ps_centroid
       end
 
       // One quotient bit per cycle, the remainder stays below twice the divisor
-      if (32'(step) >= 4 && 32'(step) < 4 + QUOT_W) begin
+      if (dividing) begin
         remainder <= (quotient_bit ? difference : remainder) << 1;
         quotient  <= {quotient[QUOT_W-2:0], quotient_bit};
       end
 
-      if (32'(step) == 4 + QUOT_W) begin
-        busy  <= 1'b0;
+      // The spread is positive whenever both halves hold a pilot. Its divisor
+      // is eight times the spread, so the quotient is scale / 4.
+      if (32'(step) == RATIO_END) begin
         ready <= 1'b1;
         if (divisor == '0) begin
           ratio <= '0;
         end else begin
           ratio <= negative ? -(RATIO_FRAC + 2)'(quotient) : (RATIO_FRAC + 2)'(quotient);
+        end
+        remainder <= (DEN_W + 1)'(pair_product) << fft_bits;
+        divisor   <= (DEN_W + 1)'(spread) << 3;
+        quotient  <= '0;
+      end
+
+      // The quotient bits below its top one are the scale with RATIO_FRAC - 2
+      // fraction bits, and a scale of four or more saturates
+      if (32'(step) == SCALE_END) begin
+        busy        <= 1'b0;
+        scale_ready <= 1'b1;
+        if (divisor == '0) begin
+          scale <= '0;
+        end else if (quotient[QUOT_W-1]) begin
+          scale <= '1;
+        end else begin
+          scale <= quotient[QUOT_W-2:0];
         end
       end
     end
@@ -174,6 +209,9 @@ module scv_ps_centroid
 
   a_start_settled :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !pilot_q);
+
+  a_scale_after_ratio :
+  assert property (@(posedge clk) disable iff (!rst_n) scale_ready |-> ready);
 `endif
 
 endmodule

@@ -72,6 +72,9 @@ package tb_ctrl_pkg;
     int         tuner_delay = 3000;
     // Slope of the first valid pair of a fill, noise only after it
     int         first_slope = 2000;
+    // Spacing of the half-band continual-pilot centroids as a share of N,
+    // which turns the slope into postsync's drift
+    real        half_spacing = 0.5;
     // Slopes of later symbols by their distance from the first of the fill
     int         fill_slopes[int];
     // Slope of the second symbol of the n-th fill since the enable
@@ -123,10 +126,21 @@ package tb_ctrl_pkg;
     // Last postsync result handed to the DUT
     int              result_count                  = -1;
     int              result_slope                  = 0;
+    int              result_drift                  = 0;
 
     function new(virtual ctrl_if bus);
       vif  = bus;
       chan = new();
+    endfunction
+
+    // Drift of a slope read between centroids half_spacing N apart, in 2^-14
+    // sample per symbol
+    function automatic int drift_of(int slope);
+      real drift;
+      drift = real'(slope) / (4.0 * chan.half_spacing);
+      if (drift > 32767.0) drift = 32767.0;
+      if (drift < -32767.0) drift = -32767.0;
+      return int'(drift);
     endfunction
 
     // Carriers still to be found by the integer search
@@ -430,8 +444,10 @@ package tb_ctrl_pkg;
             && w.chan.chain_slopes.exists(fill_number)) begin
           vif.postsync_result.slope = PHASE_W'(w.chan.chain_slopes[fill_number]);
         end
+        vif.postsync_result.drift = PHASE_W'(w.drift_of(int'(vif.postsync_result.slope)));
         w.result_count = win.count;
         w.result_slope = vif.postsync_result.slope_valid ? int'(vif.postsync_result.slope) : 0;
+        w.result_drift = vif.postsync_result.slope_valid ? int'(vif.postsync_result.drift) : 0;
         vif.postsync_result.cpe[0] = aligned ? 16'sd300 : 16'sd3000;
         vif.postsync_result.cpe[1] = aligned ? 16'sd500 : 16'sd5000;
         vif.postsync_result.cpe_combined = aligned ? 16'sd400 : 16'sd4000;
@@ -550,6 +566,19 @@ package tb_ctrl_pkg;
       return longint'(period_of(w.chan.mode, w.chan.guard)) * CYCLES_PER_RSI;
     endfunction
 
+    // Rate word change that removes a drift: the drift is a rate error of
+    // drift / (N + Ng), and 2^31 rate LSB are one sample, so 2^17 / (N + Ng)
+    // rate LSB per drift LSB
+    function automatic real rate_step(int drift);
+      return real'(drift) * 131072.0 / real'(period_of(w.chan.mode, w.chan.guard));
+    endfunction
+
+    function automatic bit rate_near(logic [RATE_W-1:0] got, logic [RATE_W-1:0] from_rate, int drift);
+      real diff;
+      diff = real'(longint'(from_rate) - longint'(got)) - rate_step(drift);
+      return diff <= 2.0 && diff >= -2.0;
+    endfunction
+
     // Configured mode and guard, clean channel
     task automatic test_acquisition();
       longint  waited;
@@ -588,14 +617,15 @@ package tb_ctrl_pkg;
           longint'(vif.nco_freq) - nco_before == expected_coarse, $sformatf(
           "coarse NCO step %0d, expected %0d", longint'(vif.nco_freq) - nco_before, expected_coarse
           ));
-      // Rate preload from the slope of the integer-search symbols: 2000 x 2^16 / N
+      // Rate preload from the drift of the integer-search symbols
       wait_state(SEQ_INT_FREQ, 8 * symbol_cycles(), waited);
       check(waited >= 0, "integer offset found");
       while (!vif.resamp_rate_load) @(negedge vif.clk);
       #1;
-      // A positive slope lowers the rate word
-      check(vif.resamp_rate == 32'h8000_0000 - (32'd2000 << 16 >> fft_log2(MODE_2K)), $sformatf(
-            "rate preload %08h", vif.resamp_rate));
+      // A positive drift lowers the rate word
+      check(rate_near(vif.resamp_rate, 32'h8000_0000, w.drift_of(2000)), $sformatf(
+            "rate preload %08h, expected %.1f below nominal", vif.resamp_rate,
+            rate_step(w.drift_of(2000))));
       // Second rate shot: the next rate load takes the first valid slope of a
       // result at least two symbols after the preload, at the preload gain
       begin
@@ -604,10 +634,10 @@ package tb_ctrl_pkg;
         longint      shot_wait;
         preload_count = w.result_count;
         preload_rate  = vif.resamp_rate;
-        // The ramp predicts the old drift, slope / 32, for the symbol framed
-        // before the preload, and the next result ends the prediction
+        // The ramp predicts the old drift, in 2^-10 sample, for the symbol
+        // framed before the preload, and the next result ends the prediction
         wait_cycles(20);
-        check(vif.timing_drift == PHASE_W'(2000 / 32), $sformatf(
+        check(vif.timing_drift == PHASE_W'(w.drift_of(2000) >>> 4), $sformatf(
               "ramp prediction %0d after the preload", vif.timing_drift));
         while (w.result_count == preload_count) @(negedge vif.clk);
         wait_cycles(20);
@@ -623,9 +653,8 @@ package tb_ctrl_pkg;
         check(vif.resamp_rate_load, "second rate shot taken");
         check(w.result_count >= preload_count + 2, $sformatf(
               "second shot from result %0d, preload from result %0d", w.result_count, preload_count));
-        check(w.result_slope != 0 && vif.resamp_rate == preload_rate
-                - 32'(longint'(w.result_slope) * (longint'(1) << 16) >>> fft_log2(MODE_2K)),
-              $sformatf("second shot rate %08h from slope %0d", vif.resamp_rate, w.result_slope));
+        check(w.result_drift != 0 && rate_near(vif.resamp_rate, preload_rate, w.result_drift),
+              $sformatf("second shot rate %08h from drift %0d", vif.resamp_rate, w.result_drift));
       end
       wait_locked(16 * symbol_cycles(), waited);
       check(waited >= 0, "locked");
@@ -753,6 +782,57 @@ package tb_ctrl_pkg;
       end
       w.chan.confirm_fails = 0;
       w.chan.first_slope = 2000;
+    endtask
+
+    // Guard 1/4 with the half-band centroids of the DVB-T 2K continual-pilot
+    // list, 0.3725 N apart, where a slope stands for 1.342 times the drift it
+    // would at N/2. Both rate shots must remove that drift exactly, and a
+    // drift of d samples per symbol needs a rate change of d / (N + Ng).
+    task automatic test_preload_gain();
+      longint      waited;
+      logic [31:0] preload_rate;
+      int          preload_count;
+      longint      shot_wait;
+      $display("test: preload gain");
+      restart_dut();
+      w.chan.present = 1;
+      w.chan.guard = GUARD_1_4;
+      w.chan.half_spacing = 0.3725;
+      w.chan.first_slope = 6000;
+      vif.cfg.blind = 1'b1;
+      vif.enable = 1'b1;
+      wait_state(SEQ_INT_FREQ, 40 * symbol_cycles(), waited);
+      check(waited >= 0, "integer offset found");
+      while (!vif.resamp_rate_load) @(negedge vif.clk);
+      #1;
+      check(rate_near(vif.resamp_rate, 32'h8000_0000, w.drift_of(6000)), $sformatf(
+            "rate preload %08h, expected %.1f below nominal", vif.resamp_rate,
+            rate_step(w.drift_of(6000))));
+      preload_count = w.result_count;
+      preload_rate  = vif.resamp_rate;
+      wait_cycles(20);
+      check(vif.timing_drift == PHASE_W'(w.drift_of(6000) >>> 4), $sformatf(
+            "ramp prediction %0d after the preload, expected %0d", vif.timing_drift,
+            w.drift_of(6000) >>> 4));
+      w.chan.fill_slopes[1] = 1500;
+      shot_wait = 0;
+      while (w.result_count == preload_count) @(negedge vif.clk);
+      @(negedge vif.clk);
+      while (!vif.resamp_rate_load && shot_wait < 8 * symbol_cycles()) begin
+        @(negedge vif.clk);
+        shot_wait++;
+      end
+      #1;
+      check(vif.resamp_rate_load, "second rate shot taken");
+      check(w.result_drift != 0 && rate_near(vif.resamp_rate, preload_rate, w.result_drift),
+            $sformatf("second shot rate %08h from drift %0d", vif.resamp_rate, w.result_drift));
+      wait_locked(40 * symbol_cycles(), waited);
+      check(waited >= 0, "locked");
+      w.chan.fill_slopes.delete();
+      w.chan.guard = GUARD_1_32;
+      w.chan.half_spacing = 0.5;
+      w.chan.first_slope = 2000;
+      vif.cfg.blind = 1'b0;
     endtask
 
     // Two steep pairs in a row. Each takes a rate preload without a frequency
@@ -1466,6 +1546,7 @@ package tb_ctrl_pkg;
       if (only == "" || only == "window_moves") test_window_moves();
       if (only == "" || only == "tuner_settle") test_tuner_settle();
       if (only == "" || only == "preload_fallback") test_preload_fallback();
+      if (only == "" || only == "preload_gain") test_preload_gain();
       if (only == "" || only == "entry_rule") test_entry_rule();
       if (only == "" || only == "steep_chain") test_steep_chain();
       if (only == "" || only == "tuner_relock") test_tuner_relock();

@@ -24,6 +24,10 @@ MSB_MARGIN = 0.03
 SLIP_200PPM = 200e-6 * (8192 + 2048)
 # Slope in turns up to which the band-centre CPE must match the applied phase
 TRUTH_SLOPE = 0.12
+# Slope tolerance of the testbench, which the drift takes times its scale
+SLOPE_TOL = 64
+# Drift of the applied slip against the reported one, in 2^-14 sample, within TRUTH_SLOPE
+DRIFT_TRUTH_TOL = 80
 # Rate scenarios: slope in turns across the half-band centroids, CPE in turns
 RATE_STEPS = [(0.0, 0.0), (0.05, 0.0), (-0.05, 0.0), (0.1, 0.0), (-0.1, 0.0), (0.0, 0.03),
               (0.0, -0.05), (0.1, 0.03), (-0.1, -0.05), (0.07, 0.1), (-0.03, -0.12),
@@ -160,6 +164,10 @@ class Scenario:
         cm = self.cmap
         n, kc, c = cm.fft_size, cm.carriers, (cm.carriers - 1) // 2
         ratio = centroid_ratio(cm.cp_list, kc)
+        # The drift in 2^-14 sample per symbol is the slope brought to a
+        # half-band spacing of N/4
+        drift_scale = n / (4 * half_spacing(cm.cp_list, kc))
+        drift_tol = int(np.ceil(SLOPE_TOL * drift_scale)) + 2
         ref = REF[self.mode]
         mode_bit = 1 if self.mode.startswith("8k") else 0
         slip = 0.0
@@ -276,6 +284,7 @@ class Scenario:
             # Reported CPEs are the phase at the band centre: the slope's share
             # at the pilot centroid comes off the angle of each pilot sum
             slope_signed = (slope_word + turn // 2) % turn - turn // 2
+            drift_word = int(np.clip(rnd(slope_signed * drift_scale), -32767, 32767)) % turn
             share = slope_signed * ratio / turn
             cpe_words = [int(rnd((increments[b] / (2 * np.pi) - share) * turn)) % turn
                          for b in range(2)] if prev_ok else [0, 0]
@@ -283,8 +292,10 @@ class Scenario:
             checked_word = centre_word if combined_sure else -1
             # The applied common phase, where the linear rule holds
             truth_word = -1
+            drift_truth = -1
             if self.rate and prev_ok and abs(slope_signed) <= TRUTH_SLOPE * turn:
                 truth_word = int(rnd(wrap(phase_step / (2 * np.pi)) * turn)) % turn
+                drift_truth = int(rnd(step["slip"] * 16384)) % turn
             # The jump rule compares the angles of the pilot sums as they are
             combined_word = int(rnd(combined / (2 * np.pi) * turn)) % turn
             # Common-phase jump on the combined CPE, modulo one turn: -1 where
@@ -318,8 +329,10 @@ class Scenario:
                 expected_phase = -1
             if not weights_sure:
                 slope_word = -1
+                drift_word = -1
             results.append((count, cpe_words[0], cpe_words[1], int(int_valid), applied, expected_phase,
-                            slope_word, int(prev_ok), jumped, checked_word, truth_word))
+                            slope_word, int(prev_ok), jumped, checked_word, truth_word, drift_word,
+                            drift_tol, drift_truth, DRIFT_TRUTH_TOL))
 
         with open(os.path.join(out_dir, "stim.txt"), "w") as f:
             f.write(f"{len(stim)}\n")

@@ -425,13 +425,13 @@ package tb_postsync_pkg;
         @(posedge vif.clk);
         if (vif.result.valid) begin
           int count, cpe0, cpe1, int_valid, offset, sp_phase, slope, slope_valid, jumped;
-          int cpe_combined, truth;
+          int cpe_combined, truth, drift, drift_tol, drift_truth, drift_truth_tol;
           int cpe_error[2];
           logic signed [INT_OFS_W-1:0] got_offset;
           got_offset = vif.result.int_offset;
           void'($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               count,
               cpe0,
               cpe1,
@@ -442,7 +442,11 @@ package tb_postsync_pkg;
               slope_valid,
               jumped,
               cpe_combined,
-              truth
+              truth,
+              drift,
+              drift_tol,
+              drift_truth,
+              drift_truth_tol
           ));
           sb.check(jumped < 0 || int'(vif.result.jumped) == jumped, $sformatf(
                    "symbol %0d jumped got %0d expected %0d", count, vif.result.jumped, jumped));
@@ -450,6 +454,15 @@ package tb_postsync_pkg;
                    "symbol %0d slope_valid %0d", count, vif.result.slope_valid));
           sb.check(slope < 0 || wrap_distance(int'(vif.result.slope), slope) <= SLOPE_TOL,
                    $sformatf("symbol %0d slope got %0d expected %0d", count, vif.result.slope, slope
+                   ));
+          // The drift is the slope at a half-band spacing of N/2, so it
+          // follows the applied timing slip whatever the pilot list
+          sb.check(drift < 0 || wrap_distance(int'(vif.result.drift), drift) <= drift_tol,
+                   $sformatf("symbol %0d drift got %0d expected %0d", count, vif.result.drift, drift
+                   ));
+          sb.check(drift_truth < 0 || wrap_distance(int'(vif.result.drift), drift_truth
+                   ) <= drift_truth_tol, $sformatf(
+                   "symbol %0d drift got %0d, applied slip %0d", count, vif.result.drift, drift_truth
                    ));
           sb.check(int'(vif.result.count) == count, $sformatf("result count %0d", count));
           cpe_error[0] = wrap_distance(int'(vif.result.cpe[0]), cpe0);
