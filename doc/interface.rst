@@ -191,7 +191,7 @@ symbol. A step the plan does not list has no plan figure.
      - 10 (blind), at most 10 (known)
      - 12.7
      - 13.0
-     - 20.4
+     - 19.4
 
 The plan stores the second integer-search symbol as the first symbol of the
 fill. The block cannot, because the scattered-pilot phase of that window is
@@ -324,10 +324,10 @@ more while a preload is still due, nor while the last preload is due, so the
 lock is judged on the fill that follows. For example, in
 ``top-sync_8k_pre300_m200ppm`` (8K, guard 1/16, -200 ppm, -2.6 carriers) the
 guard search leaves about half a carrier of frequency error. The first slope
-of the fill saturates at 32319 and gives a rate preload alone. The second
-reads 18206 with a CPE of -24857, and presync's fraction of -30489 becomes
-its frequency preload. Both restart the fill, and the last pair
-reads a slope of 3071 and a CPE of -197.
+of the fill saturates at 32319 and gives a rate preload alone, which removes
+about 1.16 of the 1.74 samples of drift per symbol. The second pair is then
+still steep, so its preload restarts the fill once more and the lock is
+judged on the fill after the last preload.
 
 ``ACQ[7:0]`` measures each acquisition. Ctrl counts processing cycles from its
 start (the enable, or the loss of lock, starvation, gap or re-synchronization
@@ -1167,19 +1167,19 @@ The slope depends on the pilot list as well as on the drift, because the two
 half-band centroids that it is measured between lie U - L carriers apart (see
 the CPE rule above). A drift of d samples per symbol turns them apart by
 d (U - L) / N turn. Postsync therefore also reports the drift itself as
-``drift``, the slope times N / (2 (U - L)), rounded and held within +-32767.
-One LSB of ``drift`` is 2\ :sup:`-15` sample per symbol for any list. The
-scale is formed in every pilot pass from the centroid sums that the CPE rule
-uses, with a quotient of 14 fraction bits that saturates at 4, and ``drift``
-reads 0 when either half holds no pilot. For example, the standard's 2K list
-(U - L = 0.373 N) gives a scale of 1.342, and a drift of 0.1 sample per symbol
-reads as a slope of 2442 and a drift of 3277. The drift must stay within 160
+``drift``, in 2\ :sup:`-14` sample per symbol for any list. The scale
+N / (2 (U - L)) is formed in every pilot pass from the centroid sums that the
+CPE rule uses, as a quotient with 14 fraction bits that saturates at 4, and
+``drift`` is the slope times half that scale, rounded and held within
++-32767. It reads 0 when either half holds no pilot. For example, the
+standard's 2K list (U - L = 0.373 N) gives a scale of 1.342, and a drift of 0.1 sample per symbol
+reads as a slope of 2442 and a drift of 1638. The drift must stay within 80
 LSB of the drift applied, in flat channels with the slope up to 0.12 turn
 (``unit-postsync``, scenarios ``2k_rate`` and ``8k_rate``).
 
 A drift of d samples per symbol is a rate error of d / (N + Ng). The first
 valid drift after the integer search preloads the resampler rate with
-2\ :sup:`16`/(N + Ng) rate LSB per drift LSB. Ctrl forms the guard's factor
+2\ :sup:`17`/(N + Ng) rate LSB per drift LSB. Ctrl forms the guard's factor
 N / (N + Ng) on its loop datapath as a product of four shift-and-add terms,
 which is within 2\ :sup:`-32` of it at guard 1/4. The rate change reaches the
 resampler while the next window is already being framed, so the drift of
@@ -1187,7 +1187,7 @@ the result that follows the preload still reads the old rate and is dropped.
 The first valid drift of a result at least two symbol counts after the
 preload goes into the rate in the same way, as a second shot that removes
 what noise and a saturated slope left. After either shot the ramp predicts
-the drift of the old rate (``drift`` / 32 in ``timing_drift``, in
+the drift of the old rate (``drift`` / 16 in ``timing_drift``, in
 2\ :sup:`-10` sample) for the one symbol framed before the shot took effect,
 and the next result ends that prediction and its own drift is dropped, so the
 pilot store sees no timing step. In the example of "Acquisition timeline" the
