@@ -552,6 +552,17 @@ read up to 3 dB high). This reads the profile against its own noise floor, so
 noise that blanked instants leave on every pilot raises the floor without
 counting as paths and widening the interpolator.
 
+A response enters the profile only when its strongest sample reaches 32 times
+(15 dB) the mean power of all its samples. Each branch has its own AGC, so a
+dead branch gives noise at the same level as a live branch, and its strongest
+sample stays well under that bound. Its responses are therefore left out, and
+the profile then follows the live branch alone, from every other symbol. A
+faded branch still enters, because the transform of its pilots gathers its
+paths far above its own noise (a single path at 0 dB SNR per carrier stands
+about 24 dB over the mean in 2K). Two live branches both enter. A response
+that is left out gives no window result, and a restart of the average waits
+for the first response that enters.
+
 Because the grid repeats the response every N/3 samples, two paths d apart
 read the same as two paths N/3 - d apart. Chest therefore forms two placements
 of the N/3 interval, each starting at the path that follows one of the two
@@ -626,8 +637,10 @@ edge is where it last stays above 3/4 after the peak, and presync reports both
 edges (``plateau_edge`` and ``plateau_trail`` of its result) from every
 confirmed window, during acquisition and tracking alike. The edge lies
 about G/4 before a single path and (2G - D)/8 before the first of two equal
-paths D apart, so the first window is free of intersymbol interference for
-every post-echo up to about 0.86 G and for pre-echoes. A first path that is
+paths D apart. The edge scatters around these positions by up to about G/4,
+more at low SNR, so the first window can take intersymbol interference from a
+post-echo beyond about half the guard. Its symbols are then vetoed until the
+window has moved. A first path that is
 much weaker than a later one (a faded path) can leave the edge late.
 
 Chest reports a new target only when it differs from the one reported last
@@ -1093,6 +1106,15 @@ U = 1273.8 gives a ratio of -0.183, and without the correction a slope of 6554
 as the result reports it, so a saturated slope leaves part of the share in. When
 ``slope_valid`` is 0, both CPEs, the slope and the drift read 0.
 
+Postsync turns the cells of each branch back by that branch's own
+accumulated CPE before they leave for chest. The accumulated CPE is the sum of
+the branch's raw pilot angles (before the band-centre correction) over the
+symbols that compared with their previous one, including the symbol itself. It
+restarts at 0 on a symbol that cannot compare, which is one with the restart
+flag or the first of a mode or integer offset, and such a symbol is not
+turned. The TPS differential
+products are formed from the turned cells.
+
 The rule is linear in the slope. For a pure sampling-rate offset, a pure
 frequency offset or both, every reported CPE must stay within 160 of the
 applied common phase up to a slope of 0.12 turn (7864), in units of
@@ -1361,7 +1383,7 @@ write to a read-only register other than a statistic is ignored and answers
      - ``CYCLES_MAX``
      - stat
      - 0
-     - largest ``CYCLES`` since it was cleared
+     - largest ``CYCLES`` reading taken since it was cleared
    * - 0x040
      - ``CLIP0``
      - stat
@@ -1506,7 +1528,10 @@ symbol's own mode.
 ``AGC_TARGET`` is the wanted RMS level of the ADC input in units of 8 LSB of a
 12-bit ADC word. At zero IF the level is that of the complex sample I + jQ, so
 each component settles 3 dB below it. ``BLANK_FACTOR`` sets the blanker
-threshold at ``BLANK_FACTOR``/2 times the tracked envelope.
+threshold at ``BLANK_FACTOR``/2 times the tracked envelope. The tracked
+envelope is the running mean of the sample's L1 magnitude (weight 2\ :sup:`-10`
+per sample, a blanked sample counted at the threshold), so at low IF a clean
+signal crosses it too (about 1.6 % of its samples at 6, 0.14 % at 8).
 
 The AGC measures the mean of I\ :sup:`2` + Q\ :sup:`2` (I\ :sup:`2` alone at
 low IF) over blocks of 256 ADC samples. ``agc_word`` moves by (T - P) /
@@ -1514,7 +1539,8 @@ low IF) over blocks of 256 ADC samples. ``agc_word`` moves by (T - P) /
 (8 ``AGC_TARGET``)\ :sup:`2`, both in ADC LSB squared. The word reads 2048
 after a processing-domain reset, holds while the receiver is disabled and moves
 only at the end of a measured block. Once a block's power is within 1/16 of
-the target power, the word holds until two blocks in a row miss the target
+the target power, the word holds (that block still moves the word by its
+error) until two blocks in a row miss the target
 power by more than 1/4 on the same side. A disable leaves that hold, so the
 first block after an enable always moves the word by its error. When a block clips with the word at 0 or
 4095, ``STATUS`` shows the branch as AGC saturated until a block ends without
@@ -1536,8 +1562,18 @@ The level normalization at the end of r2c scales each branch so that the mean
 of abs(re) + abs(im) of its output settles within a few percent of
 ``LEVEL_TARGET`` (3268 puts the RMS of each component near 2\ :sup:`11`, the
 level the FFT rescale assumes).
-The gain moves by 2\ :sup:`-24` of the error per sample, so it follows fading
-but stays steady across a symbol, and it holds on blanked samples.
+The loop works on every sample of the 2x stream (one per ADC sample) after
+the notches, with y = g x and g += g (``LEVEL_TARGET`` - (abs(Re y) +
+abs(Im y))) 2\ :sup:`-24`, so its time constant is about 2\ :sup:`24` /
+``LEVEL_TARGET`` samples (0.28 ms for the reset value). It follows fading but
+stays steady across a symbol. In detail, g is held with 20 fraction bits,
+the product uses g truncated to 12 fraction bits, y is rounded half up and
+saturated to the 16-bit sample, and the step is the product of that
+truncated g and the error, shifted down by 16 bits with the floor taken, in
+units of 2\ :sup:`-20`. The gain is clamped to 1/64 to 64 less 2\ :sup:`-12`,
+holds on blanked samples, starts at 1 when the receiver is enabled and stays
+at 1 while it is disabled. A return to search, a resynchronization and the AGC
+settling leave it running.
 
 Each of the three notches of a branch compares the mean L1 magnitude of its
 input with that of its output, both averaged over about 256 samples. A notch
@@ -1789,6 +1825,19 @@ A write is refused with ``pslverr`` and leaves the table unchanged when:
 ``STATUS.TABLES_FREE`` reads 1 when the receiver is disabled and no symbol is in
 flight, so every write will be accepted. Reads are always allowed.
 
+After a disable every symbol in flight leaves or is dropped once the pipeline
+has drained. While no symbol has reached the deinterleaver, as during
+acquisition, ``STATUS.TABLES_FREE`` must read 1 within two symbol periods of
+the write that clears ``CTRL.ENABLE``, because the last window that the framer
+took ends at most a period after the disable and its drain follows within the
+cycle budget of 85 % of a period. ``top-disable_int_search_2k`` checks this in
+2K at guard 1/32. It disables the receiver six times during the integer search
+(``STATUS[3:0]`` = 4), each time at its own share of the second search
+window's way through the FFT and postsync, and after each disable it writes a
+word of the 2K carrier map and reads it back. The receiver is then enabled
+once more without a reset and must deliver two whole symbols, in order,
+within 2 x 14 periods plus ``CFG_LOCK.LOSS``.
+
 A table access and a datapath read in the same cycle: the datapath wins and the
 access waits. Two APB accesses never overlap, because APB has one outstanding
 transfer.
@@ -1945,9 +1994,8 @@ values to be within 8 or 15 % of the model's, whichever is larger.
 Equalized cells are x = sum\ :sub:`b` conj(H\ :sub:`b`) Y\ :sub:`b` /
 s\ :sub:`b` divided by sum\ :sub:`b` abs(H\ :sub:`b`)\ :sup:`2` /
 s\ :sub:`b`, with s\ :sub:`b` the noise of branch b on the cell's carrier as
-the weights of noise tracking give it. It is never taken below a floor about
-12 dB above the branch's mean noise, so a branch whose noise is higher as a whole weighs less
-on every carrier. A top-level test compares them with the reference model as an
+the weights of noise tracking give it, so a branch whose noise is higher as a
+whole weighs less on every carrier. A top-level test compares them with the reference model as an
 error vector: the MER of the RTL cells, measured against the model's cells,
 must exceed the model's own MER by 10 dB or more, and the RTL's MER must be
 within 0.3 dB of the model's. The model's cells are computed for the block's
@@ -1998,8 +2046,12 @@ the position of the leading one of P = e\ :sub:`re`\ :sup:`2` +
 e\ :sub:`im`\ :sup:`2`, f the seven bits below it and T(f) = round(128
 log2(1 + (f + 0.5)/128)). P = 0 gives l = 0, and l is clamped to 0 to 4095.
 
-The state moves by N = N + floor((l - N + 2\ :sup:`S-1`) / 2\ :sup:`S`) per
-symbol, with S = ``CFG_CHEST.NOISE_SHIFT`` (S = 0 takes l). A symbol starts the
+The state moves by N = N + floor((l - N + 2\ :sup:`s-1`) / 2\ :sup:`s`) per
+symbol (s = 0 takes l). Here s is the bit length of m, at most
+S = ``CFG_CHEST.NOISE_SHIFT``, and m counts the symbols since the states started
+afresh, 1 in the first symbol after that one. The states therefore average
+almost plainly over their first symbols (m = 1 takes the mean of two, m = 2
+and 3 move by a quarter) and then by 2\ :sup:`-S`. A symbol starts the
 states afresh (N = l) when its own tag or the tag of the symbol before it has
 the restart flag, after a reset, and after a symbol that started afresh was cut
 short. The symbol with the restart flag is the first stored symbol of a fill,
@@ -2017,44 +2069,84 @@ n then counts up to 255. The mean is therefore close to a plain average over
 the first cells of the symbol and settles to a 2\ :sup:`-8` average after 128
 cells.
 
-The weights follow each branch's noise over its whole range. When a symbol's
-first cell enters, the branch levels L\ :sub:`b` = floor(M\ :sub:`b` / 256)
-are taken, with L the lower of them, and each branch's offset is
+Each branch also keeps a state level K\ :sub:`b`, the mean of the new states
+of the measured cells, restarted and stepped like M\ :sub:`b` (with
+256 N in place of 256 l). The states follow a change of the noise only by their
+share per symbol, and so does K\ :sub:`b`, so a branch whose noise has just
+fallen does not look risen on every carrier.
+
+The weights follow each branch's noise level, and each carrier's own state
+where it stands apart from the other branch's. When a symbol's first cell
+enters, the branch levels L\ :sub:`b` = floor(M\ :sub:`b` / 256) are held for
+the symbol, with L the lower of them, and each branch's offset is
 o\ :sub:`b` = max(L\ :sub:`b` - L - 32, 0). The 32 (0.75 dB) keeps the
 scatter of the means between symbols, about 0.35 dB, out of the CSI scale, and
-costs the combining at most 0.03 dB. A state is not taken below its branch
-floor L + 512 + o\ :sub:`b`, about 12 dB above the branch's own level, because
-a single measurement in plain noise scatters by several dB and would otherwise
-move the weights and CSI with it. Because the
-mean of the logs lies 0.83 (in log2) below the log of the mean power, a single
-measurement in plain noise exceeds that floor only when it is 9 times the mean
-power, in about one cell of 8,000. A carrier's excess on branch b is
+costs the combining at most 0.03 dB. The state levels are held with them. On a
+carrier, the rise of branch b is u\ :sub:`b` = max(N\ :sub:`b` - floor(K\ :sub:`b`
+/ 256), 0), how far its state stands above its own state level, and
+q\ :sub:`b` = u\ :sub:`b` - u\ :sub:`c` is its
+rise over the other branch c. The excess of branch b is the largest of three
+terms, clamped to 4095:
 
-    r\ :sub:`b` = max(N\ :sub:`b` - L - 512, o\ :sub:`b`),
+    r\ :sub:`b` = max(N\ :sub:`b` - L - 512, o\ :sub:`b` + q\ :sub:`b` - D,
+    E\ :sub:`b`),
 
-and its weight is w\ :sub:`b` = G(r\ :sub:`b` mod 128) / 256 /
+    E\ :sub:`b` = min(max(2 q\ :sub:`b` + 2 o\ :sub:`b` - o\ :sub:`c`,
+    o\ :sub:`b`), max(o\ :sub:`b`, o\ :sub:`c`)).
+
+Its weight is w\ :sub:`b` = G(r\ :sub:`b` mod 128) / 256 /
 2\ :sup:`floor(r_b / 128)`, with G(f) = round(256 x 2\ :sup:`-f/128`). Each
 weighted term is floor(v G / 2\ :sup:`8 + floor(r_b / 128)`) for v the real and
 imaginary parts of conj(H\ :sub:`b`) Y\ :sub:`b` and for
 abs(H\ :sub:`b`)\ :sup:`2`, and the sums over the branches give x and the CSI
-power. In plain noise the branch with the lower level therefore weighs exactly
-1 on every carrier and the other weighs 2\ :sup:`-o_b/128`, and a carrier whose
-state lies above its branch floor is down-weighted on that branch as its state
-says, which also lowers its CSI. For
-example, when branch 1 receives the signal 16 dB below branch 0 with noise of
-the same power, the AGC raises branch 1 until its noise lies about 16 dB (680)
-above branch 0's, so o\ :sub:`1` is about 648 and branch 1 weighs about
-2\ :sup:`-5.1` on every carrier. A CW interferer 30 dB above the noise on
-carrier k of branch 0, with both branches at one level, raises that state by
-about 1276, so r is about 764 and branch 0 weighs about 2\ :sup:`-6` on
-carrier k.
+power.
+
+In plain noise the rises scatter around 0, so E\ :sub:`b` is o\ :sub:`b` on
+nearly every carrier, the branch with the lower level weighs 1 and the other
+weighs 2\ :sup:`-o_b/128`. For example, when branch 1 receives the signal 16 dB
+below branch 0 with noise of the same power, the AGC raises branch 1 until its
+noise lies about 16 dB (680) above branch 0's, so o\ :sub:`1` is about 648 and
+branch 1 weighs about 2\ :sup:`-5.1`. The three terms then act as follows:
+
+* The first term weighs down a state more than 12 dB above the lower level. A
+  single measurement in plain noise exceeds that only when it is 9 times the
+  mean power, in about one cell of 8,000, because the mean of the logs lies
+  0.83 (in log2) below the log of the mean power. When an interferer raises the
+  states of both branches, this term lowers the carrier's CSI.
+* The second term follows a branch's rise over the other branch beyond a dead
+  zone D, which keeps the scatter of the states out of the weights. D is 512 in
+  the first symbol after one that started afresh (m = 1), whose states are
+  single measurements. Each later symbol moves it as the states moved in the
+  symbol before, toward D\ :sub:`inf` = 128 + floor(384 / 2\ :sup:`S`), by
+  D = D + floor((D\ :sub:`inf` - D + 2\ :sup:`s-1`) / 2\ :sup:`s`) with that
+  symbol's s, or D = D\ :sub:`inf` when s is 0. In plain noise a rise of one
+  branch over the other passes D on about one carrier in a thousand.
+* The third term keeps a branch that has risen above the other from being
+  weighed above it. Branch b, when its level is the lower one, is weighed
+  down from its own offset toward the other branch's as q\ :sub:`b` grows past
+  half the difference of the offsets, and to exactly the other branch's
+  offset once q\ :sub:`b` reaches it. The offsets alone therefore never
+  combine a carrier further from the ratio of its states than equal weights
+  would.
+
+For example, a CW interferer 9 dB above branch 0's noise on carrier k, with
+branch 1's level 2.6 dB (about 110) above branch 0's, raises the state of
+branch 0 by about 510 and leaves branch 1's at its level. The third term weighs
+both branches 2\ :sup:`-o_1/128` from the first symbol on, and once D has
+fallen below about 430 the second term weighs branch 0 down by the rest of its
+rise. A CW interferer 30 dB above the noise on carrier k of branch 0, with both
+branches at one level, raises that state by about 1276, so r is 1276 - D and
+branch 0 weighs 2\ :sup:`-8.6` on carrier k once D is 176.
 
 A symbol that starts afresh has no states and is weighed by the branch offsets
-alone, r\ :sub:`b` = o\ :sub:`b`, with the levels taken for each cell from the
-means as they stand when the cell enters. These include branch 0 of every
-measured cell of the symbol accepted 13 or more cycles before it and branch 1
-of those accepted 14 or more cycles before it. Until the symbol's first measured cell
-has restarted the means, r\ :sub:`b` is 0 on both branches.
+alone, r\ :sub:`b` = o\ :sub:`b`. Its first cells take the offsets held from
+the symbol before. Once 32 measured cells have restarted the means, each cell
+takes the offsets of the means as they stand when it enters. These include
+branch 0 of every measured cell of the symbol accepted 13 or more cycles before
+it and branch 1 of those accepted 14 or more cycles before it, and the count of
+32 is taken on branch 1. With one antenna dead, the offsets held from the
+symbol before already weigh the dead branch down, so every cell is that of the
+live branch.
 
 ``NOISE_SHIFT`` is read from the active configuration, so a change takes effect
 within one symbol. With S above 4 the average moves in steps coarser than 0.2 dB

@@ -17,10 +17,17 @@ BLANK_MARGIN = 2
 # The block's noise levels start at one cell LSB squared (2^-9 units)
 LEVEL_FLOOR = 2.0 ** -18
 
-# A noise state is not taken below its branch level plus 4 (12 dB), in log2 units
-STATE_FLOOR = 4.0
-# Branch levels within a quarter (0.75 dB) of the lower one weigh alike
-BRANCH_DEAD_ZONE = 0.25
+# Noise states count in 1/128 of a log2 unit. A state weighs down from 512
+# (12 dB) above the lower branch level, and branch levels within 32 (0.75 dB)
+# of the lower one weigh alike.
+STATE_UNIT = 128
+STATE_FLOOR = 512
+BRANCH_DEAD_ZONE = 32
+EXCESS_MAX = 4095
+# Dead zone of a branch's rise over the other, in the first symbol weighed by states
+RISE_DEAD_ZONE = 512
+# A fresh symbol keeps the offsets held from the symbol before for this many measured cells
+HELD_OFFSET_CELLS = 32
 # The branch means settle to this gain once enough cells have restarted them
 MEAN_SHIFT = 8
 # symbols on either side of a segment boundary whose pilots the temporal interpolation can reach
@@ -54,12 +61,13 @@ def place_paths(profile, N, hint, kept=None):
     The profile repeats every N/3 samples. The bins after each of the two
     largest gaps between counted bins start a candidate interval (the second
     only when its gap holds a bin and is at least a quarter of the largest),
-    and the candidate whose span centre lies nearer hint modulo N/3 is taken
-    and unwrapped around hint. A candidate that starts at kept (the first path
-    of the last placement) stays unless the other lies nearer hint by more
-    than N/12. The ends of the interval are its outermost counted bins that
-    also reach PATH_OVER_MEAN times the noise mean. Returns None for a profile
-    without a path.
+    and the candidate whose power-weighted centre of counted bins lies nearer
+    hint modulo N/3 is taken and unwrapped around hint. A candidate that
+    starts at kept (the first path of the last placement) stays unless the
+    other's weighted centre lies nearer hint by more than N/12. The ends of
+    the interval are its outermost counted bins that also reach
+    PATH_OVER_MEAN times the noise mean. Returns None for a profile without a
+    path.
     """
     bins = len(profile)
     period = N / 3.0
@@ -82,10 +90,11 @@ def place_paths(profile, N, hint, kept=None):
         strong = unwrapped[profile[members] >= PATH_OVER_MEAN * noise]
         ends = strong if len(strong) else unwrapped[[np.argmax(profile[members])]]
         first, last = ends[0] * period / bins, ends[-1] * period / bins
-        middle = (first + last) / 2.0
-        move = period * np.round((hint - middle) / period)
+        weights = profile[members]
+        centre = np.sum(weights * unwrapped) / np.sum(weights) * period / bins
+        move = period * np.round((hint - centre) / period)
         start = members[0] * period / bins
-        placements.append((abs(middle + move - hint), first + move, last + move, start))
+        placements.append((abs(centre + move - hint), first + move, last + move, start))
     best = min(placements)
     if kept is not None:
         for placement in placements:
@@ -146,6 +155,22 @@ def frequency_interpolate(grid, K, N, centre, fi_set):
     for i in range(FI_TAPS):
         out += taps[rows, i][None, :] * turned[:, start + i]
     return out * np.exp(-2j * np.pi * k[None, :] * centre[:, None] / N)
+
+
+def common_phase(Y, continual, restarts=(0,)):
+    """Accumulated CPE of every branch and symbol of Y (branches, symbols, carriers), in radians.
+
+    Postsync turns each branch of a symbol back by the common phase of that
+    branch's continual pilots against those of the symbol before, accumulated
+    since the pilot history began. A restart begins the sum again at zero.
+    """
+    B, S = Y.shape[:2]
+    pilots = Y[:, :, continual]
+    phase = np.zeros((B, S))
+    for s in range(1, S):
+        if s not in restarts:
+            phase[:, s] = phase[:, s - 1] + np.angle(np.sum(pilots[:, s] * np.conj(pilots[:, s - 1]), axis=1))
+    return phase
 
 
 def notch(x, freq_hz):
@@ -224,7 +249,7 @@ class Receiver:
     """
 
     def __init__(self, pre, genie, segments, starts, tables, tx_cells, fi_set=3, genie_channel=False,
-                 notch_cw=True, fades=(), noise_shift=3, thresholds=(0, 0, 0)):
+                 notch_cw=True, fades=(), noise_shift=3, thresholds=(0, 0, 0), level=None):
         samples, self.branches = pre.shape
         n = np.arange(samples)
         y = pre / genie["scale"]
@@ -233,10 +258,19 @@ class Receiver:
             for b in range(self.branches):
                 y[:, b] = notch(y[:, b], cw_hz)
         y = y * np.exp(-2j * np.pi * genie["freq_offset_hz"] / P.ADC_RATE * n)[:, None]
+        blanked = np.zeros(samples, dtype=bool)
         for at in genie["impulses"]:
-            y[max(at - BLANK_MARGIN, 0):at + genie["impulse_length"] + BLANK_MARGIN] = 0
+            blanked[max(at - BLANK_MARGIN, 0):at + genie["impulse_length"] + BLANK_MARGIN] = True
+        y[blanked] = 0
         for b in range(self.branches):
             y[:, b] = dsp.fft_mask(y[:, b], P.ADC_RATE, LPF_PASS_HZ, LPF_STOP_HZ)
+
+        # r2c's level normalization, on the filtered samples in ADC LSB
+        if level is not None:
+            to_adc, level_starts, target = level
+            gain = dsp.level_gain(y * (genie["scale"] * np.asarray(to_adc, dtype=float))[None, :], target,
+                                  level_starts, blanked)
+            y *= gain / gain[0][None, :]
         self.y = y
         self.genie = genie
         self.segments = segments
@@ -343,23 +377,27 @@ class Receiver:
         cmap = self.tables.maps[seg.mode]
         N, K, S = seg.N, seg.K, seg.symbols
         H = np.empty_like(Y)
+        phase = np.zeros((self.branches, S))
         data_mask = np.stack([cmap.data[seg.phase(s)] for s in range(S)])
         if self.genie_channel:
             for b in range(self.branches):
                 H[b] = np.sum(Y[b] * np.conj(cells), axis=0) / np.sum(np.abs(cells) ** 2, axis=0)
             centres, choice, spreads = np.zeros(S), np.full(S, 3), np.zeros(S)
         else:
+            lead = 0 if before is None else before.shape[1]
+            blocks = [Y] if before is None else [before, Y]
+            blocks += [] if after is None else [after]
+            extended = np.concatenate(blocks, axis=1)
+            marks = [r for r in before_restarts if r >= 0] + [r + lead for r in restarts]
+            turn = common_phase(extended, cmap.cp, marks or (0,))
+            extended = extended * np.exp(-1j * turn)[:, :, None]
+            Y, phase = extended[:, lead:lead + S], turn[:, lead:lead + S]
             grids = []
             for b in range(self.branches):
-                lead = 0 if before is None else before.shape[1]
-                blocks = [Y[b]] if before is None else [before[b], Y[b]]
-                blocks += [] if after is None else [after[b]]
-                extended = np.concatenate(blocks, axis=0)
-                pilots = np.zeros((len(extended), K), dtype=complex)
-                for s in range(len(extended)):
+                pilots = np.zeros((extended.shape[1], K), dtype=complex)
+                for s in range(extended.shape[1]):
                     sp = cmap.sp[seg.phase(s - lead)]
-                    pilots[s, sp] = extended[s, sp] / cmap.pilot_value[sp]
-                marks = [r for r in before_restarts if r >= 0] + [r + lead for r in restarts]
+                    pilots[s, sp] = extended[b, s, sp] / cmap.pilot_value[sp]
                 grids.append(temporal_interpolate(pilots, cmap, seg.phase(-lead), marks or (0,))[lead:lead + S])
             centres, choice, spreads = self.placement(index, grids, restarts, offsets)
             for b in range(self.branches):
@@ -390,7 +428,7 @@ class Receiver:
 
         result = SegmentResult(seg, cmap, self.tables.bitperm)
         result.Y, result.H, result.x, result.csi, result.mer, result.tps = Y, H, x, csi, mer, tps
-        result.weights = weights
+        result.weights, result.phase = weights, phase
         result.centres, result.sets, result.spreads = centres, choice, spreads
         return result
 
@@ -415,17 +453,22 @@ class Receiver:
     def track_noise(self, seg, cmap, Y, H, data_mask, restarts):
         """Per-carrier, per-branch noise states in the log domain, and the combining they give.
 
-        A symbol is combined with the states left by the one before it. Against
-        the lower branch level L, a state weighs by its excess over L plus
-        STATE_FLOOR, but never by less than its own branch level's excess over
-        L beyond BRANCH_DEAD_ZONE. Its data and TPS residuals against the deciding branch's decisions
-        then move the states by 2^-noise_shift of the log2 difference, and every
-        measured cell moves the branch means. The restart symbol and the one
-        after it take their own levels and restart the means, because the
-        restart symbol's estimate comes from an incomplete pilot grid. Such a
-        symbol is weighed by the branch levels alone, as the means stand before
-        each cell, and its pilot carriers take the level measured last below
-        them.
+        A symbol is combined with the states left by the one before it. A
+        branch's excess over the lower branch level is the largest of its
+        state's excess beyond STATE_FLOOR, its offset plus its rise over the
+        other branch beyond a dead zone, and its offset pulled toward the
+        other branch's as it rises. Rises are taken against each branch's mean
+        of its new states. Data and TPS residuals against the deciding
+        branch's decisions then move the states by 2^-s of the log2
+        difference, with s the bit length of the symbols since the fresh
+        start, at most noise_shift, and every measured cell moves the branch
+        means. The restart symbol and the one after it take their own levels
+        and restart the means, because the restart symbol's estimate comes
+        from an incomplete pilot grid. Such a symbol is weighed by the branch
+        offsets alone, those held from the symbol before until
+        HELD_OFFSET_CELLS measured cells have restarted the means and then
+        those of the means as they stand before each cell, and its pilot
+        carriers take the level measured last below them.
         """
         B, S, K = Y.shape
         x = np.empty((S, K), dtype=complex)
@@ -440,6 +483,8 @@ class Receiver:
         fresh_symbols = set(restarts) | {r + 1 for r in restarts}
         state = None
         mean = np.full(B, floor_level)
+        state_level = np.full(B, floor_level)
+        since = 0
         for s in range(S):
             fresh = state is None or s in fresh_symbols
             data = data_mask[s]
@@ -457,28 +502,29 @@ class Receiver:
             if fresh:
                 reference = decision
             else:
+                # the states are in each branch's own scale, so the power must be as well
                 with np.errstate(divide="ignore"):
-                    score = np.log2(power) - state
+                    score = np.log2(power * scale[:, None]) - state
                 deciding = np.argmax(score, axis=0)
                 reference = decision[deciding, np.arange(K)][None, :]
             level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2 * scale[:, None], LEVEL_FLOOR))
             cells = level[:, measured]
 
             if fresh:
+                since = 0
                 track = self.restarted_means(cells)
                 # each carrier sees the means after the measured cells below it
                 below = np.cumsum(measured) - measured
-                seen = np.where(below > 0, track[:, np.maximum(below - 1, 0)], 0.0)
-                offset = np.maximum(seen - seen.min(axis=0) - BRANCH_DEAD_ZONE, 0.0)
-                weight = 2.0 ** -np.where(below > 0, offset, 0.0)
-                mean = track[:, -1]
+                seen = track[:, np.maximum(below - 1, 0)]
+                held = self.offsets(mean)[:, None]
+                weight = 2.0 ** -np.where(below >= HELD_OFFSET_CELLS, self.offsets(seen), held)
+                mean = state_level = track[:, -1]
             else:
-                lowest = mean.min()
-                offset = np.maximum(mean - lowest - BRANCH_DEAD_ZONE, 0.0)
-                excess = np.maximum(state - lowest - STATE_FLOOR, offset[:, None])
-                weight = 2.0 ** -excess
-                mean = lfilter([2.0 ** -MEAN_SHIFT], [1, -(1 - 2.0 ** -MEAN_SHIFT)], cells, axis=1,
-                               zi=(mean * (1 - 2.0 ** -MEAN_SHIFT))[:, None])[0][:, -1]
+                since += 1
+                shift = min(since.bit_length(), self.noise_shift)
+                dead_zone = self.rise_dead_zone(since, self.noise_shift)
+                weight = 2.0 ** -self.excess(state, mean, state_level, dead_zone)
+                mean = self.running_means(cells, mean)
             weight = weight * scale[:, None]
             weights[s] = weight
             combined[s] = np.sum(power * weight, axis=0)
@@ -491,9 +537,53 @@ class Receiver:
                 carried = np.where(below >= 0, level[:, np.maximum(below, 0)], previous[:, None])
                 state = np.where(measured, level, carried)
             else:
-                moved = state + (level - state) / 2.0 ** self.noise_shift
+                moved = state + (level - state) / 2.0 ** shift
                 state = np.where(measured, moved, state)
+                state_level = self.running_means(state[:, measured], state_level)
         return x, combined, weights
+
+    @staticmethod
+    def offsets(levels):
+        """Offset of each branch level over the lowest, in log2 units."""
+        return np.maximum(levels - levels.min(axis=0) - BRANCH_DEAD_ZONE / STATE_UNIT, 0.0)
+
+    @staticmethod
+    def rise_dead_zone(since, shift_max):
+        """Dead zone of the rises, in state units, in symbol since of the states after a fresh start.
+
+        It starts at RISE_DEAD_ZONE and steps toward its settled value as the
+        states stepped in the symbol before.
+        """
+        settled = STATE_UNIT + (3 * STATE_UNIT) // 2 ** shift_max
+        zone = RISE_DEAD_ZONE
+        for before in range(1, since):
+            shift = min(before.bit_length(), shift_max)
+            zone = settled if shift == 0 else zone + (settled - zone + 2 ** (shift - 1)) // 2 ** shift
+        return zone
+
+    @classmethod
+    def excess(cls, state, levels, state_levels, dead_zone):
+        """Excess of each branch and carrier over the lower branch level, in log2 units.
+
+        state holds the states (branches by carriers), levels the branch means
+        and state_levels the means of the states, all in log2 units, and
+        dead_zone is in state units.
+        """
+        unit = float(STATE_UNIT)
+        offset = cls.offsets(levels)[:, None]
+        rise = np.maximum(state - state_levels[:, None], 0.0)
+        over = rise - rise[::-1]
+        pull = np.minimum(np.maximum(2 * over + 2 * offset - offset[::-1], offset),
+                          np.maximum(offset, offset[::-1]))
+        excess = np.maximum.reduce([state - levels.min() - STATE_FLOOR / unit,
+                                    offset + over - dead_zone / unit, pull])
+        return np.minimum(excess, EXCESS_MAX / unit)
+
+    @staticmethod
+    def running_means(cells, start):
+        """Branch means after the measured cells of a symbol, moving by 2^-MEAN_SHIFT from start."""
+        gain = 2.0 ** -MEAN_SHIFT
+        return lfilter([gain], [1, -(1 - gain)], cells, axis=1, zi=(start * (1 - gain))[:, None])[0][:, -1]
 
     @staticmethod
     def restarted_means(cells):

@@ -176,6 +176,30 @@ def placement_two_paths():
         expect(abs(end - begin - (N / 3 - 1638.4)) <= 6, f"other placement spans {end - begin:.1f}")
 
 
+@test
+def noise_weight_examples():
+    # the examples of Noise tracking, in state units of 1/128 log2
+    from scv_model.rx import Receiver
+    zones = [Receiver.rise_dead_zone(m, 3) for m in range(1, 400)]
+    expect(zones[:3] == [512, 344, 302], f"dead zone starts {zones[:3]}")
+    expect(all(a >= b for a, b in zip(zones, zones[1:])) and 176 <= zones[-1] <= 180,
+           f"dead zone settles at {zones[-1]}")
+    expect({Receiver.rise_dead_zone(m, 0) for m in range(1, 20)} == {512}, "dead zone with S = 0")
+
+    def excess(states, levels, dead_zone):
+        got = Receiver.excess(np.array(states, dtype=float)[:, None] / 128, np.array(levels) / 128,
+                              np.array(levels) / 128, dead_zone)
+        return np.round(got[:, 0] * 128).tolist()
+
+    # plain noise weighs by the offsets alone, 16 dB apart
+    expect(excess([0, 680], [0, 680], 176) == [0, 648], "plain noise")
+    # a 9 dB tone on branch 0, branch 1 110 above
+    expect(excess([510, 110], [0, 110], 512) == [78, 78], "tone in the first symbol")
+    expect(excess([510, 110], [0, 110], 176) == [334, 78], "tone once the dead zone has fallen")
+    # a 30 dB tone on branch 0, both branches at one level
+    expect(excess([1276, 0], [0, 0], 176) == [1100, 0], "strong tone")
+
+
 def small_case(mode, constel, alpha=0, symbols=None, snr=40.0, **channel):
     name = "2k" if mode == 0 else "8k"
     symbols = symbols or (8 if mode == 0 else 6)
@@ -522,6 +546,72 @@ def dc_loop_hold_and_trim():
     slow = dsp.dc_removal(step)[200000 + 20000, 0]
     fast = dsp.dc_removal(step, trim=7)[200000 + 20000, 0]
     expect(fast < 1.0 < slow, f"DC_TRIM: step left {slow:.2f} at trim 0 and {fast:.2f} at trim 7")
+
+
+@test
+def common_phase_per_branch():
+    from scv_model.rx import common_phase
+    rng = np.random.default_rng(7)
+    B, S, K = 2, 9, 400
+    continual = np.zeros(K, dtype=bool)
+    continual[rng.choice(K, 40, replace=False)] = True
+    cells = rng.standard_normal((B, 1, K)) + 1j * rng.standard_normal((B, 1, K))
+    turns = np.cumsum(rng.uniform(-0.4, 0.4, (B, S)), axis=1)
+    noise = 0.01 * (rng.standard_normal((B, S, K)) + 1j * rng.standard_normal((B, S, K)))
+    Y = cells * np.exp(1j * turns)[:, :, None] + noise
+    phase = common_phase(Y, continual, (0, 5))
+    expected = np.concatenate([turns[:, :5] - turns[:, :1], turns[:, 5:] - turns[:, 5:6]], axis=1)
+    error = np.abs(np.angle(np.exp(1j * (phase - expected)))).max()
+    expect(error < 0.01, f"accumulated CPE off by {error:.3f} rad")
+    expect(np.all(phase[:, [0, 5]] == 0), "restart does not begin the sum again")
+
+
+@test
+def level_normalization_law():
+    from scv_model import dsp
+    rng = np.random.default_rng(5)
+    n, target, start = 120000, 3268, 1000
+    x = np.round(600.0 * (rng.standard_normal((n, 2)) + 1j * rng.standard_normal((n, 2))))
+    x[60000:, 0] *= 2.0
+    hold = np.zeros(n, dtype=bool)
+    hold[90000:90400] = True
+    gain = dsp.level_gain(x, target, [start, start], hold)
+
+    # the fixed-point loop of the interface specification, one sample at a time
+    def saturate(value):
+        return min(max(value, -(1 << 15)), (1 << 15) - 1)
+
+    word = int(round(gain[start, 0] * 2 ** 20))
+    direct = np.empty(n - start)
+    for i in range(start, n):
+        direct[i - start] = word * 2.0 ** -20
+        if hold[i]:
+            continue
+        truncated = word >> 8
+        y_re = saturate((truncated * int(x[i, 0].real) + (1 << 11)) >> 12)
+        y_im = saturate((truncated * int(x[i, 0].imag) + (1 << 11)) >> 12)
+        word += (truncated * (target - abs(y_re) - abs(y_im))) >> 16
+        word = min(max(word, 1 << 14), (1 << 26) - (1 << 8))
+    error = np.abs(gain[start:, 0] / direct - 1).max()
+    expect(error < 3e-3, f"gain differs from the fixed-point loop by {error:.2e}")
+    expect(np.all(gain[:start] == gain[start]), "gain moved before its start")
+    expect(np.all(gain[90001:90400, 0] == gain[90000, 0]), "gain moved on held samples")
+
+    # settled level, and a 6 dB step followed with time constant 2^24 / target at any input scale
+    level = np.abs((gain[:, 1] * x[:, 1]).real) + np.abs((gain[:, 1] * x[:, 1]).imag)
+    expect(abs(level[20000:].mean() / target - 1) < 0.03, f"settled at {level[20000:].mean():.0f}")
+    tau = int(2.0 ** 24 / target)
+    for scale in (1.0, 8.0):
+        step = dsp.level_gain(scale * x[:, :1], target, [start], hold)[:, 0]
+        inverse = 1.0 / step
+        moved = (inverse[60000 + tau] - inverse[60000]) / inverse[60000]
+        expect(abs(moved - (1 - np.exp(-1))) < 0.05, f"step followed by {moved:.3f} after one time constant")
+
+    # the clamp, reached by a branch that goes silent
+    quiet = x[:, :1].copy()
+    quiet[30000:] *= 1e-4
+    clamped = dsp.level_gain(quiet, target, [start])[:, 0]
+    expect(clamped.max() == dsp.LEVEL_HIGH, f"gain peaks at {clamped.max():.3f}, not at the clamp")
 
 
 @test

@@ -369,6 +369,7 @@ module tb_fd_chain;
   scv_tag_t                             boundary_tag;
   logic                                 gap_drop;
   logic                 [         31:0] sym_cycles;
+  logic                                 sym_cycles_valid;
   logic                                 sym_valid;
   logic                                 sym_ready;
   scv_sym_ready_t                       sym_info;
@@ -438,6 +439,7 @@ module tb_fd_chain;
       .overrun        (vif.overrun),
       .gap_drop       (gap_drop),
       .sym_cycles     (sym_cycles),
+      .sym_cycles_valid(sym_cycles_valid),
       .blank_valid    (),
       .blank_ready    (1'b1),
       .blank_rec      (),
@@ -513,6 +515,7 @@ module tb_fd_chain;
       .out_ready      (ch_cell_ready),
       .out_cell       (ch_cell),
       .flush          (vif.chest_flush),
+      .frame_count    (boundary_tag.count),
       .plateau_lead   (RSI_W'(vif.framer_cmd.start)),
       .plateau_trail  (RSI_W'(vif.framer_cmd.start)),
       .cir_start_valid(cir_start_valid),
