@@ -325,18 +325,20 @@ module scv_postsync
   scv_ps_centroid #(
       .RATIO_FRAC(RATIO_FRAC)
   ) u_centroid (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (est_clear),
-      .in_valid   (post_valid && post_hdr.pass == PASS_PILOT),
-      .in_carrier (post_hdr.carrier),
-      .centre     (centre),
-      .fft_bits   (4'(fft_log2(tag.cfg.mode))),
-      .start      (pilot_done),
-      .ready      (centroid_ready),
-      .ratio      (centroid_ratio),
-      .scale_ready(scale_ready),
-      .scale      (centroid_scale)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (est_clear),
+      .in_valid    (post_valid && post_hdr.pass == PASS_PILOT),
+      .in_carrier  (post_hdr.carrier),
+      .centre      (centre),
+      .quarter_low (quarter_low),
+      .quarter_high(quarter_high),
+      .fft_bits    (4'(fft_log2(tag.cfg.mode))),
+      .start       (pilot_done),
+      .ready       (centroid_ready),
+      .ratio       (centroid_ratio),
+      .scale_ready (scale_ready),
+      .scale       (centroid_scale)
   );
 
   // ---------------------------------------------------------------------------
@@ -450,6 +452,7 @@ module scv_postsync
 
   // Phase slope and common-phase jump
   logic signed [PHASE_W-1:0] slope_word;
+  logic signed [PHASE_W+1:0] span_word;
   logic                      jumped_q;
   logic                      phase_judge;
   logic                      result_issue;
@@ -467,6 +470,7 @@ module scv_postsync
       .close   (result_issue),
       .close_ok(frame_ok),
       .slope   (slope_word),
+      .span    (span_word),
       .jumped  (jumped_q)
   );
 
@@ -488,12 +492,16 @@ module scv_postsync
   end
 
   // Timing drift per symbol
-  // A drift of d samples per symbol turns the half-band centroids, U - L
-  // carriers apart, by d (U - L) / N turn. Half the scale N/(2 (U - L)) turns
-  // the slope into the drift in 2^-14 sample, whatever the pilot list, so a
-  // slope saturated at half a turn still fits the word.
+  // A drift of d samples per symbol turns the outer quarter-band centroids,
+  // T - B carriers apart, by d (T - B) / N turn. The span times the scale
+  // N/(2 (T - B)) is then the drift in 2^-15 sample, and we report it in
+  // 2^-14 sample so that two samples fit the word. We take the span rather
+  // than the half-band slope, because a clock offset attenuates the pilots
+  // towards the band edges and pulls the half-band centroids inwards. At
+  // 117 ppm in 8K the half-band slope reads about 0.89 of the drift and the
+  // span about 0.97.
   localparam int unsigned SCALE_FRAC = RATIO_FRAC - 2;
-  localparam int unsigned DRIFT_PROD_W = PHASE_W + RATIO_FRAC + 1;
+  localparam int unsigned DRIFT_PROD_W = PHASE_W + RATIO_FRAC + 3;
   localparam logic signed [DRIFT_PROD_W-1:0] DRIFT_MAX = (DRIFT_PROD_W'(1) <<< (PHASE_W - 1)) - 1;
 
   logic signed [DRIFT_PROD_W-1:0] drift_product;
@@ -501,7 +509,7 @@ module scv_postsync
   logic signed [     PHASE_W-1:0] drift_word;
 
   always_ff @(posedge clk) begin
-    drift_product <= slope_word * $signed({1'b0, centroid_scale});
+    drift_product <= span_word * $signed({1'b0, centroid_scale});
     drift_rounded <= (drift_product + (DRIFT_PROD_W'(1) <<< SCALE_FRAC)) >>> (SCALE_FRAC + 1);
     if (drift_rounded > DRIFT_MAX) begin
       drift_word <= PHASE_W'(DRIFT_MAX);

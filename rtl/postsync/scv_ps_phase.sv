@@ -3,7 +3,9 @@
 // The half-band slope wraps at half a turn, which an 8K symbol reaches at
 // about 117 ppm of clock offset. The quarter bands are a quarter band apart,
 // so their weighted differences reach twice as far and pick the turn to add,
-// and the result saturates at the PHASE_W range. A frequency step inside a
+// and the result saturates at the PHASE_W range. The span adds the three
+// quarter steps, which gives the turn from the lowest to the highest quarter
+// without a wrap up to about two samples of drift. A frequency step inside a
 // window spoils that symbol and the pilots that chest would interpolate from
 // it, so we also flag a symbol whose combined CPE moves by more than
 // JUMP_FLOOR plus three times the running mean of such moves.
@@ -25,6 +27,7 @@ module scv_ps_phase
     input logic close_ok,
 
     output logic signed [PHASE_W-1:0] slope,
+    output logic signed [PHASE_W+1:0] span,
     output logic                      jumped
 );
 
@@ -41,6 +44,7 @@ module scv_ps_phase
   logic signed [ WIDE_W-1:0] slope_gap;
   logic signed [ WIDE_W-1:0] slope_unwrapped;
   logic signed [ WIDE_W-1:0] slope_clamped;
+  logic signed [ WIDE_W-1:0] span_sum;
 
   assign slope_half = angles[NUM_BRANCHES+1] - angles[NUM_BRANCHES+2];
   assign slope_d10  = angles[NUM_BRANCHES+4] - angles[NUM_BRANCHES+3];
@@ -65,6 +69,8 @@ module scv_ps_phase
       slope_clamped <= slope_unwrapped;
     end
     slope <= PHASE_W'(slope_clamped >>> (ANGLE_W - PHASE_W));
+    span_sum <= WIDE_W'(slope_d10) + WIDE_W'(slope_d21) + WIDE_W'(slope_d32);
+    span <= (PHASE_W + 2)'(span_sum >>> (ANGLE_W - PHASE_W));
   end
 
   // Common-phase jump

@@ -24,10 +24,17 @@ MSB_MARGIN = 0.03
 SLIP_200PPM = 200e-6 * (8192 + 2048)
 # Slope in turns up to which the band-centre CPE must match the applied phase
 TRUTH_SLOPE = 0.12
-# Slope tolerance of the testbench, which the drift takes times its scale
+# Slope tolerance of the testbench, and the span's, which the drift takes times its scale
 SLOPE_TOL = 64
+SPAN_TOL = 64
 # Drift of the applied slip against the reported one, in 2^-14 sample, within TRUTH_SLOPE
 DRIFT_TRUTH_TOL = 80
+# Edge scenario: pilot amplitudes fall towards the band edges as a 117 ppm
+# clock offset leaves them across one 8K window, and the drift must follow the
+# applied slip within a fraction of it at every slope
+EDGE_PPM = 117e-6
+EDGE_SLIPS = [0.3, -0.6, 0.9, -1.2, 1.2]
+EDGE_TOL = 0.04
 # Rate scenarios: slope in turns across the half-band centroids, CPE in turns
 RATE_STEPS = [(0.0, 0.0), (0.05, 0.0), (-0.05, 0.0), (0.1, 0.0), (-0.1, 0.0), (0.0, 0.03),
               (0.0, -0.05), (0.1, 0.03), (-0.1, -0.05), (0.07, 0.1), (-0.03, -0.12),
@@ -69,11 +76,29 @@ def half_spacing(carriers, kc):
     return carriers[upper].mean() - carriers[~upper].mean()
 
 
-def slope_of(carriers, z, kc):
-    """Half-band phase slope in 2^-16 turn, unwrapped by the quarter bands and saturated."""
+def quarters_of(carriers, kc):
     c, low, high = (kc - 1) // 2, (kc - 1) // 4, 3 * (kc - 1) // 4
     upper = carriers > c
-    quarter = 2 * upper + np.where(upper, carriers > high, carriers > low)
+    return 2 * upper + np.where(upper, carriers > high, carriers > low)
+
+
+def outer_spacing(carriers, kc):
+    """Distance between the centroids of the lowest and the highest quarter band."""
+    quarter = quarters_of(carriers, kc)
+    return carriers[quarter == 3].mean() - carriers[quarter == 0].mean()
+
+
+def span_of(carriers, z, kc):
+    """Turn from the lowest to the highest quarter band, in steps of one quarter."""
+    quarter = quarters_of(carriers, kc)
+    a = [np.angle(np.sum(z[quarter == q])) / (2 * np.pi) for q in range(4)]
+    return wrap(a[1] - a[0]) + wrap(a[2] - a[1]) + wrap(a[3] - a[2])
+
+
+def slope_of(carriers, z, kc):
+    """Half-band phase slope in 2^-16 turn, unwrapped by the quarter bands and saturated."""
+    upper = carriers > (kc - 1) // 2
+    quarter = quarters_of(carriers, kc)
     a = [np.angle(np.sum(z[quarter == q])) / (2 * np.pi) for q in range(4)]
     half = wrap(np.angle(np.sum(z[upper])) / (2 * np.pi) - np.angle(np.sum(z[~upper])) / (2 * np.pi))
     quarters = (wrap(a[1] - a[0]) + 2 * wrap(a[2] - a[1]) + wrap(a[3] - a[2])) / 2
@@ -89,13 +114,17 @@ class Scenario:
     def __init__(self, seed, name):
         self.rng = np.random.default_rng(seed)
         self.mode = name if name.endswith("small") else ("8k" if name.startswith("8k") else "2k")
-        self.rate = name.endswith("rate")
+        self.edge = name == "8k_edge"
+        self.rate = name.endswith("rate") or self.edge
         self.cmap = CarrierMap(self.mode, lower_share=0.7 if self.rate else None)
         self.channels = [multipath(self.cmap, [0, 7, 19], g) for g in
                          ([1.0, 0.5j, -0.2], [0.8, -0.4, 0.3j])]
         # The rate scenarios use flat channels, whose pilots all weigh the same
         if self.rate:
             self.channels = [np.full(self.cmap.carriers, g) for g in (1.0, 0.7j)]
+        if self.edge:
+            offsets = np.arange(self.cmap.carriers) - (self.cmap.carriers - 1) // 2
+            self.channels = [np.sinc(offsets * EDGE_PPM) * g for g in (1.0, 0.7j)]
         # A dead antenna: branch 1 carries only noise, levelled like a signal
         self.dead = name == "2k_dead"
         if self.dead:
@@ -140,6 +169,10 @@ class Scenario:
             # match to the LSB.
             add(-129, 0, 1, restart=1)
             add(-129, 0, 1, restart=1)
+        elif self.edge:
+            add(64, 64, 0, restart=1, drift=0, turn=0.0)
+            for slip in EDGE_SLIPS:
+                add(64, 64, 0, drift=0, slip=slip, turn=0.0)
         elif self.rate:
             # Pure rate offsets, pure frequency offsets and both together. A
             # slip of tau samples per symbol turns the pilots by tau / N turn per
@@ -164,10 +197,10 @@ class Scenario:
         cm = self.cmap
         n, kc, c = cm.fft_size, cm.carriers, (cm.carriers - 1) // 2
         ratio = centroid_ratio(cm.cp_list, kc)
-        # The drift in 2^-14 sample per symbol is the slope brought to a
-        # half-band spacing of N/4
-        drift_scale = n / (4 * half_spacing(cm.cp_list, kc))
-        drift_tol = int(np.ceil(SLOPE_TOL * drift_scale)) + 2
+        # The drift in 2^-14 sample per symbol is the span brought to an
+        # outer quarter-band spacing of N/4
+        drift_scale = n / (4 * outer_spacing(cm.cp_list, kc))
+        drift_tol = int(np.ceil(SPAN_TOL * drift_scale)) + 2
         ref = REF[self.mode]
         mode_bit = 1 if self.mode.startswith("8k") else 0
         slip = 0.0
@@ -235,11 +268,13 @@ class Scenario:
             combined = 0.0
             combined_sure = True
             slope_word = 0
+            span = 0.0
             weights_sure = shifts_sure
             if prev_ok:
                 products = [pilots[b] * np.conj(cp_state[2][b]) for b in range(2)]
                 z = products[0] * 2.0 ** -shifts[0] + products[1] * 2.0 ** -shifts[1]
                 slope_word = slope_of(cm.cp_list, z, kc)
+                span = span_of(cm.cp_list, z, kc)
                 combined = np.angle(np.sum(z))
                 # A sum that the timing ramp has mostly cancelled turns with
                 # the rounding of every product
@@ -284,7 +319,7 @@ class Scenario:
             # Reported CPEs are the phase at the band centre: the slope's share
             # at the pilot centroid comes off the angle of each pilot sum
             slope_signed = (slope_word + turn // 2) % turn - turn // 2
-            drift_word = int(np.clip(rnd(slope_signed * drift_scale), -32767, 32767)) % turn
+            drift_word = int(np.clip(rnd(span * turn * drift_scale), -32767, 32767)) % turn
             share = slope_signed * ratio / turn
             cpe_words = [int(rnd((increments[b] / (2 * np.pi) - share) * turn)) % turn
                          for b in range(2)] if prev_ok else [0, 0]
@@ -293,9 +328,16 @@ class Scenario:
             # The applied common phase, where the linear rule holds
             truth_word = -1
             drift_truth = -1
+            drift_truth_tol = DRIFT_TRUTH_TOL
             if self.rate and prev_ok and abs(slope_signed) <= TRUTH_SLOPE * turn:
                 truth_word = int(rnd(wrap(phase_step / (2 * np.pi)) * turn)) % turn
                 drift_truth = int(rnd(step["slip"] * 16384)) % turn
+            # The band-centre CPE takes the centroid at equal pilot power, so
+            # only the drift is held to the applied phase here
+            if self.edge and prev_ok:
+                truth_word = -1
+                drift_truth = int(rnd(step["slip"] * 16384)) % turn
+                drift_truth_tol = DRIFT_TRUTH_TOL + int(EDGE_TOL * abs(step["slip"]) * 16384)
             # The jump rule compares the angles of the pilot sums as they are
             combined_word = int(rnd(combined / (2 * np.pi) * turn)) % turn
             # Common-phase jump on the combined CPE, modulo one turn: -1 where
@@ -332,7 +374,7 @@ class Scenario:
                 drift_word = -1
             results.append((count, cpe_words[0], cpe_words[1], int(int_valid), applied, expected_phase,
                             slope_word, int(prev_ok), jumped, checked_word, truth_word, drift_word,
-                            drift_tol, drift_truth, DRIFT_TRUTH_TOL))
+                            drift_tol, drift_truth, drift_truth_tol))
 
         with open(os.path.join(out_dir, "stim.txt"), "w") as f:
             f.write(f"{len(stim)}\n")
@@ -374,7 +416,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--scenario", choices=["2k", "2k_dead", "8k_slip", "2k_rate", "8k_rate",
-                                                     "2k_small", "8k_small"], default="2k")
+                                                     "8k_edge", "2k_small", "8k_small"], default="2k")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     Scenario(args.seed, args.scenario).run(args.out)

@@ -455,8 +455,8 @@ package tb_postsync_pkg;
           sb.check(slope < 0 || wrap_distance(int'(vif.result.slope), slope) <= SLOPE_TOL,
                    $sformatf("symbol %0d slope got %0d expected %0d", count, vif.result.slope, slope
                    ));
-          // The drift is the slope at a half-band spacing of N/2, so it
-          // follows the applied timing slip whatever the pilot list
+          // The drift is the span at an outer quarter-band spacing of N/2, so
+          // it follows the applied timing slip whatever the pilot list
           sb.check(drift < 0 || wrap_distance(int'(vif.result.drift), drift) <= drift_tol,
                    $sformatf("symbol %0d drift got %0d expected %0d", count, vif.result.drift, drift
                    ));
