@@ -104,6 +104,7 @@ module scv_ctrl
   logic signed    [  PHASE_W-1:0] time_slope_q;
   logic                           preload_req_q;
   logic signed    [  PHASE_W-1:0] preload_slope_q;
+  logic                           preload_steep_q;
   logic                           handover_req_q;
   logic                           handover_tuner_q;
   logic                           handover_full_q;
@@ -207,6 +208,7 @@ module scv_ctrl
       .time_slope     (time_slope_q),
       .preload_req    (preload_req_q),
       .preload_slope  (preload_slope_q),
+      .preload_steep  (preload_steep_q),
       .handover_req   (handover_req_q),
       .handover_tuner (handover_tuner_q),
       .handover_full  (handover_full_q),
@@ -324,6 +326,7 @@ module scv_ctrl
       .time_slope      (time_slope_q),
       .preload_req     (preload_req_q),
       .preload_slope   (preload_slope_q),
+      .preload_steep   (preload_steep_q),
       .handover_req    (handover_req_q),
       .handover_tuner  (handover_tuner_q),
       .handover_full   (handover_full_q),

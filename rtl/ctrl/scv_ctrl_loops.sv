@@ -39,6 +39,7 @@ module scv_ctrl_loops
     input logic signed [  PHASE_W-1:0] time_slope,
     input logic                        preload_req,
     input logic signed [  PHASE_W-1:0] preload_slope,
+    input logic                        preload_steep,
     input logic                        handover_req,
     input logic                        handover_tuner,
     input logic                        handover_full,
@@ -50,7 +51,7 @@ module scv_ctrl_loops
 
     // Only the valid bit and the symbol count are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  scv_postsync_result_t result,
+    input scv_postsync_result_t result,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic signed [  NCO_W-1:0] nco_freq,
@@ -139,6 +140,7 @@ module scv_ctrl_loops
   // result after either shot is stale in the same way and only ends the
   // prediction the shot left in the ramp.
   logic                        shot_armed_q;
+  logic                        shot_whole_q;
   logic        [SYM_CNT_W-1:0] shot_count_q;
   logic                        predict_q;
   logic        [SYM_CNT_W-1:0] predict_count_q;
@@ -248,8 +250,11 @@ module scv_ctrl_loops
       next_prog  = PROG_TRACK;
       next_input = LOOP_W'(track_value_q);
     end else if (pend_time_q) begin
-      next_prog  = shot_armed_q ? PROG_RATE_SHOT : PROG_TIME;
-      next_input = LOOP_W'(time_value_q);
+      // After a preload from a fine pair the shot takes half the drift, for
+      // the reason the sequencer's later preloads do
+      next_prog = shot_armed_q ? PROG_RATE_SHOT : PROG_TIME;
+      next_input = (shot_armed_q && !shot_whole_q) ? LOOP_W'(time_value_q) >>> 1
+                                                   : LOOP_W'(time_value_q);
     end
   end
 
@@ -303,6 +308,7 @@ module scv_ctrl_loops
       preload_value_q  <= '0;
       int_value_q      <= '0;
       shot_armed_q     <= 1'b0;
+      shot_whole_q     <= 1'b0;
       shot_count_q     <= '0;
       predict_q        <= 1'b0;
       predict_count_q  <= '0;
@@ -423,6 +429,7 @@ module scv_ctrl_loops
         pend_preload_q  <= 1'b1;
         preload_value_q <= preload_slope;
         shot_armed_q    <= 1'b1;
+        shot_whole_q    <= preload_steep;
         shot_count_q    <= result_count_q;
         predict_q       <= 1'b1;
         predict_count_q <= result_count_q;

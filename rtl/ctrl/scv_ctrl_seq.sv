@@ -79,6 +79,7 @@ module scv_ctrl_seq
     output logic signed [PHASE_W-1:0] time_slope,
     output logic preload_req,
     output logic signed [PHASE_W-1:0] preload_slope,
+    output logic preload_steep,
     output logic handover_req,
     output logic handover_tuner,
     output logic handover_full,
@@ -134,6 +135,7 @@ module scv_ctrl_seq
   logic                           preload_seen_q;
   logic                           preload_fresh_q;
   logic                           preload_again_q;
+  logic                           preload_steep_q;
   logic                           confirm_q;
   logic                           presync_skip_q;
   logic           [          1:0] fft_windows_q;
@@ -359,6 +361,7 @@ module scv_ctrl_seq
       preload_seen_q   <= 1'b0;
       preload_fresh_q  <= 1'b0;
       preload_again_q  <= 1'b0;
+      preload_steep_q  <= 1'b0;
       guard_frac_q     <= '0;
       frac_valid_q     <= 1'b0;
       frac_skip_q      <= 1'b1;
@@ -451,7 +454,11 @@ module scv_ctrl_seq
       // Preloads of the fill, rate and frequency together. The first comes
       // from the fill only in 8K or when the confirming search gave none. The
       // second comes from the first pair framed after the first preload had
-      // landed, and a last one follows when the second was steep.
+      // landed, and a last one follows when the second was steep. A later
+      // preload takes half the drift unless its pair or the one before was
+      // steep. Both pairs then measure the same small rest, and in 2K at 15 dB
+      // each pair scatters by about 490 LSB, so the half averages the two
+      // instead of trading the first pair's noise for the second's.
       if (lock_measure) begin
         preload_fresh_q <= 1'b0;
       end
@@ -462,6 +469,7 @@ module scv_ctrl_seq
           preload_stage_q <= PRELOAD_AGAIN;
           preload_count_q <= postsync_result.count;
           preload_seen_q  <= 1'b1;
+          preload_steep_q <= slope_steep;
           preload_req     <= slope_large;
           preload_slope   <= postsync_result.drift;
           restart_q       <= slope_steep || freq_restart;
@@ -475,8 +483,10 @@ module scv_ctrl_seq
           preload_fresh_q <= slope_again || freq_step;
           preload_again_q <= !slope_steep;
           restart_q <= slope_steep || freq_restart;
+          preload_steep_q <= slope_steep;
           preload_req <= slope_again;
-          preload_slope <= postsync_result.drift;
+          preload_slope <= (preload_steep_q || slope_steep) ? postsync_result.drift
+                                                             : postsync_result.drift >>> 1;
           coarse_req <= freq_step;
           coarse_frac <= freq_value;
         end
@@ -586,6 +596,7 @@ module scv_ctrl_seq
               preload_seen_q  <= 1'b1;
               preload_fresh_q <= slope_large || cpe_large;
               preload_again_q <= 1'b0;
+              preload_steep_q <= slope_steep;
               preload_req     <= slope_large;
               preload_slope   <= postsync_result.drift;
               coarse_req      <= cpe_large;
@@ -638,6 +649,7 @@ module scv_ctrl_seq
               preload_seen_q  <= 1'b1;
               preload_fresh_q <= slope_large || confirm_large;
               preload_again_q <= 1'b0;
+              preload_steep_q <= slope_steep;
               preload_req     <= slope_large;
               preload_slope   <= postsync_result.drift;
               coarse_req      <= confirm_large;
@@ -824,6 +836,7 @@ module scv_ctrl_seq
   assign int_search = (state == SEQ_FFT_START) || (state == SEQ_INT_FREQ && confirm_q);
   assign straddle = preload_fresh_q;
   assign straddle_again = preload_again_q;
+  assign preload_steep = preload_steep_q;
   assign locked = locked_q;
   assign chest_flush = flush_q;
 

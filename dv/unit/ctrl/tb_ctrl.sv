@@ -627,7 +627,8 @@ package tb_ctrl_pkg;
             "rate preload %08h, expected %.1f below nominal", vif.resamp_rate,
             rate_step(w.drift_of(2000))));
       // Second rate shot: the next rate load takes the first valid slope of a
-      // result at least two symbols after the preload, at the preload gain
+      // result at least two symbols after the preload, at half the preload
+      // gain because the preload came from a pair that was not steep
       begin
         int          preload_count;
         logic [31:0] preload_rate;
@@ -653,7 +654,7 @@ package tb_ctrl_pkg;
         check(vif.resamp_rate_load, "second rate shot taken");
         check(w.result_count >= preload_count + 2, $sformatf(
               "second shot from result %0d, preload from result %0d", w.result_count, preload_count));
-        check(w.result_drift != 0 && rate_near(vif.resamp_rate, preload_rate, w.result_drift),
+        check(w.result_drift != 0 && rate_near(vif.resamp_rate, preload_rate, w.result_drift >>> 1),
               $sformatf("second shot rate %08h from drift %0d", vif.resamp_rate, w.result_drift));
       end
       wait_locked(16 * symbol_cycles(), waited);
@@ -753,16 +754,38 @@ package tb_ctrl_pkg;
 
     // Without a confirming search the first preload comes from the fill, and
     // a steep slope restarts it once; the second preload, from a slope that is
-    // not steep, does not, and delivery resumes on the new fill
+    // not steep, does not, and delivery resumes on the new fill. After the
+    // steep preload the second rate shot takes the whole drift.
     task automatic test_preload_fallback();
-      longint waited;
-      int     restarts[$];
+      longint      waited;
+      int          restarts[$];
+      logic [31:0] preload_rate;
+      longint      shot_wait;
       $display("test: preload fallback");
       restart_dut();
       w.chan.present = 1;
       w.chan.confirm_fails = 1;
       w.chan.first_slope = 9000;
       vif.enable = 1'b1;
+      wait_state(SEQ_FILL, 40 * symbol_cycles(), waited);
+      check(waited >= 0, "fill started");
+      while (!vif.resamp_rate_load) @(negedge vif.clk);
+      #1;
+      check(rate_near(vif.resamp_rate, 32'h8000_0000, w.drift_of(9000)), $sformatf(
+            "steep rate preload %08h, expected %.1f below nominal", vif.resamp_rate,
+            rate_step(w.drift_of(9000))));
+      preload_rate = vif.resamp_rate;
+      @(negedge vif.clk);
+      shot_wait = 0;
+      while (!vif.resamp_rate_load && shot_wait < 8 * symbol_cycles()) begin
+        @(negedge vif.clk);
+        shot_wait++;
+      end
+      #1;
+      check(vif.resamp_rate_load, "second rate shot taken");
+      check(w.result_drift != 0 && rate_near(vif.resamp_rate, preload_rate, w.result_drift),
+            $sformatf("second shot rate %08h from drift %0d after a steep preload", vif.resamp_rate,
+                      w.result_drift));
       wait_locked(40 * symbol_cycles(), waited);
       check(waited >= 0, "locked");
       wait_cycles(12 * symbol_cycles());
@@ -786,8 +809,9 @@ package tb_ctrl_pkg;
 
     // Guard 1/4 with the half-band centroids of the DVB-T 2K continual-pilot
     // list, 0.3725 N apart, where a slope stands for 1.342 times the drift it
-    // would at N/2. Both rate shots must remove that drift exactly, and a
-    // drift of d samples per symbol needs a rate change of d / (N + Ng).
+    // would at N/2. A drift of d samples per symbol needs a rate change of
+    // d / (N + Ng). The preload must remove the drift exactly, and the second
+    // preload, whose pairs were both fine, half of it.
     task automatic test_preload_gain();
       longint      waited;
       logic [31:0] preload_rate;
@@ -824,7 +848,7 @@ package tb_ctrl_pkg;
       end
       #1;
       check(vif.resamp_rate_load, "second rate shot taken");
-      check(w.result_drift != 0 && rate_near(vif.resamp_rate, preload_rate, w.result_drift),
+      check(w.result_drift != 0 && rate_near(vif.resamp_rate, preload_rate, w.result_drift >>> 1),
             $sformatf("second shot rate %08h from drift %0d", vif.resamp_rate, w.result_drift));
       wait_locked(40 * symbol_cycles(), waited);
       check(waited >= 0, "locked");
