@@ -281,9 +281,12 @@ confirmation the first two symbols of the fill. The second preload comes from
 the result two symbols after the one the first came from, and a last preload
 from the result two symbols after a steep second one. Slope and CPE are in
 units of 2\ :sup:`-16` turn per symbol. A rate preload takes the timing drift
-that postsync forms from the slope and converts it to the rate word exactly
-(see "Frequency and timing loops"), and the CPE converts to carriers by a factor of 1 - 2\ :sup:`g-5`, where g is the guard
-code (0 for 1/32 to 3 for 1/4), which approximates 1/(1 + guard). The confirming pair is
+that postsync forms from the quarter-band span and converts it to the rate
+word exactly (see "Frequency and timing loops"). The second and last preloads
+take half the drift unless their own pair or the pair of the preload before
+was steep. The CPE converts to carriers by a factor of 1 - 2\ :sup:`g-5`,
+where g is the guard code (0 for 1/32 to 3 for 1/4), which approximates
+1/(1 + guard). The confirming pair is
 read at a carrier shift that the NCO does not hold yet, and a shift of k
 carriers turns every pilot by k Ng / N turns per symbol, so that part (k
 shifted left by 11 + g) is taken off the combined CPE modulo one turn. For example, -10 carriers at guard 1/4 turn the pilots by
@@ -325,9 +328,11 @@ lock is judged on the fill that follows. For example, in
 ``top-sync_8k_pre300_m200ppm`` (8K, guard 1/16, -200 ppm, -2.6 carriers) the
 guard search leaves about half a carrier of frequency error. The first slope
 of the fill saturates at 32319 and gives a rate preload alone, which removes
-about 1.16 of the 1.74 samples of drift per symbol. The second pair is then
-still steep, so its preload restarts the fill once more and the lock is
-judged on the fill after the last preload.
+about 0.92 of the 1.74 samples of drift per symbol. The second pair is then
+still steep, so its preload (which overshoots to about -227 ppm) restarts the
+fill once more. The last preload takes the whole drift of its pair, because
+that second pair was steep, and brings the rate to within 0.3 ppm of where the
+timing loop settles. The lock is judged on the fill after the last preload.
 
 ``ACQ[7:0]`` measures each acquisition. Ctrl counts processing cycles from its
 start (the enable, or the loss of lock, starvation, gap or re-synchronization
@@ -1185,19 +1190,35 @@ bands of the same pilots resolve the turn, so up to 2.4 samples of drift per
 symbol (for example +-234 ppm at 8K, guard 1/4) the slope saturates with the
 right sign instead of wrapping.
 
-The slope depends on the pilot list as well as on the drift, because the two
-half-band centroids that it is measured between lie U - L carriers apart (see
-the CPE rule above). A drift of d samples per symbol turns them apart by
-d (U - L) / N turn. Postsync therefore also reports the drift itself as
-``drift``, in 2\ :sup:`-14` sample per symbol for any list. The scale
-N / (2 (U - L)) is formed in every pilot pass from the centroid sums that the
-CPE rule uses, as a quotient with 14 fraction bits that saturates at 4, and
-``drift`` is the slope times half that scale, rounded and held within
-+-32767. It reads 0 when either half holds no pilot. For example, the
-standard's 2K list (U - L = 0.373 N) gives a scale of 1.342, and a drift of 0.1 sample per symbol
-reads as a slope of 2442 and a drift of 1638. The drift must stay within 80
-LSB of the drift applied, in flat channels with the slope up to 0.12 turn
-(``unit-postsync``, scenarios ``2k_rate`` and ``8k_rate``).
+Postsync also reports the timing drift itself as ``drift``, in
+2\ :sup:`-14` sample per symbol, whatever the pilot list. We do not take it
+from the slope, for two reasons. The slope depends on the list, because the
+half-band centroids it is measured between lie U - L carriers apart (see the
+CPE rule above). And a clock offset attenuates the pilots towards the band
+edges (each carrier's phase turns across its own window), which pulls the
+effective half-band centroids inwards. In a NumPy model of that attenuation
+on the 8K test list, the slope at 117 ppm stands for only 0.89 of the drift
+that U - L predicts. The drift is therefore taken from the span, the turn
+from the lowest to the highest quarter band of the continual pilots, formed as
+the sum of the three steps between adjacent quarters. The quarters split the carriers at (K - 1)/4, (K - 1)/2 and
+3 (K - 1)/4 (rounded down), and a pilot on a split belongs to the quarter
+below it. Each step stays within half a turn up to about 2.4 samples of drift
+per symbol, so the span does not wrap within the range of the word. The
+outer quarter centroids move much less, and in the same model the span reads
+0.97 of the drift at 117 ppm and 0.99 at 60 ppm, with about the noise of the
+slope. A drift of d samples per symbol turns the outer quarter centroids,
+T - B carriers apart, by d (T - B) / N turn. The scale N / (2 (T - B)) is
+formed in every pilot pass from the carrier offsets of the pilots in the two
+outer quarters, as a quotient with 14 fraction bits that saturates at 4, and
+``drift`` is the span times half that scale, rounded and held within +-32767.
+It reads 0 when either outer quarter holds no pilot. For example, the
+standard's 2K list (T - B = 0.658 N) gives a scale of 0.760, and a drift of
+0.1 sample per symbol reads as a span of 4309 and a drift of 1638. The drift
+must stay within 80 LSB of the drift applied, in flat channels with the slope
+up to 0.12 turn (``unit-postsync``, scenarios ``2k_rate`` and ``8k_rate``).
+With the pilot amplitudes of a 117 ppm offset in 8K it must stay within 80 LSB
+plus 4 % of the drift applied, up to 1.2 samples per symbol (scenario
+``8k_edge``).
 
 A drift of d samples per symbol is a rate error of d / (N + Ng). The first
 valid drift after the integer search preloads the resampler rate with
@@ -1207,18 +1228,25 @@ which is within 2\ :sup:`-32` of it at guard 1/4. The rate change reaches the
 resampler while the next window is already being framed, so the drift of
 the result that follows the preload still reads the old rate and is dropped.
 The first valid drift of a result at least two symbol counts after the
-preload goes into the rate in the same way, as a second shot that removes
-what noise and a saturated slope left. After either shot the ramp predicts
-the drift of the old rate (``drift`` / 16 in ``timing_drift``, in
-2\ :sup:`-10` sample) for the one symbol framed before the shot took effect,
-and the next result ends that prediction and its own drift is dropped, so the
-pilot store sees no timing step. In the example of "Acquisition timeline" the
-preload is taken from the result of symbol 4, the second shot from the result of symbol 6, the
-drift of symbol 7 is dropped, and the timing loop takes over from symbol 8.
-When the first slope is too small for a preload (see "Acquisition timeline"),
-neither shot is taken. The timing loop follows the drift with ``TIM_KP``
-widened by two shifts and ``TIM_KI`` widened by four until lock, and with the
-configured gains from then on.
+preload goes into the rate in the same way, as a second shot. After a preload
+from a pair that was not steep, the second shot, like the second and last
+preloads of "Acquisition timeline", takes half the drift. Both pairs then
+measure the same small rest, and a 2K pair at 15 dB scatters by about 490 LSB
+of slope, so taking half averages the two pairs, where the whole drift would
+leave the second pair's noise in the rate. After a steep pair the rest is
+mostly what the saturated or attenuated slope left, and the next preload or
+shot takes the whole drift. After either shot the ramp predicts the drift
+that the shot took (``drift`` / 16 in ``timing_drift``, in 2\ :sup:`-10`
+sample, halved with the shot) for the one symbol framed before the shot took
+effect, and the next result ends that prediction and its own drift is
+dropped, so the pilot store sees no timing step. In the example of
+"Acquisition timeline" the preload is taken from the result of symbol 4, the
+second shot from the result of symbol 6, the drift of symbol 7 is dropped,
+and the timing loop takes over from symbol 8. When the first slope is too
+small for a preload (see "Acquisition timeline"), neither shot is taken. The
+timing loop follows the drift with ``TIM_KP`` widened by two shifts and
+``TIM_KI`` widened by four until lock, and with the configured gains from
+then on.
 
 With the mode and guard known (``BLIND`` = 0), a search that follows a failed
 attempt (the same condition that widens the integer search) starts from a
