@@ -191,7 +191,7 @@ symbol. A step the plan does not list has no plan figure.
      - 10 (blind), at most 10 (known)
      - 12.7
      - 13.0
-     - 20.4
+     - 19.4
 
 The plan stores the second integer-search symbol as the first symbol of the
 fill. The block cannot, because the scattered-pilot phase of that window is
@@ -280,10 +280,13 @@ the last search window and the confirming one, and in 8K or without a
 confirmation the first two symbols of the fill. The second preload comes from
 the result two symbols after the one the first came from, and a last preload
 from the result two symbols after a steep second one. Slope and CPE are in
-units of 2\ :sup:`-16` turn per symbol. The slope converts to the rate word
-as for the timing loop (see "Frequency and timing loops"), and the CPE
-converts to carriers by a factor of 1 - 2\ :sup:`g-5`, where g is the guard
-code (0 for 1/32 to 3 for 1/4), which approximates 1/(1 + guard). The confirming pair is
+units of 2\ :sup:`-16` turn per symbol. A rate preload takes the timing drift
+that postsync forms from the quarter-band span and converts it to the rate
+word exactly (see "Frequency and timing loops"). The second and last preloads
+take half the drift unless their own pair or the pair of the preload before
+was steep. The CPE converts to carriers by a factor of 1 - 2\ :sup:`g-5`,
+where g is the guard code (0 for 1/32 to 3 for 1/4), which approximates
+1/(1 + guard). The confirming pair is
 read at a carrier shift that the NCO does not hold yet, and a shift of k
 carriers turns every pilot by k Ng / N turns per symbol, so that part (k
 shifted left by 11 + g) is taken off the combined CPE modulo one turn. For example, -10 carriers at guard 1/4 turn the pilots by
@@ -324,10 +327,12 @@ more while a preload is still due, nor while the last preload is due, so the
 lock is judged on the fill that follows. For example, in
 ``top-sync_8k_pre300_m200ppm`` (8K, guard 1/16, -200 ppm, -2.6 carriers) the
 guard search leaves about half a carrier of frequency error. The first slope
-of the fill saturates at 32319 and gives a rate preload alone. The second
-reads 18206 with a CPE of -24857, and presync's fraction of -30489 becomes
-its frequency preload. Both restart the fill, and the last pair
-reads a slope of 3071 and a CPE of -197.
+of the fill saturates at 32319 and gives a rate preload alone, which removes
+about 0.92 of the 1.74 samples of drift per symbol. The second pair is then
+still steep, so its preload (which overshoots to about -227 ppm) restarts the
+fill once more. The last preload takes the whole drift of its pair, because
+that second pair was steep, and brings the rate to within 0.3 ppm of where the
+timing loop settles. The lock is judged on the fill after the last preload.
 
 ``ACQ[7:0]`` measures each acquisition. Ctrl counts processing cycles from its
 start (the enable, or the loss of lock, starvation, gap or re-synchronization
@@ -1141,7 +1146,7 @@ move the centroid. For example, a 2K list with C = 678.9, L = 330.2 and
 U = 1273.8 gives a ratio of -0.183, and without the correction a slope of 6554
 (0.1 turn) would shift the CPE by -1202. The correction uses the slope exactly
 as the result reports it, so a saturated slope leaves part of the share in. When
-``slope_valid`` is 0, both CPEs and the slope read 0.
+``slope_valid`` is 0, both CPEs, the slope and the drift read 0.
 
 Postsync turns the cells of each branch back by that branch's own
 accumulated CPE before they leave for chest. The accumulated CPE is the sum of
@@ -1220,24 +1225,65 @@ to the next. It reads true up to half a turn, which an 8K symbol reaches at
 about 1.2 samples of timing drift (about 117 ppm at guard 1/4). The quarter
 bands of the same pilots resolve the turn, so up to 2.4 samples of drift per
 symbol (for example +-234 ppm at 8K, guard 1/4) the slope saturates with the
-right sign instead of wrapping. The first valid slope
-after the integer search preloads the resampler rate. The preload gain takes
-one turn of slope per symbol as 2\ :sup:`32`/N rate LSB, which leaves a few ppm
-at large clock offsets, for example about 9 ppm of 117 ppm in 8K guard 1/4. A
-second shot removes that rest. The rate
-change reaches the resampler while the next window is already being framed, so
-the slope of the result that follows the preload still reads the old rate and
-is dropped. The first valid slope of a result at least two symbol counts after
-the preload goes into the rate at the preload gain. After either shot the ramp
-predicts the drift of the old rate (the slope / 32 in ``timing_drift``) for the
-one symbol framed before the shot took effect, and the next result ends that
-prediction and its own slope is dropped, so the pilot store sees no timing
-step. In that example the preload is taken
-from the result of symbol 4, the second shot from the result of symbol 6, the
-slope of symbol 7 is dropped, and the timing loop takes over from symbol 8. When the first slope is too small for a preload,
-neither shot is taken. The timing loop follows the slope with ``TIM_KP``
-widened by two shifts and ``TIM_KI`` widened by four until lock, and with the
-configured gains from then on.
+right sign instead of wrapping.
+
+Postsync also reports the timing drift itself as ``drift``, in
+2\ :sup:`-14` sample per symbol, whatever the pilot list. We do not take it
+from the slope, for two reasons. The slope depends on the list, because the
+half-band centroids it is measured between lie U - L carriers apart (see the
+CPE rule above). And a clock offset attenuates the pilots towards the band
+edges (each carrier's phase turns across its own window), which pulls the
+effective half-band centroids inwards. In a NumPy model of that attenuation
+on the 8K test list, the slope at 117 ppm stands for only 0.89 of the drift
+that U - L predicts. The drift is therefore taken from the span, the turn
+from the lowest to the highest quarter band of the continual pilots, formed as
+the sum of the three steps between adjacent quarters. The quarters split the carriers at (K - 1)/4, (K - 1)/2 and
+3 (K - 1)/4 (rounded down), and a pilot on a split belongs to the quarter
+below it. Each step stays within half a turn up to about 2.4 samples of drift
+per symbol, so the span does not wrap within the range of the word. The
+outer quarter centroids move much less, and in the same model the span reads
+0.97 of the drift at 117 ppm and 0.99 at 60 ppm, with about the noise of the
+slope. A drift of d samples per symbol turns the outer quarter centroids,
+T - B carriers apart, by d (T - B) / N turn. The scale N / (2 (T - B)) is
+formed in every pilot pass from the carrier offsets of the pilots in the two
+outer quarters, as a quotient with 14 fraction bits that saturates at 4, and
+``drift`` is the span times half that scale, rounded and held within +-32767.
+It reads 0 when either outer quarter holds no pilot. For example, the
+standard's 2K list (T - B = 0.658 N) gives a scale of 0.760, and a drift of
+0.1 sample per symbol reads as a span of 4309 and a drift of 1638. The drift
+must stay within 80 LSB of the drift applied, in flat channels with the slope
+up to 0.12 turn (``unit-postsync``, scenarios ``2k_rate`` and ``8k_rate``).
+With the pilot amplitudes of a 117 ppm offset in 8K it must stay within 80 LSB
+plus 4 % of the drift applied, up to 1.2 samples per symbol (scenario
+``8k_edge``).
+
+A drift of d samples per symbol is a rate error of d / (N + Ng). The first
+valid drift after the integer search preloads the resampler rate with
+2\ :sup:`17`/(N + Ng) rate LSB per drift LSB. Ctrl forms the guard's factor
+N / (N + Ng) on its loop datapath as a product of four shift-and-add terms,
+which is within 2\ :sup:`-32` of it at guard 1/4. The rate change reaches the
+resampler while the next window is already being framed, so the drift of
+the result that follows the preload still reads the old rate and is dropped.
+The first valid drift of a result at least two symbol counts after the
+preload goes into the rate in the same way, as a second shot. After a preload
+from a pair that was not steep, the second shot, like the second and last
+preloads of "Acquisition timeline", takes half the drift. Both pairs then
+measure the same small rest, and a 2K pair at 15 dB scatters by about 490 LSB
+of slope, so taking half averages the two pairs, where the whole drift would
+leave the second pair's noise in the rate. After a steep pair the rest is
+mostly what the saturated or attenuated slope left, and the next preload or
+shot takes the whole drift. After either shot the ramp predicts the drift
+that the shot took (``drift`` / 16 in ``timing_drift``, in 2\ :sup:`-10`
+sample, halved with the shot) for the one symbol framed before the shot took
+effect, and the next result ends that prediction and its own drift is
+dropped, so the pilot store sees no timing step. In the example of
+"Acquisition timeline" the preload is taken from the result of symbol 4, the
+second shot from the result of symbol 6, the drift of symbol 7 is dropped,
+and the timing loop takes over from symbol 8. When the first slope is too
+small for a preload (see "Acquisition timeline"), neither shot is taken. The
+timing loop follows the drift with ``TIM_KP`` widened by two shifts and
+``TIM_KI`` widened by four until lock, and with the configured gains from
+then on.
 
 With the mode and guard known (``BLIND`` = 0), a search that follows a failed
 attempt (the same condition that widens the integer search) starts from a
