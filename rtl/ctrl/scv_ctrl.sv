@@ -88,6 +88,7 @@ module scv_ctrl
   logic                           presync_match;
   logic                           search_go;
   logic                           retry_go;
+  logic                           retry_keep;
   logic                           acq_start;
 
   // Loop requests, registered pulses in the sequencer
@@ -193,6 +194,7 @@ module scv_ctrl
       .int_offset     (acq_int_q),
       .search_go      (search_go),
       .retry_go       (retry_go),
+      .retry_keep     (retry_keep),
       .acq_start      (acq_start),
       .clear_all      (clear_all_q),
       .clear_acq      (clear_acq_q),
@@ -330,6 +332,7 @@ module scv_ctrl
       .handover_int    (shift_int_q),
       .searching       (state_q == SEQ_SEARCH && !cfg.blind),
       .retry           (attempt_q),
+      .retry_keep      (retry_keep),
       .result          (postsync_result),
       .nco_freq        (nco_freq),
       .derot_freq      (derot_freq),
