@@ -647,7 +647,12 @@ edge is where it last stays above 3/4 after the peak, and presync reports both
 edges (``plateau_edge`` and ``plateau_trail`` of its result) from every
 confirmed window, during acquisition and tracking alike. The edge lies
 about G/4 before a single path and (2G - D)/8 before the first of two equal
-paths D apart. The edge scatters around these positions by up to about G/4,
+paths D apart. A window confirmed because its run above half the peak is
+wider than a single path could make it reports instead a plateau of one guard
+length centred on that run. Its runs are measured against the first window's maximum, which
+sits high on the noisy flat top, so the run above 3/4 of it can start after
+the first path. For two equal paths D apart the centred edge lies (G - D)/2
+before the first path, which puts both paths in the middle of the guard. The edge scatters around these positions by up to about G/4,
 more at low SNR, so the first window can take intersymbol interference from a
 post-echo beyond about half the guard. Its symbols are then vetoed until the
 window has moved. A first path that is

@@ -17,7 +17,9 @@
 // equal paths far apart wanders over the whole plateau. Its peak must not
 // exceed the first one by more than a quarter, because a weak first window (a
 // symbol cut by a gap in the samples) sets low thresholds and widens the run
-// of the next one. A significant window that follows a significant one is
+// of the next one. Such a window reports its plateau as one guard centred on
+// its run above 1/2, because its edges are measured against the first
+// window's maximum. A significant window that follows a significant one is
 // reported as repeated, whether it confirms or not.
 // Position and correlation are averaged over the last two windows when both
 // were significant. After a significant peak the next window is placed with
@@ -115,6 +117,7 @@ module scv_presync_peak
   localparam int unsigned SPAN_LIMIT = GUARD + WIDTH_MARGIN;
   localparam int unsigned WIDTH_FLOOR = GUARD / 4;
   localparam int unsigned WIDE_W = SUM_W + SPAN_W + 1;
+  localparam logic [IDX_W-1:0] HALF_GUARD = IDX_W'(GUARD / 2);
 
   // Stage A: absolute values
   logic        [SUM_W-1:0] abs_re_a;
@@ -259,6 +262,7 @@ module scv_presync_peak
   logic                     wide_run;
   logic                     similar_peak;
   logic                     index_near;
+  logic                     plateau_confirmed;
 
   logic signed [ IDX_W-1:0] repeat_low;
   logic signed [ IDX_W-1:0] repeat_high;
@@ -393,6 +397,7 @@ module scv_presync_peak
       peak_offset        <= '0;
       edge_offset        <= '0;
       trail_offset       <= '0;
+      plateau_confirmed  <= 1'b0;
       out_peak_re        <= '0;
       out_peak_im        <= '0;
     end else begin
@@ -518,6 +523,8 @@ module scv_presync_peak
         out_repeated <= significant && last_significant;
         out_confirmed <= significant && last_significant && !recentred
             && (center_repeats || (plateau_rule && coarse_history && wide_run && similar_peak && center_inside));
+        plateau_confirmed <= significant && last_significant && !recentred && !center_repeats
+            && plateau_rule && coarse_history && wide_run && similar_peak && center_inside;
         out_metric <= window_mag;
         peak_low <= (significant && last_significant && index_near && !recentred)
             ? window_index - IDX_W'(index_delta >>> 1) : window_index;
@@ -553,6 +560,14 @@ module scv_presync_peak
         peak_offset  <= signed'(peak_low - window_reference[IDX_W-1:0]);
         edge_offset  <= signed'(window_edge - window_reference[IDX_W-1:0]);
         trail_offset <= signed'(window_trail - window_reference[IDX_W-1:0]);
+
+        // The first window's maximum sits high on the flat top, so the run
+        // above 3/4 of it starts late and the first FFT window would start
+        // inside the echo's intersymbol interference
+        if (plateau_confirmed) begin
+          edge_offset  <= signed'(center - HALF_GUARD - window_reference[IDX_W-1:0]);
+          trail_offset <= signed'(center + HALF_GUARD - window_reference[IDX_W-1:0]);
+        end
       end
       if (evaluate[6] && !restart) begin
         reported <= 1'b1;

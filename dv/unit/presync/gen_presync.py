@@ -61,6 +61,12 @@ CASES = [
     # start, so the fourth window must confirm.
     ("8k_g4_echo73_5db_config", 1, 3, 0, 20.0, 0.11, 1500, False, False, 5, 0, 0, False, 0, True, 0, 0,
      1000, 3.9, -5.0),
+    # The echo of the 2K fading case, 80 % of the guard, with the mode and guard
+    # known. The plateau rule confirms the second significant window, whose
+    # runs are measured against the first window's maximum. That maximum sits
+    # high on the noisy flat top, so the run above 3/4 starts well after the
+    # first path, and the reported edge must still not.
+    ("2k_g4_echo80_config", 0, 3, 0, 20.0, -0.13, 409, False, False, 6, 0, 0, False, 0, True, 0),
 ]
 # The timing step is inserted after this many symbols, once tracking has begun
 STEP_SYMBOL = 6
