@@ -611,7 +611,10 @@ the window offset. When this fails (no confirmed presync result yet, a plateau
 wider than half a symbol period, or one too many periods away) the interval
 follows the largest gap and is unwrapped around the middle of the current
 guard. The spread is the distance from the first to the last path of the
-chosen interval.
+chosen interval. A span that exceeds the guard by less than one sample is
+reported as the guard plus one sample, because ctrl judges windows against any
+spread up to the guard (see below) and chest has already placed the target as
+for an echo longer than the guard.
 
 Once the average holds a placement, a later result keeps the placement that
 starts at the same path (within N/192 samples, 11 in 2K) unless the other
