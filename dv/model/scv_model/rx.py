@@ -26,6 +26,11 @@ BRANCH_DEAD_ZONE = 32
 EXCESS_MAX = 4095
 # Dead zone of a branch's rise over the other, in the first symbol weighed by states
 RISE_DEAD_ZONE = 512
+# The deciding branch is chosen with each state taken no lower than
+# SCORE_FLOOR below its branch's state level, and never among the branches
+# whose level offset exceeds DECIDE_OFFSET_MAX while the other has a channel
+SCORE_FLOOR = 512
+DECIDE_OFFSET_MAX = 512
 # A fresh symbol keeps the offsets held from the symbol before for this many measured cells
 HELD_OFFSET_CELLS = 32
 # The branch means settle to this gain once enough cells have restarted them
@@ -467,8 +472,13 @@ class Receiver:
         from an incomplete pilot grid. Such a symbol is weighed by the branch
         offsets alone, those held from the symbol before until
         HELD_OFFSET_CELLS measured cells have restarted the means and then
-        those of the means as they stand before each cell, and its pilot
-        carriers take the level measured last below them.
+        those of the means as they stand before each cell. It still takes its
+        deciding branches from the states it replaces. Only the first symbol,
+        which has no states, measures each branch against its own decision,
+        and its pilot carriers take the level measured last below them. The
+        choice of the deciding branch takes no state lower than SCORE_FLOOR
+        below its state level, and passes over a branch whose offset exceeds
+        DECIDE_OFFSET_MAX.
         """
         B, S, K = Y.shape
         x = np.empty((S, K), dtype=complex)
@@ -493,18 +503,21 @@ class Receiver:
             own = np.conj(H[:, s]) * Y[:, s]
 
             # every branch is measured against the decision of the branch whose
-            # cell the states rate the more reliable, or its own in a fresh symbol
+            # cell the states rate the more reliable, or its own before any states
             decision = np.zeros((B, K), dtype=complex)
             for b in range(B):
                 decision[b, data] = nearest_point(own[b, data] / np.maximum(power[b, data], 1e-30),
                                                   seg.constel, seg.alpha)
             decision[:, cmap.tps] = np.where(own[:, cmap.tps].real < 0, -1.0, 1.0)
-            if fresh:
+            if state is None:
                 reference = decision
             else:
                 # the states are in each branch's own scale, so the power must be as well
+                rated = np.maximum(state, state_level[:, None] - SCORE_FLOOR / STATE_UNIT)
                 with np.errstate(divide="ignore"):
-                    score = np.log2(power * scale[:, None]) - state
+                    score = np.log2(power * scale[:, None]) - rated
+                barred = self.offsets(mean) > DECIDE_OFFSET_MAX / STATE_UNIT
+                score[barred[:, None] & (power[::-1] > 0)] = -np.inf
                 deciding = np.argmax(score, axis=0)
                 reference = decision[deciding, np.arange(K)][None, :]
             level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2 * scale[:, None], LEVEL_FLOOR))
@@ -530,12 +543,13 @@ class Receiver:
             combined[s] = np.sum(power * weight, axis=0)
             x[s] = np.sum(own * weight, axis=0) / np.maximum(combined[s], 1e-30)
 
-            if fresh:
+            if fresh and state is None:
                 # pilots carry the level of the nearest measured carrier below them
                 below = np.maximum.accumulate(np.where(measured, np.arange(K), -1))
-                previous = state[:, -1] if state is not None else np.full(B, floor_level)
-                carried = np.where(below >= 0, level[:, np.maximum(below, 0)], previous[:, None])
+                carried = np.where(below >= 0, level[:, np.maximum(below, 0)], floor_level)
                 state = np.where(measured, level, carried)
+            elif fresh:
+                state = np.where(measured, level, state)
             else:
                 moved = state + (level - state) / 2.0 ** shift
                 state = np.where(measured, moved, state)

@@ -22,6 +22,8 @@ LIVE_CELLS = 32
 DEAD_FRESH = 512
 DEAD_FLOOR = 128
 DEAD_SPAN = 384
+SCORE_FLOOR = 512
+DECIDE_OFFSET_MAX = 512
 # A cell's level of branch 0 (1) reaches the live branch levels of a cell
 # accepted 13 (14) or more cycles after it
 LIVE_LAG = (13, 14)
@@ -148,14 +150,19 @@ def decide(row, source):
     return (axis_point(nr, power, scale, alpha, top), axis_point(ni, power, scale, alpha, top)), scale, scale_log
 
 
-def deciding_branch(row, st):
-    """The branch with the larger 128 log2 |H|^2 - N; a branch without channel only when both have none."""
+def deciding_branch(row, st, state_levels, offset):
+    """The branch with the larger 128 log2 |H|^2 - N, with N taken no lower than SCORE_FLOOR below the
+    branch's state level; a branch without channel only when both have none, and a branch whose
+    level offset exceeds DECIDE_OFFSET_MAX only when the other has no channel."""
     power = [products(row, b)[2] for b in range(2)]
     if power[1] == 0:
         return 0
     if power[0] == 0:
         return 1
-    score = [log_power(power[b]) - st[b] for b in range(2)]
+    for b in range(2):
+        if offset[b] > DECIDE_OFFSET_MAX:
+            return 1 - b
+    score = [log_power(power[b]) - max(st[b], state_levels[b] - SCORE_FLOOR) for b in range(2)]
     return 1 if score[1] > score[0] else 0
 
 
@@ -254,6 +261,7 @@ def reference(rows, noise_shift, fire, small=False):
     out = []
     state = {}
     ready = False
+    stored = False
     prev = None
     run_sum = run_cnt = 0
     running = True
@@ -317,19 +325,21 @@ def reference(rows, noise_shift, fire, small=False):
             run_cnt += 1
         if r["last"] and run_cnt > 0 and run_sum > 0:
             prev = (run_sum, run_cnt)
-        pick = deciding_branch(r, st)
+        # Before the first symbol has been written every branch decides for itself
+        pick = deciding_branch(r, st, state_levels, held)
+        own = init and not stored
         new = []
         levels_now = []
         for b in range(2):
-            # Pilots are not measured; starting afresh they take the last data or TPS level of the branch
+            # Pilots are not measured; in the first symbol they take the last data or TPS level of the branch
             if r["kind"] in (KIND_SP, KIND_CP):
                 level = recent[b]
             else:
-                point, scale, scale_log = decide(r, b if init else pick)
+                point, scale, scale_log = decide(r, b if own else pick)
                 level = residual_level(r["y"][b], r["h"][b], point, scale, scale_log)
                 recent[b] = level
             levels_now.append(level)
-            if init:
+            if own or (init and r["kind"] not in (KIND_SP, KIND_CP)):
                 new.append(level)
             elif r["kind"] in (KIND_SP, KIND_CP):
                 new.append(st[b])
@@ -341,6 +351,7 @@ def reference(rows, noise_shift, fire, small=False):
         state[r["carrier"]] = new
         if r["last"]:
             ready = True
+            stored = True
         out.append((x, csi, new))
     return out
 
