@@ -1997,9 +1997,8 @@ the states matter, because CSI is normalized per symbol.
 Data and TPS cells are measured on every branch against one point d, the
 decision of a single branch c. Pilot cells are not measured, because the
 channel estimate at a pilot is built from that pilot. They keep their state,
-and until a whole symbol has been written after a reset they take the level
-last measured on the same branch (the data or TPS carrier just below them, or 0
-at the first).
+and in a symbol that starts afresh they take the level last measured on the
+same branch (the data or TPS carrier just below them, or 0 after a reset).
 
 The deciding branch is the one whose cell is the more reliable by the states
 on the carrier. With p and f taken from P\ :sub:`b` =
@@ -2010,20 +2009,18 @@ its score is the higher one, otherwise branch 0. A branch with
 P\ :sub:`b` = 0 is taken only when the other has P = 0 as well, and a branch
 whose level offset o\ :sub:`b` (see below) exceeds 512 only when the other has
 P = 0. The state of a dead branch can fall far below its level on a carrier by
-chance, which the floor at 512 below the state level covers. After a fill the
-states are those of the restart symbol, whose estimates can be far off near
-the band edges, and the bar on a branch more than 12 dB above the other keeps
-a dead or deeply faded branch from deciding there.
+chance, after a single measurement against its own decision for example. The
+floor at 512 below the state level and the bar on a branch more than 12 dB
+above the other keep such a branch from deciding for the live one. In a symbol
+that starts afresh every branch is measured against its own decision (c = b).
 
 Taking c from the states keeps a branch hit by an interferer from deciding for
 the clean one, so the clean branch's state stays at its noise, while the hit
 branch is measured against the clean decision and its state rises to the full
 interference. A branch measured against its own decision sees at most half a
-grid step of a strong interferer. Its state then stays low, it keeps deciding,
-and the clean branch's state rises instead. We therefore take c from the
-states in every symbol, including one that starts afresh and is about to
-replace them. Only until a whole symbol has been written after a reset is
-every branch measured against its own decision (c = b).
+grid step of a strong interferer, so after a symbol that started afresh the
+hit branch's state can stay low and keep it deciding, while the clean
+branch's state rises instead.
 
 The decision of branch c is the constellation point nearest to
 conj(H\ :sub:`c`) Y\ :sub:`c` / P\ :sub:`c` on each axis (levels alpha + 2j of
@@ -2040,21 +2037,20 @@ the position of the leading one of P = e\ :sub:`re`\ :sup:`2` +
 e\ :sub:`im`\ :sup:`2`, f the seven bits below it and T(f) = round(128
 log2(1 + (f + 0.5)/128)). P = 0 gives l = 0, and l is clamped to 0 to 4095.
 
-The state of a measured cell moves by N = N + floor((l - N +
-2\ :sup:`s-1`) / 2\ :sup:`s`) per symbol (s = 0 takes l). Here s is the bit
-length of m, at most S = ``CFG_CHEST.NOISE_SHIFT``, and m counts the symbols
-since the states started afresh, 1 in the first symbol after that one. The
-states therefore average almost plainly over their first symbols (m = 1 takes
-the mean of two, m = 2 and 3 move by a quarter) and then by 2\ :sup:`-S`. A
-symbol starts the states afresh (N = l on its measured cells) when its own tag
-or the tag of the symbol before it has the restart flag, after a reset, and
-after a symbol that started afresh was cut short. The symbol with the restart
-flag is the first stored symbol of a fill, which leaves chest before an impulse
-response from a complete pilot grid exists. Its residuals can lie well above
-the noise, so the states and means it leaves are discarded and the next symbol
-starts them again, taking only its deciding branches from them. Note that the
-first cell of a symbol is taken only after every state of the previous symbol
-has been written, about 22 cycles.
+The state moves by N = N + floor((l - N + 2\ :sup:`s-1`) / 2\ :sup:`s`) per
+symbol (s = 0 takes l). Here s is the bit length of m, at most
+S = ``CFG_CHEST.NOISE_SHIFT``, and m counts the symbols since the states started
+afresh, 1 in the first symbol after that one. The states therefore average
+almost plainly over their first symbols (m = 1 takes the mean of two, m = 2
+and 3 move by a quarter) and then by 2\ :sup:`-S`. A symbol starts the
+states afresh (N = l) when its own tag or the tag of the symbol before it has
+the restart flag, after a reset, and after a symbol that started afresh was cut
+short. The symbol with the restart flag is the first stored symbol of a fill,
+which leaves chest before an impulse response from a complete pilot grid
+exists. Its residuals can lie well above the noise, so the states and means it
+leaves are discarded and the next symbol starts them again. Note that the first
+cell of a symbol is taken only after every state of the previous symbol has
+been written, about 22 cycles.
 
 Each branch keeps a mean level M\ :sub:`b` in 1/256 of a state unit. The
 first measured cell of a symbol that starts afresh sets M = 256 l and a count

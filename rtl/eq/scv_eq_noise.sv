@@ -4,7 +4,7 @@
 // 1/128 steps, held in one single-port RAM word per carrier. The equalizer
 // reads the word when the cell enters and hands us the cell with its
 // per-branch products. The branch with the larger |H|^2 / s decides the sent
-// point (each branch its own in the first symbol after reset), and every
+// point (each branch its own in a symbol that starts afresh), and every
 // branch's state moves by a power-of-two share of the log difference to
 // |Y_b - H_b d|^2 before the word is written back. The share starts at a half
 // after the states start afresh and falls to 2^-noise_shift, so the first
@@ -269,9 +269,8 @@ module scv_eq_noise
   // Branch that decides: the larger log2 |H|^2 - N
   // A dead branch's state can fall far below its level on one carrier by
   // chance, so a state counts no lower than SCORE_FLOOR below the branch's
-  // state level here. A branch whose level lies more than DECIDE_OFFSET_MAX
-  // above the other's never decides, because after a fill the states come from the
-  // restart symbol, whose estimates can be far off near the band edges.
+  // state level here, and a branch whose level lies more than
+  // DECIDE_OFFSET_MAX above the other's never decides for it.
   cell_t cell_3;
   logic  pick_3;
 
@@ -310,16 +309,9 @@ module scv_eq_noise
   item_t                     item_in;
   logic        [ALPHA_W-1:0] item_alpha;
 
-  // Before any symbol has been written there are no states to rate the
-  // branches by, so each branch is measured against its own decision. A
-  // symbol that starts afresh later still takes the pick from the states it
-  // replaces, because a branch measured against its own decision sees at most
-  // half a grid step of a strong interferer and would keep deciding.
-  logic                      stored;
-
   assign item_valid  = valid_q[3] || second;
   assign item_branch = second;
-  assign item_source = (cell_3.init && !stored) ? item_branch : pick_3;
+  assign item_source = cell_3.init ? item_branch : pick_3;
   assign item_num_re = $signed(cell_3.num_re[item_source]);
   assign item_num_im = $signed(cell_3.num_im[item_source]);
   assign item_pow    = cell_3.pow[item_source];
@@ -508,9 +500,9 @@ module scv_eq_noise
 
   // Log2 of the residual in cell units
   // A pilot's channel estimate is built from the pilot itself, so its residual
-  // says nothing about the noise. Pilot cells keep their state, and in the
-  // first symbol after reset they take the level last measured on a data or
-  // TPS cell of the branch, the carrier just below in the symbol.
+  // says nothing about the noise. Pilot cells keep their state, and when the
+  // states start afresh they take the level last measured on a data or TPS
+  // cell of the branch, the carrier just below in the symbol.
   logic signed [LEVEL_W-1:0] level_8;
   logic signed [LEVEL_W-1:0] level_9;
   logic signed [LEVEL_W-1:0] recent   [NUM_BRANCHES];
@@ -758,7 +750,7 @@ module scv_eq_noise
       (delta_9 + ((LEVEL_W + 1)'(1) <<< (update_shift - STEP_W'(1)))) >>> update_shift;
 
   always_comb begin
-    if (item_q[9].init && !(item_q[9].pilot && stored)) begin
+    if (item_q[9].init) begin
       new_9 = STATE_W'(level_9);
     end else if (item_q[9].pilot) begin
       new_9 = item_q[9].old;
@@ -835,15 +827,6 @@ module scv_eq_noise
   assign ram_wdata   = state_10;
   assign writing     = write_valid;
   assign busy        = (|valid_q) || second || (|item_valid_q);
-
-  // Written states, from the end of the first symbol after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stored <= 1'b0;
-    end else if (write_valid && item_q[10].last) begin
-      stored <= 1'b1;
-    end
-  end
 
   // The state is usable once a whole symbol has been written
   always_ff @(posedge clk or negedge rst_n) begin

@@ -472,13 +472,10 @@ class Receiver:
         from an incomplete pilot grid. Such a symbol is weighed by the branch
         offsets alone, those held from the symbol before until
         HELD_OFFSET_CELLS measured cells have restarted the means and then
-        those of the means as they stand before each cell. It still takes its
-        deciding branches from the states it replaces. Only the first symbol,
-        which has no states, measures each branch against its own decision,
-        and its pilot carriers take the level measured last below them. The
-        choice of the deciding branch takes no state lower than SCORE_FLOOR
-        below its state level, and passes over a branch whose offset exceeds
-        DECIDE_OFFSET_MAX.
+        those of the means as they stand before each cell, and its pilot
+        carriers take the level measured last below them. The choice of the
+        deciding branch takes no state lower than SCORE_FLOOR below its state
+        level, and passes over a branch whose offset exceeds DECIDE_OFFSET_MAX.
         """
         B, S, K = Y.shape
         x = np.empty((S, K), dtype=complex)
@@ -503,13 +500,13 @@ class Receiver:
             own = np.conj(H[:, s]) * Y[:, s]
 
             # every branch is measured against the decision of the branch whose
-            # cell the states rate the more reliable, or its own before any states
+            # cell the states rate the more reliable, or its own in a fresh symbol
             decision = np.zeros((B, K), dtype=complex)
             for b in range(B):
                 decision[b, data] = nearest_point(own[b, data] / np.maximum(power[b, data], 1e-30),
                                                   seg.constel, seg.alpha)
             decision[:, cmap.tps] = np.where(own[:, cmap.tps].real < 0, -1.0, 1.0)
-            if state is None:
+            if fresh:
                 reference = decision
             else:
                 # the states are in each branch's own scale, so the power must be as well
@@ -543,13 +540,12 @@ class Receiver:
             combined[s] = np.sum(power * weight, axis=0)
             x[s] = np.sum(own * weight, axis=0) / np.maximum(combined[s], 1e-30)
 
-            if fresh and state is None:
+            if fresh:
                 # pilots carry the level of the nearest measured carrier below them
                 below = np.maximum.accumulate(np.where(measured, np.arange(K), -1))
-                carried = np.where(below >= 0, level[:, np.maximum(below, 0)], floor_level)
+                previous = state[:, -1] if state is not None else np.full(B, floor_level)
+                carried = np.where(below >= 0, level[:, np.maximum(below, 0)], previous[:, None])
                 state = np.where(measured, level, carried)
-            elif fresh:
-                state = np.where(measured, level, state)
             else:
                 moved = state + (level - state) / 2.0 ** shift
                 state = np.where(measured, moved, state)

@@ -261,7 +261,6 @@ def reference(rows, noise_shift, fire, small=False):
     out = []
     state = {}
     ready = False
-    stored = False
     prev = None
     run_sum = run_cnt = 0
     running = True
@@ -325,21 +324,19 @@ def reference(rows, noise_shift, fire, small=False):
             run_cnt += 1
         if r["last"] and run_cnt > 0 and run_sum > 0:
             prev = (run_sum, run_cnt)
-        # Before the first symbol has been written every branch decides for itself
         pick = deciding_branch(r, st, state_levels, held)
-        own = init and not stored
         new = []
         levels_now = []
         for b in range(2):
-            # Pilots are not measured; in the first symbol they take the last data or TPS level of the branch
+            # Pilots are not measured; starting afresh they take the last data or TPS level of the branch
             if r["kind"] in (KIND_SP, KIND_CP):
                 level = recent[b]
             else:
-                point, scale, scale_log = decide(r, b if own else pick)
+                point, scale, scale_log = decide(r, b if init else pick)
                 level = residual_level(r["y"][b], r["h"][b], point, scale, scale_log)
                 recent[b] = level
             levels_now.append(level)
-            if own or (init and r["kind"] not in (KIND_SP, KIND_CP)):
+            if init:
                 new.append(level)
             elif r["kind"] in (KIND_SP, KIND_CP):
                 new.append(st[b])
@@ -351,7 +348,6 @@ def reference(rows, noise_shift, fire, small=False):
         state[r["carrier"]] = new
         if r["last"]:
             ready = True
-            stored = True
         out.append((x, csi, new))
     return out
 
