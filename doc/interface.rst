@@ -2108,17 +2108,26 @@ and in a symbol that starts afresh they take the level last measured on the
 same branch (the data or TPS carrier just below them, or 0 after a reset).
 
 The deciding branch is the one whose cell is the more reliable by the states
-the symbol is combined with. With p and f taken from P\ :sub:`b` =
+on the carrier. With p and f taken from P\ :sub:`b` =
 abs(H\ :sub:`b`)\ :sup:`2` as for levels below, the score of branch b is
-128 p + T(f) - N\ :sub:`b`, and c is branch 1 when its score is the higher one,
-otherwise branch 0. A branch with P\ :sub:`b` = 0 is taken only when the other
-has P = 0 as well. In a symbol that starts afresh there are no states yet, so
-every branch is measured against its own decision (c = b). Taking c from the
-states keeps a branch hit by an interferer from deciding for the clean one, so
-the clean branch's state stays at its noise, while the hit branch is measured
-against the clean decision and its state rises to the full interference. A
-branch measured against its own decision alone would see at most half a grid
-step of a strong interferer.
+128 p + T(f) - max(N\ :sub:`b`, floor(K\ :sub:`b` / 256) - 512), with
+K\ :sub:`b` the state level held for the symbol (see below). c is branch 1 when
+its score is the higher one, otherwise branch 0. A branch with
+P\ :sub:`b` = 0 is taken only when the other has P = 0 as well, and a branch
+whose level offset o\ :sub:`b` (see below) exceeds 512 only when the other has
+P = 0. The state of a dead branch can fall far below its level on a carrier by
+chance, after a single measurement against its own decision for example. The
+floor at 512 below the state level and the bar on a branch more than 12 dB
+above the other keep such a branch from deciding for the live one. In a symbol
+that starts afresh every branch is measured against its own decision (c = b).
+
+Taking c from the states keeps a branch hit by an interferer from deciding for
+the clean one, so the clean branch's state stays at its noise, while the hit
+branch is measured against the clean decision and its state rises to the full
+interference. A branch measured against its own decision sees at most half a
+grid step of a strong interferer, so after a symbol that started afresh the
+hit branch's state can stay low and keep it deciding, while the clean
+branch's state rises instead.
 
 The decision of branch c is the constellation point nearest to
 conj(H\ :sub:`c`) Y\ :sub:`c` / P\ :sub:`c` on each axis (levels alpha + 2j of

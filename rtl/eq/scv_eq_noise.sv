@@ -94,6 +94,11 @@ module scv_eq_noise
   localparam int unsigned DEAD_FRESH = 512;
   localparam int unsigned DEAD_FLOOR = 128;
   localparam int unsigned DEAD_SPAN = 384;
+  // The deciding branch is chosen with each state taken no lower than
+  // SCORE_FLOOR (12 dB) below its branch's state level, and never among the
+  // branches whose level offset exceeds DECIDE_OFFSET_MAX (12 dB)
+  localparam int unsigned SCORE_FLOOR = 512;
+  localparam int unsigned DECIDE_OFFSET_MAX = 512;
   localparam int unsigned AGE_W = 15;
 
   typedef struct packed {
@@ -262,17 +267,29 @@ module scv_eq_noise
   end
 
   // Branch that decides: the larger log2 |H|^2 - N
+  // A dead branch's state can fall far below its level on one carrier by
+  // chance, so a state counts no lower than SCORE_FLOOR below the branch's
+  // state level here, and a branch whose level lies more than
+  // DECIDE_OFFSET_MAX above the other's never decides for it.
   cell_t cell_3;
   logic  pick_3;
 
   always_ff @(posedge clk) begin
-    logic signed [SCORE_W-1:0] score[NUM_BRANCHES];
+    logic signed [SCORE_W-1:0] score [NUM_BRANCHES];
+    logic signed [SCORE_W-1:0] rated [NUM_BRANCHES];
+    logic                      barred[NUM_BRANCHES];
     for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+      barred[b] = (held_offset[b] > STATE_W'(DECIDE_OFFSET_MAX));
+      rated[b]  = SCORE_W'(held_state_level[b]) - SCORE_W'(SCORE_FLOOR);
+      if (rated[b] < SCORE_W'(cell_1.state[b])) begin
+        rated[b] = SCORE_W'(cell_1.state[b]);
+      end
       score[b] = (SCORE_W'(pow_pos_2[b]) <<< NOISE_FRAC) + SCORE_W'(NOISE_LOG2[pow_index_2[b]])
-          - SCORE_W'(cell_1.state[b]);
+          - rated[b];
     end
     if (valid_q[2]) begin
-      pick_3 <= !pow_zero_2[1] && (pow_zero_2[0] || (score[1] > score[0]));
+      pick_3 <= !pow_zero_2[1] && (pow_zero_2[0] || barred[0] ||
+          (!barred[1] && (score[1] > score[0])));
       cell_3 <= cell_1;
     end
   end

@@ -26,6 +26,11 @@ BRANCH_DEAD_ZONE = 32
 EXCESS_MAX = 4095
 # Dead zone of a branch's rise over the other, in the first symbol weighed by states
 RISE_DEAD_ZONE = 512
+# The deciding branch is chosen with each state taken no lower than
+# SCORE_FLOOR below its branch's state level, and never among the branches
+# whose level offset exceeds DECIDE_OFFSET_MAX while the other has a channel
+SCORE_FLOOR = 512
+DECIDE_OFFSET_MAX = 512
 # A fresh symbol keeps the offsets held from the symbol before for this many measured cells
 HELD_OFFSET_CELLS = 32
 # A cell of a fresh symbol sees the means of branch 0 and 1 over the cells
@@ -472,7 +477,9 @@ class Receiver:
         offsets alone, those held from the symbol before until
         HELD_OFFSET_CELLS measured cells have restarted the means and then
         those of the means as they stand when each cell enters, and its pilot
-        carriers take the level measured last below them.
+        carriers take the level measured last below them. The choice of the
+        deciding branch takes no state lower than SCORE_FLOOR below its state
+        level, and passes over a branch whose offset exceeds DECIDE_OFFSET_MAX.
         """
         B, S, K = Y.shape
         x = np.empty((S, K), dtype=complex)
@@ -509,8 +516,11 @@ class Receiver:
                 reference = decision
             else:
                 # the states are in each branch's own scale, so the power must be as well
+                rated = np.maximum(state, state_level[:, None] - SCORE_FLOOR / STATE_UNIT)
                 with np.errstate(divide="ignore"):
-                    score = np.log2(power * scale[:, None]) - state
+                    score = np.log2(power * scale[:, None]) - rated
+                barred = self.offsets(mean) > DECIDE_OFFSET_MAX / STATE_UNIT
+                score[barred[:, None] & (power[::-1] > 0)] = -np.inf
                 deciding = np.argmax(score, axis=0)
                 reference = decision[deciding, np.arange(K)][None, :]
             level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2 * scale[:, None], LEVEL_FLOOR))
