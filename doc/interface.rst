@@ -440,12 +440,31 @@ lock, set ``IRQ_STATUS.LOSS`` and restart the search. ``IRQ_STATUS.LOSS`` must
 be set within ``CFG_LOCK.LOSS`` + 2 symbol periods of the lost mode after the
 last sample of the signal (one period for the window that straddles the end
 and one for the processing of the last window), and never while the signal is
-present.
+present, except by the delivery rule below.
+
+A lock under which no symbol is delivered ends in the same way. Symbols that
+pass the pilot test but are refused by their verdict (a jumped CPE, the entry
+test, a window veto, see "Delivery") count towards neither rule above, and
+without a further rule such a lock would never end. So once ``STATUS.LOCKED``
+has been 1 in tracking for 16 symbol periods since the lock or since the last
+delivered symbol, the lock ends, ``IRQ_STATUS.LOSS`` is set and the search
+starts again. A symbol counts as delivered when its verdict passes the last
+read at the deinterleaver. A symbol that the output buffer drops under FEC
+backpressure has passed that read, so backpressure alone never ends a lock.
+The bound leaves room for normal operation. The first delivery comes about
+three periods after the lock, a window move vetoes a few symbols, and a
+single symbol that fails the pilot test refuses seven verdicts, which leaves
+eight periods between two delivered symbols. For example, in 2K guard 1/4 a
+lock ends 1,884,160 cycles (16 x 2,560 x 46) after its last delivered symbol
+when every later symbol has a jumped CPE.
 
 The relock bound is the bound within which an enabled receiver, after the
 signal returns in either mode, delivers valid soft bits again: 2 x 14 symbols
 of the returning mode after the first sample of the returning signal, plus the
-loss detection window of ``CFG_LOCK.LOSS`` symbols.
+loss detection window of ``CFG_LOCK.LOSS`` symbols. It assumes that the lock
+on the returning signal delivers. A lock that delivers nothing ends 16
+periods after it was declared, and the bound then starts again with the new
+search.
 
 With ``AFC_TUNER`` set, the integer offset and the acquisition integrator move
 into ``afc_word`` as soon as the integer offset is taken (in 2K after the
@@ -2331,6 +2350,9 @@ Errors and their outcomes
      - symbol not delivered, a gap in the symbol counts without the drop flag
    * - ``CFG_LOCK.LOSS`` bad symbols in a row, or no postsync result for two
        symbol periods
+     - loss, ``IRQ_STATUS.LOSS``, return to search
+   * - locked in tracking without a delivered symbol for the bound of
+       "Acquisition timeline"
      - loss, ``IRQ_STATUS.LOSS``, return to search
 
 Interrupts

@@ -115,6 +115,7 @@ module scv_ctrl
   logic           [  TIMER_W-1:0] state_limit;
   logic           [  TIMER_W-1:0] settle_limit;
   logic           [  TIMER_W-1:0] result_limit;
+  logic           [  TIMER_W-1:0] delivery_limit;
   logic           [  TIMER_W-1:0] period_now;
   logic           [  TIMER_W-1:0] excursion_limit;
   logic           [  TIMER_W-1:0] agc_limit;
@@ -130,6 +131,7 @@ module scv_ctrl
       .state_limit    (state_limit),
       .settle_limit   (settle_limit),
       .result_limit   (result_limit),
+      .delivery_limit (delivery_limit),
       .period_now     (period_now),
       .excursion_limit(excursion_limit),
       .agc_limit      (agc_limit)
@@ -240,23 +242,25 @@ module scv_ctrl
   scv_ctrl_lock #(
       .TIMER_W(TIMER_W)
   ) u_lock (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .track        (state_q == SEQ_TRACK),
-      .locked       (locked_q),
-      .start        (fill_start),
-      .start_count  (boundary_tag.count),
-      .lock_symbols (cfg.lock_symbols),
-      .loss_symbols (cfg.loss_symbols),
-      .result_limit (result_limit),
-      .period       (period_now),
-      .presync_match(presync_match),
-      .own_step     (own_step),
-      .result       (postsync_result),
-      .measure      (lock_measure),
-      .pilots_good  (lock_good),
-      .lock_ready   (lock_ready),
-      .loss         (lock_loss)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .track         (state_q == SEQ_TRACK),
+      .locked        (locked_q),
+      .start         (fill_start),
+      .start_count   (boundary_tag.count),
+      .lock_symbols  (cfg.lock_symbols),
+      .loss_symbols  (cfg.loss_symbols),
+      .result_limit  (result_limit),
+      .delivery_limit(delivery_limit),
+      .period        (period_now),
+      .presync_match (presync_match),
+      .own_step      (own_step),
+      .delivered     (delivered),
+      .result        (postsync_result),
+      .measure       (lock_measure),
+      .pilots_good   (lock_good),
+      .lock_ready    (lock_ready),
+      .loss          (lock_loss)
   );
 
   // Delivery verdicts

@@ -14,6 +14,7 @@ module scv_ctrl_limits
     output logic [TIMER_W-1:0] state_limit,
     output logic [TIMER_W-1:0] settle_limit,
     output logic [TIMER_W-1:0] result_limit,
+    output logic [TIMER_W-1:0] delivery_limit,
     output logic [TIMER_W-1:0] period_now,
     output logic [TIMER_W-1:0] excursion_limit,
     output logic [TIMER_W-1:0] agc_limit
@@ -50,10 +51,12 @@ module scv_ctrl_limits
   localparam int unsigned FFT_SYMBOLS = 3;
   localparam int unsigned FILL_SYMBOLS = 2;
   localparam int unsigned RESULT_SYMBOLS = 2;
+  localparam int unsigned DELIVERY_SYMBOLS = 16;
   localparam logic [NUM_FORMATS-1:0][TIMER_W-1:0] PERIOD_1 = period_table(1);
   localparam logic [NUM_FORMATS-1:0][TIMER_W-1:0] PERIOD_FFT = period_table(FFT_SYMBOLS);
   localparam logic [NUM_FORMATS-1:0][TIMER_W-1:0] PERIOD_FILL = period_table(FILL_SYMBOLS);
   localparam logic [NUM_FORMATS-1:0][TIMER_W-1:0] PERIOD_RESULT = period_table(RESULT_SYMBOLS);
+  localparam logic [NUM_FORMATS-1:0][TIMER_W-1:0] PERIOD_DELIVERY = period_table(DELIVERY_SYMBOLS);
 
   localparam int unsigned MAX_PERIOD = period_samples(MODE_8K, GUARD_1_4) * CYCLES_PER_SAMPLE;
   localparam int unsigned BOUND_CYCLES = scaled(4 * MAX_PERIOD);
@@ -72,7 +75,8 @@ module scv_ctrl_limits
   always_comb begin
     settle_limit = TIMER_W'(({12'b0, tuner_settle} << 10) >> TIMEOUT_SHIFT);
     result_limit = PERIOD_RESULT[format_index];
-    period_now   = PERIOD_1[format_index];
+    delivery_limit = PERIOD_DELIVERY[format_index];
+    period_now = PERIOD_1[format_index];
     case (state)
       SEQ_AGC:       state_limit = AGC_LIMIT;
       SEQ_SEARCH:    state_limit = SEARCH_LIMIT;

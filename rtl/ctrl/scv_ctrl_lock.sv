@@ -4,13 +4,14 @@
 // when the pilot correlation holds a quarter of its running reference and,
 // once locked, presync has not missed the guard peak twice in a row. A run of
 // good symbols reports lock, a run of bad ones (or no result for two symbol
-// periods) reports loss. A good symbol whose combined CPE jumped (a frequency
-// step) counts for neither, while a bad one always counts towards loss, so
-// noise windows with random phases still end the lock. Results of windows framed before the fill are not
-// judged, because their pilots were taken before the integer offset was known.
-// The delivery verdict takes the pilot correlation alone, because presync's
-// reports drift against the results, and a single missed pair would withdraw
-// seven symbols.
+// periods) reports loss, and so does a lock under which no symbol has been
+// delivered for sixteen periods. A good symbol whose combined CPE jumped (a
+// frequency step) counts for neither, while a bad one always counts towards
+// loss, so noise windows with random phases still end the lock. Results of
+// windows framed before the fill are not judged, because their pilots were
+// taken before the integer offset was known. The delivery verdict takes the
+// pilot correlation alone, because presync's reports drift against the
+// results, and a single missed pair would withdraw seven symbols.
 module scv_ctrl_lock
   import scv_pkg::*;
 #(
@@ -29,10 +30,12 @@ module scv_ctrl_lock
     input logic                 [          3:0] lock_symbols,
     input logic                 [          3:0] loss_symbols,
     input logic                 [  TIMER_W-1:0] result_limit,
+    input logic                 [  TIMER_W-1:0] delivery_limit,
     input logic                 [  TIMER_W-1:0] period,
     input logic                                 presync_match,
     // The sequencer stepped the NCO, the tuner word or the resampler rate
     input logic                                 own_step,
+    input logic                                 delivered,
     // Only the validity and the pilot metric are judged here
     /* verilator lint_off UNUSEDSIGNAL */
     input scv_postsync_result_t                 result,
@@ -56,6 +59,8 @@ module scv_ctrl_lock
   logic [ METRIC_W-1:0] cp_ref_q;
   logic                 cp_ref_valid_q;
   logic [  TIMER_W-1:0] result_timer_q;
+  logic [  TIMER_W-1:0] quiet_timer_q;
+  logic                 quiet_over_q;
 
   function automatic logic [COUNT_W-1:0] count_up(logic [COUNT_W-1:0] value);
     return (&value) ? value : value + 1'b1;
@@ -69,6 +74,7 @@ module scv_ctrl_lock
   logic                 counted;
   logic [  COUNT_W-1:0] lock_count;
   logic [  COUNT_W-1:0] loss_count;
+  logic                 stalled;
 
   assign cp_threshold = cp_ref_q >> 2;
   assign cp_good = !cp_ref_valid_q || (result.cp_metric >= cp_threshold);
@@ -80,10 +86,11 @@ module scv_ctrl_lock
   assign measure = track && result.valid && !age[SYM_CNT_W-1];
   assign counted = measure && !(symbol_good && result.jumped);
   assign pilots_good = cp_good;
-  assign lock_ready = counted && symbol_good && count_up(good_q) >= lock_count;
+  assign stalled = locked && quiet_over_q;
+  assign lock_ready = counted && symbol_good && count_up(good_q) >= lock_count && !stalled;
   assign loss = track && ((measure && !symbol_good && count_up(
       bad_q
-  ) >= loss_count) || (!result.valid && result_timer_q >= result_limit));
+  ) >= loss_count) || (!result.valid && result_timer_q >= result_limit) || stalled);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,9 +104,24 @@ module scv_ctrl_lock
       cp_ref_q       <= '0;
       cp_ref_valid_q <= 1'b0;
       result_timer_q <= '0;
+      quiet_timer_q  <= '0;
+      quiet_over_q   <= 1'b0;
     end else begin
       result_timer_q <= result.valid ? '0 : ((&result_timer_q) ? result_timer_q
                                                                : result_timer_q + 1'b1);
+
+      // Lock without delivery
+      // Symbols that pass the pilot test but are all refused (jumped, vetoed,
+      // failing the entry test) count towards no other loss, so the lock ends
+      // when none has been delivered for the limit. The time runs from the
+      // lock or the last delivered symbol, in tracking only.
+      if (!locked || delivered) begin
+        quiet_timer_q <= '0;
+        quiet_over_q  <= 1'b0;
+      end else if (track) begin
+        quiet_timer_q <= (&quiet_timer_q) ? quiet_timer_q : quiet_timer_q + 1'b1;
+        quiet_over_q  <= quiet_timer_q >= delivery_limit;
+      end
 
       // Own steps excuse the guard peak
       // A step of our own spoils the guard correlation of the window that
@@ -166,6 +188,10 @@ module scv_ctrl_lock
 
   a_no_miss_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n) !locked |=> guard_miss_q == '0);
+
+  a_delivery_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    locked |-> quiet_timer_q <= delivery_limit + 1'b1);
 
   a_excused_no_miss :
   assert property (@(posedge clk) disable iff (!rst_n) excused_q |=> guard_miss_q <= $past(

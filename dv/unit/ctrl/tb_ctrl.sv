@@ -89,6 +89,8 @@ package tb_ctrl_pkg;
     // Known-mode searches since the enable whose guard peaks repeat without
     // confirming, as on a plateau whose width the rule does not accept
     int         unconfirmed_searches = 0;
+    // Every symbol passes the pilot test with a jumped CPE, so none is delivered
+    bit         jump_all = 0;
   endclass
 
   typedef struct {
@@ -461,6 +463,7 @@ package tb_ctrl_pkg;
         vif.postsync_result.cpe[0] = aligned ? 16'sd300 : 16'sd3000;
         vif.postsync_result.cpe[1] = aligned ? 16'sd500 : 16'sd5000;
         vif.postsync_result.cpe_combined = aligned ? 16'sd400 : 16'sd4000;
+        vif.postsync_result.jumped = aligned && w.chan.jump_all;
         if (w.chan.dead_branch) begin
           vif.postsync_result.cpe[1] = PHASE_W'($urandom());
           if (aligned) vif.postsync_result.cpe_combined = PHASE_W'(300 + $urandom_range(0, 200));
@@ -489,6 +492,8 @@ package tb_ctrl_pkg;
     int    overflow_pulses = 0;
     int    flush_pulses = 0;
     int    tps_cells = 0;
+    bit    feeding = 0;
+    bit    vetoing = 0;
 
     function new(virtual ctrl_if bus);
       vif = bus;
@@ -1592,6 +1597,78 @@ package tb_ctrl_pkg;
       check(vif.derot_freq > 0, $sformatf("derotator %0d follows the CPE", vif.derot_freq));
     endtask
 
+    // Locked on symbols that pass the pilot test, none of them delivered:
+    // first every verdict is refused (each CPE jumped), then every window is
+    // vetoed by a target far from it. Each time the lock must end 16 periods
+    // after the last delivered symbol and the search start again.
+    task automatic test_quiet_lock();
+      localparam int unsigned QUIET_SYMBOLS = 16;
+      longint waited;
+      longint last_delivery;
+      real    quiet;
+      int     delivered_before;
+      int     relocks;
+      string  refusal;
+      $display("test: lock without delivery");
+      restart_dut();
+      w.chan.present = 1;
+      vif.enable = 1'b1;
+      vetoing = 0;
+      feeding = 1;
+
+      // Chest targets 500 samples from every window, paths within the guard
+      fork
+        while (feeding) begin
+          wait_cycles(symbol_cycles());
+          if (vetoing) begin
+            vif.chest_result.valid  = 1'b1;
+            vif.chest_result.target = WIN_OFS_W'(500);
+            vif.chest_result.spread = '0;
+            @(negedge vif.clk);
+            vif.chest_result.valid = 1'b0;
+          end
+        end
+      join_none
+
+      for (int variant = 0; variant < 2; variant++) begin
+        wait_locked(40 * symbol_cycles(), waited);
+        check(waited >= 0, $sformatf("locked before refusal %0d", variant));
+        if (waited < 0) print_states();
+        wait_cycles(6 * symbol_cycles());
+        delivered_before = w.delivered.size();
+        check(delivered_before > 0, "symbols delivered before the refusals");
+        relocks = vif.status.relocks;
+        if (variant == 0) begin
+          w.chan.jump_all = 1;
+          refusal = "refusing every verdict";
+        end else begin
+          vetoing = 1;
+          refusal = "vetoing every window";
+        end
+
+        wait_state(SEQ_SEARCH, longint'(QUIET_SYMBOLS + 8) * symbol_cycles(), waited);
+        check(waited >= 0, {refusal, " ends the lock"});
+        if (waited < 0) print_states();
+        last_delivery = w.delivered_cycles[$];
+        quiet = real'(w.cycle - last_delivery) / real'(symbol_cycles());
+        $display("quiet lock: search %.4f periods after the last delivered symbol", quiet);
+        check(waited >= 0 && quiet >= real'(QUIET_SYMBOLS)
+              && w.cycle - last_delivery <= QUIET_SYMBOLS * symbol_cycles() + 16, $sformatf(
+              "search %.4f periods after the last delivered symbol", quiet));
+        check(!vif.status.locked, "lock dropped");
+
+        w.chan.jump_all = 0;
+        vetoing = 0;
+        wait_locked(40 * symbol_cycles(), waited);
+        check(waited >= 0 && vif.status.relocks == relocks + 1, "relocked after the loss");
+        delivered_before = w.delivered.size();
+        wait_cycles(6 * symbol_cycles());
+        check(w.delivered.size() > delivered_before, "delivery resumed");
+      end
+      feeding = 0;
+      wait_cycles(symbol_cycles() + 2);
+    endtask
+
     task automatic monitor();
       forever begin
         @(negedge vif.clk);
@@ -1627,6 +1704,7 @@ package tb_ctrl_pkg;
       if (only == "" || only == "lock_one") test_lock_one();
       if (only == "" || only == "dead_branch") test_dead_branch();
       if (only == "" || only == "retry_rate") test_retry_rate();
+      if (only == "" || only == "quiet_lock") test_quiet_lock();
     endtask
   endclass
 endpackage
