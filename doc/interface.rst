@@ -397,22 +397,12 @@ correlation a flat top, on which the peak wanders by up to their distance from
 one period to the next. The first significant window of a search has no
 half-level run of its own yet, so its peak counts as repeated when it lies
 inside the next window's run above half the peak, provided that run is wider
-than a single path could make it and that the next window's peak is at most
-1.25 times the first one. The run is measured against half the first window's
-peak, T, and a single path's triangle of peak M stays above T for at most
-G (1 - T/M) samples on each side, where G is the guard length. The half-width
-of the run must therefore exceed G (1 - T/M) + G/16 + 2, and also G/4. The
-margin of G/16 + 2 samples allows for the noise on the flanks of a single
-path. Two equal paths 80 % of a guard apart give a half-width of about 0.7 G
-when both peaks are equal, and a little less with noise. Fading changes the
-peak from one window to the next, and the threshold follows. For example,
-when the next peak is 0.87 times the first, a single path reaches 0.43 G and
-the two paths still about 0.6 G. The second condition
-keeps a weak first window, such as one cut by the gap of an ADC reset, from
-widening the next run by its low threshold. Use case 1's paths, 1638 samples
-apart at 8K guard 1/4, are then confirmed within four periods like a single
-path. A blind search keeps the tighter rule, because a wrong guard length
-also gives a flat top. ``ACQ[15:8]`` reads the failed attempts before the last lock, from 0
+than 1.25 guards and that the next window's peak is at most 1.25 times the
+first one. That holds for two equal paths more than about a quarter of a guard
+apart. The second condition keeps a weak first window, such as one cut by the
+gap of an ADC reset, from widening the next run by its low threshold. Use case 1's paths, 1638 samples apart at 8K guard 1/4, are
+then confirmed within four periods like a single path. A blind search keeps
+the tighter rule, because a wrong guard length also gives a flat top. ``ACQ[15:8]`` reads the failed attempts before the last lock, from 0
 (locked on the first attempt) to 3 (three or more). A search timeout, an
 integer search without result, a fill timeout and bad symbols before lock
 count as failed attempts, except the timeout of the first search after a loss
@@ -635,10 +625,7 @@ the window offset. When this fails (no confirmed presync result yet, a plateau
 wider than half a symbol period, or one too many periods away) the interval
 follows the largest gap and is unwrapped around the middle of the current
 guard. The spread is the distance from the first to the last path of the
-chosen interval. A span that exceeds the guard by less than one sample is
-reported as the guard plus one sample, because ctrl judges windows against any
-spread up to the guard (see below) and chest has already placed the target as
-for an echo longer than the guard.
+chosen interval.
 
 Once the average holds a placement, a later result keeps the placement that
 starts at the same path (within N/192 samples, 11 in 2K) unless the other
@@ -674,12 +661,7 @@ edge is where it last stays above 3/4 after the peak, and presync reports both
 edges (``plateau_edge`` and ``plateau_trail`` of its result) from every
 confirmed window, during acquisition and tracking alike. The edge lies
 about G/4 before a single path and (2G - D)/8 before the first of two equal
-paths D apart. A window confirmed because its run above half the peak is
-wider than a single path could make it reports instead a plateau of one guard
-length centred on that run. Its runs are measured against the first window's maximum, which
-sits high on the noisy flat top, so the run above 3/4 of it can start after
-the first path. For two equal paths D apart the centred edge lies (G - D)/2
-before the first path, which puts both paths in the middle of the guard. The edge scatters around these positions by up to about G/4,
+paths D apart. The edge scatters around these positions by up to about G/4,
 more at low SNR, so the first window can take intersymbol interference from a
 post-echo beyond about half the guard. Its symbols are then vetoed until the
 window has moved. A first path that is
@@ -1326,13 +1308,7 @@ With the mode and guard known (``BLIND`` = 0), a search that follows a failed
 attempt (the same condition that widens the integer search) starts from a
 stepped resampler rate, because at 8K a clock offset near
 200 ppm slips the guard copy by about 1.6 samples per symbol, which leaves too
-little of the guard correlation for presync. A step of 150 ppm from a clock
-that is close to nominal leaves about a tenth of the correlation in the same
-way. A configured search therefore also reports every window that repeats a
-significant one without confirming it, with ``found`` clear. When such a
-report came during a first search that timed out, the guard correlates at
-the present rate and the search failed on its confirmation, so the first
-retry searches at the nominal rate and the stepped rates follow. The first attempt and every
+little of the guard correlation for presync. The first attempt and every
 search after a loss of lock keep the rate that was reached before, and so does
 every blind search, because a blind receiver that has lost its signal must
 find a returning one at the learned rate within the relock bound. Blind 8K
@@ -1346,9 +1322,9 @@ acquisition therefore covers about +-100 ppm only.
    * - 0
      - unchanged
    * - 1
-     - nominal + 150 ppm, or nominal after a report without ``found``
+     - nominal + 150 ppm
    * - 2
-     - nominal - 150 ppm, or nominal + 150 ppm when retry 1 stayed nominal
+     - nominal - 150 ppm
    * - 3
      - nominal, +150 ppm and -150 ppm in turn, one per search
 

@@ -970,13 +970,6 @@ module scv_ch_cir
           end else if (result_step == 2'd1) begin
             if (to_samples((BIN_W + 1)'(spread_bins)) > WIN_OFS_W'({SPREAD_W{1'b1}})) begin
               spread_samples <= {SPREAD_W{1'b1}};
-            end else if (spread_bins > window_bins && to_samples(
-                    (BIN_W + 1)'(spread_bins)
-                ) <= WIN_OFS_W'(half_guard << 1)) begin
-              // A span just past the guard rounds down to the guard itself, and
-              // ctrl would then veto every window more than four samples from the
-              // target
-              spread_samples <= SPREAD_W'(half_guard << 1) + 1'b1;
             end else begin
               spread_samples <= SPREAD_W'(to_samples((BIN_W + 1)'(spread_bins)));
             end

@@ -88,7 +88,6 @@ module scv_ctrl
   logic                           presync_match;
   logic                           search_go;
   logic                           retry_go;
-  logic                           retry_keep;
   logic                           acq_start;
 
   // Loop requests, registered pulses in the sequencer
@@ -197,7 +196,6 @@ module scv_ctrl
       .int_offset     (acq_int_q),
       .search_go      (search_go),
       .retry_go       (retry_go),
-      .retry_keep     (retry_keep),
       .acq_start      (acq_start),
       .clear_all      (clear_all_q),
       .clear_acq      (clear_acq_q),
@@ -339,7 +337,6 @@ module scv_ctrl
       .handover_int    (shift_int_q),
       .searching       (state_q == SEQ_SEARCH && !cfg.blind),
       .retry           (attempt_q),
-      .retry_keep      (retry_keep),
       .result          (postsync_result),
       .nco_freq        (nco_freq),
       .derot_freq      (derot_freq),

@@ -48,7 +48,6 @@ module scv_ctrl_loops
     // Searches of a known mode and their attempt count, for the retry rates
     input logic       searching,
     input logic [1:0] retry,
-    input logic       retry_keep,
 
     // Only the valid bit and the symbol count are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -202,15 +201,11 @@ module scv_ctrl_loops
   assign retry_start = searching && !searching_q && retry != '0;
   // Retry 1 and 2 try both signs, and while the count stays at 3 the searches
   // cycle through nominal, +150 and -150 ppm, so a signal near the nominal
-  // rate that returns after a run of failed searches is still found. When the
-  // first search saw the guard at its rate (retry_keep), retry 1 stays at the
-  // nominal rate and retry 2 takes +150 ppm.
+  // rate that returns after a run of failed searches is still found
   always_comb begin
     retry_step = RETRY_PLUS;
-    if (retry == 2'd1) begin
-      retry_step = retry_keep ? RETRY_NOMINAL : RETRY_PLUS;
-    end else if (retry == 2'd2) begin
-      retry_step = retry_keep ? RETRY_PLUS : RETRY_MINUS;
+    if (retry == 2'd2) begin
+      retry_step = RETRY_MINUS;
     end else if (retry == 2'd3) begin
       case (retry_step_q)
         RETRY_MINUS: retry_step = RETRY_NOMINAL;

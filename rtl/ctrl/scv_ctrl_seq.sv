@@ -63,7 +63,6 @@ module scv_ctrl_seq
     output logic signed [INT_OFS_W-1:0] int_offset,
     output logic search_go,
     output logic retry_go,
-    output logic retry_keep,
     output logic acq_start,
 
     // Loop requests, registered pulses
@@ -334,39 +333,6 @@ module scv_ctrl_seq
                   || ((fail_fft || fail_fill || track_bad) && !retry_go)
                   || (state == SEQ_RETRY && excursion_over));
   end
-
-  // Guard seen at the searched rate. Presync reports a known-mode window that
-  // repeats a significant one without confirming it. A first search that
-  // times out after such a report failed on its confirmation rather than on
-  // the clock, so its retry searches again at the nominal rate before the
-  // stepped ones.
-  logic guard_seen_q;
-  logic retry_keep_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      guard_seen_q <= 1'b0;
-      retry_keep_q <= 1'b0;
-    end else begin
-      if (state == SEQ_AGC && timer_q == '0) begin
-        guard_seen_q <= 1'b0;
-      end else if ((state == SEQ_AGC || state == SEQ_SEARCH) && presync_valid
-                   && !presync_result.found && presync_result.mode == cfg.mode
-                   && presync_result.guard == cfg.guard) begin
-        guard_seen_q <= 1'b1;
-      end
-
-      if (state == SEQ_SEARCH && timeout && !resync_change && !presync_found && !loss_search_q
-          && attempt == '0) begin
-        retry_keep_q <= guard_seen_q;
-      end
-      if ((search_go && attempt == '0) || !enable) begin
-        retry_keep_q <= 1'b0;
-      end
-    end
-  end
-
-  assign retry_keep = retry_keep_q;
 
   // Acquisition time restarts on enable and after a loss of lock
   assign acq_start = (state == SEQ_IDLE && enable)

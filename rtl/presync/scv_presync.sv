@@ -60,10 +60,6 @@ module scv_presync
 
   // Peak magnitude of the widest tracker
   localparam int unsigned MUL_A_W = track_width(NUM_HYPOTHESES - 1) + 1;
-  // Span of the widest tracker's width test, the guard plus its margin
-  localparam int unsigned SPAN_W = $clog2(
-      guard_samples(1, NUM_GUARDS - 1) + guard_samples(1, NUM_GUARDS - 1) / 16 + 3
-  );
 
   function automatic int unsigned isqrt(int unsigned value);
     int unsigned root = 0;
@@ -346,10 +342,6 @@ module scv_presync
   logic        [ NUM_HYPOTHESES-1:0][ MUL_A_W-1:0] mul_magnitude;
   logic        [ NUM_HYPOTHESES-1:0][ COUNT_W-1:0] mul_count;
   logic        [MUL_A_W+COUNT_W-1:0]               mul_product;
-  logic        [ NUM_HYPOTHESES-1:0]               peak_repeated;
-  logic        [ NUM_HYPOTHESES-1:0]               span_valid;
-  logic        [ NUM_HYPOTHESES-1:0][  SPAN_W-1:0] span_value;
-  logic        [ MUL_A_W+SPAN_W-1:0]               span_product;
 
   for (genvar h = 0; h < NUM_HYPOTHESES; h++) begin : g_hypothesis
     localparam int unsigned MODE = h / NUM_GUARDS;
@@ -381,8 +373,7 @@ module scv_presync
         .SUM_W  (TRACK_W),
         .SLOT   (h),
         .SLOTS  (NUM_HYPOTHESES),
-        .COUNT_W(COUNT_W),
-        .SPAN_W (SPAN_W)
+        .COUNT_W(COUNT_W)
     ) u_peak (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -396,7 +387,6 @@ module scv_presync
         .in_sums_ready   (fill >= FILL_W'(LAG + GUARD)),
         .out_valid       (peak_valid[h]),
         .out_confirmed   (peak_confirmed[h]),
-        .out_repeated    (peak_repeated[h]),
         .out_metric      (metric),
         .out_reference   (peak_reference[h]),
         .out_peak_offset (peak_offset_h),
@@ -407,10 +397,7 @@ module scv_presync
         .mul_valid       (mul_valid[h]),
         .mul_magnitude   (magnitude),
         .mul_count       (mul_count[h]),
-        .mul_product     (mul_product[TRACK_W+COUNT_W:0]),
-        .span_valid      (span_valid[h]),
-        .span_value      (span_value[h]),
-        .span_product    (span_product[TRACK_W+SPAN_W:0])
+        .mul_product     (mul_product[TRACK_W+COUNT_W:0])
     );
   end
 
@@ -434,43 +421,21 @@ module scv_presync
     end
   end
 
-  // Shared multiplier for the plateau width test, one stage later
-  logic [MUL_A_W-1:0] span_a;
-  logic [ SPAN_W-1:0] span_b;
-
-  always_comb begin
-    span_a = '0;
-    span_b = '0;
-    for (int h = 0; h < NUM_HYPOTHESES; h++) begin
-      span_a = span_a | (span_valid[h] ? mul_magnitude[h] : '0);
-      span_b = span_b | (span_valid[h] ? span_value[h] : '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (span_valid != '0) begin
-      span_product <= span_a * span_b;
-    end
-  end
-
   // Latest window of every hypothesis, one cycle after its tracker reported
   logic [NUM_HYPOTHESES-1:0]              event_seen;
   logic [NUM_HYPOTHESES-1:0]              latest_confirmed;
-  logic [NUM_HYPOTHESES-1:0]              latest_repeated;
   logic [NUM_HYPOTHESES-1:0][SCORE_W-1:0] latest_score;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_seen       <= '0;
       latest_confirmed <= '0;
-      latest_repeated  <= '0;
       latest_score     <= '0;
     end else begin
       event_seen <= peak_valid;
       for (int h = 0; h < NUM_HYPOTHESES; h++) begin
         if (peak_valid[h]) begin
           latest_confirmed[h] <= peak_confirmed[h];
-          latest_repeated[h]  <= peak_repeated[h];
           latest_score[h]     <= SCORE_W'(peak_metric[h]) * SCORE_W'(score_scale(h));
         end
       end
@@ -485,11 +450,8 @@ module scv_presync
   // Reported events. A blind search takes a confirmed peak unless another
   // guard of the same mode has a confirmed latest window of better quality,
   // and takes 8K only while no 2K hypothesis is confirmed. A configured
-  // search takes only the configured hypothesis, and also reports its
-  // significant windows that repeat one without confirming it, without
-  // found, so the sequencer knows that the guard correlates at the present
-  // rate. Tracking reports every window of the tracked hypothesis, confirmed
-  // or not.
+  // search takes only the configured hypothesis. Tracking reports every
+  // window of the tracked hypothesis, confirmed or not.
   logic [NUM_HYPOTHESES-1:0] accept;
   logic [NUM_HYPOTHESES-1:0] outranked;
   logic [NUM_HYPOTHESES-1:0] pending;
@@ -513,8 +475,7 @@ module scv_presync
         accept[h] = event_seen[h] && latest_confirmed[h] && !outranked[h]
             && ((h < NUM_GUARDS) || !found_2k);
       end else begin
-        accept[h] = event_seen[h] && (latest_confirmed[h] || latest_repeated[h])
-            && (HYP_W'(h) == configured_hypothesis);
+        accept[h] = event_seen[h] && latest_confirmed[h] && (HYP_W'(h) == configured_hypothesis);
       end
     end
   end
@@ -647,10 +608,6 @@ module scv_presync
   a_one_multiply :
   assert property (@(posedge clk) disable iff (!checks_on) $onehot0(mul_valid))
   else $error("scv_presync: two trackers share a multiplier slot");
-
-  a_one_span_multiply :
-  assert property (@(posedge clk) disable iff (!checks_on) $onehot0(span_valid))
-  else $error("scv_presync: two trackers share a span multiplier slot");
 
   a_result_pulse :
   assert property (@(posedge clk) disable iff (!checks_on) result_valid |=> !result_valid)

@@ -11,16 +11,12 @@
 // period after the last significant one, so only the right guard repeats at
 // its own period. On a retry (wide) the repeat may be off by twice as much.
 // The first significant window after a restart has no thresholds yet, so its
-// centre is only its maximum. With the mode and guard known (plateau_rule) the
-// next window confirms when its run above 1/2 holds that maximum and is wider
-// than a single path's triangle could make it, because the maximum of two
-// equal paths far apart wanders over the whole plateau. Its peak must not
-// exceed the first one by more than a quarter, because a weak first window (a
-// symbol cut by a gap in the samples) sets low thresholds and widens the run
-// of the next one. Such a window reports its plateau as one guard centred on
-// its run above 1/2, because its edges are measured against the first
-// window's maximum. A significant window that follows a significant one is
-// reported as repeated, whether it confirms or not.
+// centre is only its maximum. With the mode and guard known (plateau_rule) and
+// a run above 1/2 more than 1.25 guards wide, the next window confirms when its
+// run holds that maximum, because the maximum of two equal paths far apart
+// wanders over the whole plateau. Its peak must not exceed the first one by
+// more than a quarter, because a weak first window (a symbol cut by a gap in
+// the samples) sets low thresholds and widens the run of the next one.
 // Position and correlation are averaged over the last two windows when both
 // were significant. After a significant peak the next window is placed with
 // the expected peak in its middle. It starts at once and is shorter when the
@@ -37,7 +33,6 @@ module scv_presync_peak
     parameter  int unsigned SLOT    = 0,
     parameter  int unsigned SLOTS   = 1,
     parameter  int unsigned COUNT_W = 16,
-    parameter  int unsigned SPAN_W  = 12,
     // Positions inside the tracker keep only the low bits of the sample index,
     // which is enough because every difference taken spans less than two
     // periods. Full indices are rebuilt from the window's last sample.
@@ -56,7 +51,6 @@ module scv_presync_peak
     input  logic                    in_sums_ready,
     output logic                    out_valid,
     output logic                    out_confirmed,
-    output logic                    out_repeated,
     output logic        [  SUM_W:0] out_metric,
     output logic        [RSI_W-1:0] out_reference,
     output logic signed [IDX_W-1:0] out_peak_offset,
@@ -72,13 +66,8 @@ module scv_presync_peak
     // Bits above this tracker's own sum width are zero, because its quiet
     // count is narrower than the shared one
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [SUM_W+COUNT_W:0] mul_product,
+    input  logic [SUM_W+COUNT_W:0] mul_product
     /* verilator lint_on UNUSEDSIGNAL */
-
-    // Second shared multiplier, window magnitude times the span of the width test
-    output logic                  span_valid,
-    output logic [    SPAN_W-1:0] span_value,
-    input  logic [SUM_W+SPAN_W:0] span_product
 );
 
   function automatic int unsigned isqrt(int unsigned value);
@@ -106,18 +95,6 @@ module scv_presync_peak
   localparam logic signed [POS_W-1:0] POS_EARLY = POS_W'(EARLY);
   localparam logic signed [IDX_W-1:0] TOLERANCE_HIGH = IDX_W'(TOLERANCE);
   localparam logic signed [IDX_W-1:0] TOLERANCE_LOW = -IDX_W'(TOLERANCE);
-
-  // Width test of the plateau rule. A single path's triangle, M (1 - |x| / G)
-  // for a window peak M, stays above the previous window's half peak T for at
-  // most G (1 - T / M) samples each side. A run wider than that by WIDTH_MARGIN
-  // comes from two paths, so G T > M (G + WIDTH_MARGIN - half width). The
-  // margin covers the noise on the triangle's flanks down to 5 dB SNR. Two
-  // equal paths 80 % of a guard apart measure about 0.65 G at equal peaks.
-  localparam int unsigned WIDTH_MARGIN = GUARD / 16 + 2;
-  localparam int unsigned SPAN_LIMIT = GUARD + WIDTH_MARGIN;
-  localparam int unsigned WIDTH_FLOOR = GUARD / 4;
-  localparam int unsigned WIDE_W = SUM_W + SPAN_W + 1;
-  localparam logic [IDX_W-1:0] HALF_GUARD = IDX_W'(GUARD / 2);
 
   // Stage A: absolute values
   logic        [SUM_W-1:0] abs_re_a;
@@ -262,7 +239,6 @@ module scv_presync_peak
   logic                     wide_run;
   logic                     similar_peak;
   logic                     index_near;
-  logic                     plateau_confirmed;
 
   logic signed [ IDX_W-1:0] repeat_low;
   logic signed [ IDX_W-1:0] repeat_high;
@@ -318,16 +294,6 @@ module scv_presync_peak
   assign mul_valid        = evaluate[1];
   assign mul_magnitude    = window_mag;
   assign mul_count        = COUNT_W'(window_quiet_count);
-
-  // Span of the width test, the part of the guard the run leaves out plus the margin
-  always_comb begin
-    span_value = '0;
-    if (half_width < IDX_W'(SPAN_LIMIT)) begin
-      span_value = SPAN_W'(IDX_W'(SPAN_LIMIT) - half_width);
-    end
-  end
-
-  assign span_valid = evaluate[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,14 +356,12 @@ module scv_presync_peak
       significant        <= 1'b0;
       reported           <= 1'b0;
       out_confirmed      <= 1'b0;
-      out_repeated       <= 1'b0;
       out_metric         <= '0;
       window_reference   <= '0;
       peak_low           <= '0;
       peak_offset        <= '0;
       edge_offset        <= '0;
       trail_offset       <= '0;
-      plateau_confirmed  <= 1'b0;
       out_peak_re        <= '0;
       out_peak_im        <= '0;
     end else begin
@@ -508,8 +472,7 @@ module scv_presync_peak
         index_delta <= signed'(window_index - expected_index);
         center_inside <= (signed'(expected_center - window_first) >= TOLERANCE_LOW)
             && (signed'(window_last - expected_center) >= TOLERANCE_LOW);
-        wide_run <= (half_width > IDX_W'(WIDTH_FLOOR))
-            && ((WIDE_W'(lower_threshold) << GUARD_LOG2) > WIDE_W'(span_product));
+        wide_run <= (half_width > IDX_W'(GUARD / 2 + GUARD / 8));
         similar_peak <= (window_mag <= (lower_threshold << 1) + (lower_threshold >> 1));
       end
 
@@ -520,11 +483,8 @@ module scv_presync_peak
       // We neither confirm from that window nor keep it as history, and the
       // next full window is compared with the one before.
       if (evaluate[4] && !restart) begin
-        out_repeated <= significant && last_significant;
         out_confirmed <= significant && last_significant && !recentred
             && (center_repeats || (plateau_rule && coarse_history && wide_run && similar_peak && center_inside));
-        plateau_confirmed <= significant && last_significant && !recentred && !center_repeats
-            && plateau_rule && coarse_history && wide_run && similar_peak && center_inside;
         out_metric <= window_mag;
         peak_low <= (significant && last_significant && index_near && !recentred)
             ? window_index - IDX_W'(index_delta >>> 1) : window_index;
@@ -560,14 +520,6 @@ module scv_presync_peak
         peak_offset  <= signed'(peak_low - window_reference[IDX_W-1:0]);
         edge_offset  <= signed'(window_edge - window_reference[IDX_W-1:0]);
         trail_offset <= signed'(window_trail - window_reference[IDX_W-1:0]);
-
-        // The first window's maximum sits high on the flat top, so the run
-        // above 3/4 of it starts late and the first FFT window would start
-        // inside the echo's intersymbol interference
-        if (plateau_confirmed) begin
-          edge_offset  <= signed'(center - HALF_GUARD - window_reference[IDX_W-1:0]);
-          trail_offset <= signed'(center + HALF_GUARD - window_reference[IDX_W-1:0]);
-        end
       end
       if (evaluate[6] && !restart) begin
         reported <= 1'b1;

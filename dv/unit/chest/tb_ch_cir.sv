@@ -318,25 +318,6 @@ module tb_ch_cir;
       errors++;
     end
 
-    // Paths one bin more than the guard apart take the long-echo target, and
-    // the spread must read more than the guard, because ctrl judges windows
-    // against any spread up to the guard
-    path_count = 2;
-    delay_3[0] = 3 * shift;
-    delay_3[1] = 3 * shift + 194;
-    level[0]   = 30000;
-    level[1]   = 30000;
-    set_plateau(shift + 32, 16, 0);
-    pulse_restart();
-    measure(measured);
-    if (int'(measured.spread) <= guard_samples(guard)) begin
-      $display("ERROR: spread %0d of paths 97 bins apart is within the guard of %0d",
-               measured.spread, guard_samples(guard));
-      errors++;
-    end else begin
-      $display("tb_ch_cir: guard-plus-one-bin spread %0d", int'(measured.spread));
-    end
-
     // Hysteresis: a single path that moves by one sample leaves the target
     // where it was, and one that moves by 30 samples moves it
     guard      = GUARD_1_4;

@@ -86,9 +86,6 @@ package tb_ctrl_pkg;
     bit         steps_spoil_guard = 0;
     // Branch 1 carries no signal, so its CPE is random
     bit         dead_branch = 0;
-    // Known-mode searches since the enable whose guard peaks repeat without
-    // confirming, as on a plateau whose width the rule does not accept
-    int         unconfirmed_searches = 0;
     // Every symbol passes the pilot test with a jumped CPE, so none is delivered
     bit         jump_all = 0;
   endclass
@@ -172,8 +169,6 @@ package tb_ctrl_pkg;
     bit snapshot_due = 0;
     longint snap_start = 0;
     int search_hits = 0;
-    bit search_prev = 0;
-    int searches = 0;
     bit prev_int_search = 0;
     bit prev_int_valid = 0;
     int prev_applied = 0;
@@ -236,11 +231,6 @@ package tb_ctrl_pkg;
         track_state();
         tuner();
         watch_steps();
-        // Searches since the enable; every pass through AGC drops the
-        // search command for one cycle
-        if (vif.presync_cmd.search && !search_prev) searches++;
-        search_prev = vif.presync_cmd.search;
-        if (!vif.enable) searches = 0;
         if (!vif.enable) begin
           fill_count = -1;
           fill_number = 0;
@@ -340,7 +330,7 @@ package tb_ctrl_pkg;
       end
       vif.presync_valid = 1'b1;
       vif.presync_result = '0;
-      vif.presync_result.found = !(vif.presync_cmd.search && searches <= w.chan.unconfirmed_searches);
+      vif.presync_result.found = 1'b1;
       if (w.chan.steps_spoil_guard && !vif.presync_cmd.search) begin
         longint span_end;
         bit spoiled;
@@ -1035,46 +1025,6 @@ package tb_ctrl_pkg;
       check(w.cycle - start <= 4 * 10240 * CYCLES_PER_RSI + 50_000, "search timeout within bound");
     endtask
 
-    // The first known-mode search sees the guard repeat but never confirms
-    // it, so it times out. The guard correlates at the nominal rate, so the
-    // retry must search there before it steps the rate by 150 ppm.
-    task automatic test_retry_rate();
-      longint waited;
-      longint enabled_at;
-      bit     stepped;
-      $display("test: retry after an unconfirmed guard at the nominal rate");
-      restart_dut();
-      vif.cfg.mode = MODE_8K;
-      vif.cfg.guard = GUARD_1_4;
-      w.chan.mode = MODE_8K;
-      w.chan.guard = GUARD_1_4;
-      w.chan.present = 1;
-      w.chan.unconfirmed_searches = 1;
-      vif.enable = 1'b1;
-      enabled_at = w.cycle;
-      wait_state(SEQ_SEARCH, 100_000, waited);
-      check(waited >= 0, "first search");
-      wait_state(SEQ_AGC, 5 * symbol_cycles(), waited);
-      check(waited >= 0, "first search times out");
-      wait_state(SEQ_SEARCH, 100_000, waited);
-      check(waited >= 0, "second search");
-      stepped = 0;
-      while (vif.status.state == SEQ_SEARCH) begin
-        @(negedge vif.clk);
-        if (vif.resamp_rate != 32'h8000_0000) stepped = 1;
-      end
-      check(!stepped, "retry searches at the nominal rate");
-      check(vif.status.state == SEQ_COARSE || vif.status.state == SEQ_FFT_START,
-            $sformatf("retry finds the guard, state %0d", vif.status.state));
-      wait_locked(40 * symbol_cycles(), waited);
-      check(waited >= 0, "locked after one retry");
-      check(vif.status.attempts == 2'd1, $sformatf("one failed attempt, read %0d",
-                                                   vif.status.attempts));
-      w.chan.unconfirmed_searches = 0;
-      w.chan.mode = MODE_2K;
-      w.chan.guard = GUARD_1_32;
-    endtask
-
     // The integer search never succeeds: narrow try, widened retry, back to search
     task automatic test_fft_timeout();
       longint waited;
@@ -1703,7 +1653,6 @@ package tb_ctrl_pkg;
       if (only == "" || only == "tuner_relock") test_tuner_relock();
       if (only == "" || only == "lock_one") test_lock_one();
       if (only == "" || only == "dead_branch") test_dead_branch();
-      if (only == "" || only == "retry_rate") test_retry_rate();
       if (only == "" || only == "quiet_lock") test_quiet_lock();
     endtask
   endclass

@@ -12,8 +12,7 @@ RMS = 3000.0
 
 # name, mode, guard, blind, snr_db, frac, echo_delay, impulses, track, symbols, noise_symbols,
 # clock offset in ppm, reset in mid-traffic, timing step in samples, impulses blanked,
-# retry (0 none, 1 wide from the start, 2 wide after a failed first attempt), and optionally
-# extra symbol spacing, lead, deadline in periods and echo level in dB
+# retry (0 none, 1 wide from the start, 2 wide after a failed first attempt)
 CASES = [
     ("2k_g4_config", 0, 3, 0, 15.0, 0.23, 0, False, False, 6, 0, 0, True, 0, True, 0),
     ("2k_g1_blind", 0, 0, 1, 15.0, -0.31, 0, False, False, 6, 0, 0, False, 0, True, 0),
@@ -57,20 +56,6 @@ CASES = [
     # two guards (128 samples) in, so the next window may confirm it, within
     # three periods of the first symbol.
     ("2k_g1_early200_blind", 0, 0, 1, 15.0, -0.27, 0, False, False, 5, 0, 0, False, 0, True, 0, 0, 201, 3),
-    # Use case 1 paths while fading holds one of them 5 dB down, at 73 % of the
-    # guard: the plateau tilts, the first window's maximum sits on its high
-    # end away from the run centre, and the run above half the previous peak
-    # is narrower than 1.25 guards but wider than a single path's triangle
-    # at that threshold. The sequencer's search lasts four periods from its
-    # start, so the fourth window must confirm.
-    ("8k_g4_echo73_5db_config", 1, 3, 0, 20.0, 0.11, 1500, False, False, 5, 0, 0, False, 0, True, 0, 0,
-     1000, 3.9, -5.0),
-    # The echo of the 2K fading case, 80 % of the guard, with the mode and guard
-    # known. The plateau rule confirms the second significant window, whose
-    # runs are measured against the first window's maximum. That maximum sits
-    # high on the noisy flat top, so the run above 3/4 starts well after the
-    # first path, and the reported edge must still not.
-    ("2k_g4_echo80_config", 0, 3, 0, 20.0, -0.13, 409, False, False, 6, 0, 0, False, 0, True, 0),
 ]
 # The timing step is inserted after this many symbols, once tracking has begun
 STEP_SYMBOL = 6
@@ -99,7 +84,7 @@ def ofdm_symbols(rng, mode, guard_len, count, spacing=0):
 
 def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track, symbols,
               noise_symbols, ppm, reset, step, blanked, retry, out_dir, spacing=0, lead=None,
-              periods=None, echo_db=0.0):
+              periods=None):
     n = FFT_SIZE[mode]
     guard_len = n >> (5 - guard)
     period = n + guard_len + spacing
@@ -114,7 +99,7 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
     quiet = noise_symbols * period
     signal = np.concatenate([np.zeros(lead, complex), signal, np.zeros(quiet, complex)])
     if echo:
-        signal = signal + 10 ** (echo_db / 20) * np.concatenate([np.zeros(echo, complex), signal[:-echo]])
+        signal = signal + np.concatenate([np.zeros(echo, complex), signal[:-echo]])
     if ppm:
         # Receiver clock fast by ppm: more samples per symbol
         stretch = 1 + ppm * 1e-6
@@ -169,7 +154,7 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
     # confirm within four periods like a single path
     deadline = lead + (5 if (echo and (blind or echo < guard_len // 2)) or impulses else 4) * period
     if periods:
-        deadline = lead + int(periods * period)
+        deadline = lead + periods * period
     retry_at = lead + ATTEMPT_PERIODS * period if retry == 2 else -1
     if retry == 2:
         deadline = retry_at + SEARCH_SAMPLES

@@ -170,20 +170,9 @@ module tb_presync;
       int frac_error;
       int frac_value;
       if (!r.found) begin
-        if (searching && expected.blind != 0) begin
-          $display("ERROR: %s: result without a confirmed peak during a blind search",
-                   expected.name);
+        if (searching) begin
+          $display("ERROR: %s: result without a confirmed peak during search", expected.name);
           errors++;
-        end else if (searching) begin
-          // A configured search also reports a window that repeats a
-          // significant one without confirming it
-          $display("  %s: repeated window without confirmation, metric %0d at sample %0d",
-                   expected.name, r.metric, samples);
-          if (int'(r.mode) != expected.mode || int'(r.guard) != expected.guard) begin
-            $display("ERROR: %s: unconfirmed report of mode %0d guard %0d", expected.name, r.mode,
-                     r.guard);
-            errors++;
-          end
         end else begin
           $display("  %s: track window without a confirmed peak, metric %0d at sample %0d",
                    expected.name, r.metric, samples);
