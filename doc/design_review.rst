@@ -214,6 +214,36 @@ Where the covering test does not exist yet, the row says so.
      - ``unit-chest`` (110-sample echo at guard 1/32 measured as a late path
        with the centred estimate, window on the first path) and
        ``top-echo_long_2k_g32`` (window within one step of the first path)
+   * - L4
+     - a receiver locks and every symbol then passes the pilot test but is
+       withheld (window veto against chest's target, entry rule), so loss
+       never counts and nothing leaves for as long as the signal lasts
+     - serious
+     - a lock under which no symbol is delivered for 16 symbol periods ends as
+       a loss and the search restarts
+     - ``unit-ctrl`` (``quiet_lock``). No top-level case reaches it, because
+       the testbench watchdog stops a run after 8 periods
+   * - L5
+     - one antenna dead: the first compared pilot pair has no branch weights
+       yet, the dead branch's noise at full AGC level turns the pair slope
+       to 846 and ctrl preloads the rate by -12.6 ppm with no clock offset,
+       so the first delivered symbols lose 1.8 dB
+     - serious
+     - postsync weighs the branches of the combined pilot sums by the same
+       symbol's branch magnitudes
+     - ``unit-postsync`` (``2k_dead``) and ``top-faded_against_dead_2k_g32``
+   * - L6
+     - the first rate preload takes the half-band centroids as N/2 apart and
+       leaves out N/(N + Ng); with the 2K continual-pilot list of ETSI EN
+       300 744 (centroids 0.373 N apart) it removes 0.77 to 0.93 of the slope
+       and use case 2 misses its count. The half-band centroid drift reads
+       0.86 of the truth at 8K 117 ppm, where band-edge pilots weaken
+     - serious
+     - the drift comes from the quarter-band span over the outer quarter
+       centroids, the preloads convert it with N/(N + Ng), and later preloads
+       and the second rate shot take half the drift after a fine pair
+     - ``unit-postsync`` (``8k_edge``), ``unit-ctrl`` (``preload_gain``),
+       ``top-sync_8k_g4_117ppm`` and the standard-list use case 2 sets
    * - N1
      - use case 1: an 8-tap interpolator centred on the window start leaves
        -29 dB of bias for a path 819 samples off, and the model used its own
