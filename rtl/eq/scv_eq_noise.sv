@@ -281,8 +281,8 @@ module scv_eq_noise
     for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
       barred[b] = (held_offset[b] > STATE_W'(DECIDE_OFFSET_MAX));
       rated[b]  = SCORE_W'(held_state_level[b]) - SCORE_W'(SCORE_FLOOR);
-      if (rated[b] < SCORE_W'(cell_1.state[b])) begin
-        rated[b] = SCORE_W'(cell_1.state[b]);
+      if (rated[b] < $signed(SCORE_W'(cell_1.state[b]))) begin
+        rated[b] = $signed(SCORE_W'(cell_1.state[b]));
       end
       score[b] = (SCORE_W'(pow_pos_2[b]) <<< NOISE_FRAC) + SCORE_W'(NOISE_LOG2[pow_index_2[b]])
           - rated[b];
