@@ -880,6 +880,7 @@ package scv_tb_pkg;
     longint             acq_start;
     bit                 acq_waiting;
     int unsigned        acq_bound;
+    int unsigned        quiet_periods;
     int unsigned        symbol_bound;
     int unsigned        adc_resets;
     longint             cycle_limit;
@@ -910,6 +911,7 @@ package scv_tb_pkg;
       tps_fd         = 0;
       acq_waiting    = 0;
       locked_since   = 0;
+      quiet_periods  = 8;
       last_event     = 0;
       adc_resets     = 0;
       cycle_use_max  = 0.0;
@@ -1229,7 +1231,7 @@ package scv_tb_pkg;
       quiet_since = last_soft_beat();
       if (locked_since > quiet_since) quiet_since = locked_since;
       if (last_event > quiet_since) quiet_since = last_event;
-      if (locked && t - quiet_since > 8 * symbol_bound)
+      if (locked && t - quiet_since > quiet_periods * symbol_bound)
         abort($sformatf("no soft bits for %0d cycles while STATUS.LOCKED is set", t - quiet_since));
     endfunction
 
@@ -1380,7 +1382,9 @@ package scv_tb_pkg;
       adc.open(dir, samples, settings.get("input_zif") != 0);
       if (error_count != 0) abort("case files incomplete");
 
-      acq_bound   = (2 * 14 + settings.get_or("loss", 4)) * symbol_bound;
+      // A case whose stimulus keeps a lock from delivering on purpose widens both bounds
+      acq_bound     = run_info.get_or("acq_periods", 2 * 14 + settings.get_or("loss", 4)) * symbol_bound;
+      quiet_periods = run_info.get_or("quiet_periods", 8);
       cycle_limit = samples * CLK_PER_ADC + 1_000_000 + 16 * longint'(symbol_bound);
       $display("%s: %0d samples", test_name, samples);
 
