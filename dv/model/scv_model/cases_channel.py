@@ -85,6 +85,8 @@ CASES = {
     # (12 in CI)
     "mobile_8k_g4": mobile(1),
     "mobile_8k_g4_seed2": mobile(2),
+    "mobile_8k_g4_seed3": mobile(3),
+    "mobile_8k_g4_seed4": mobile(4),
 
     # review R5 and N8: cold acquisition on two 0 dB paths 1638 samples apart
     "two_paths_8k_g4_seed1": two_paths(1),
