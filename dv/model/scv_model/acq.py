@@ -241,6 +241,8 @@ class Trial:
             self.check_loss(valid)
         if self.checks.get("no_loss"):
             self.check_no_loss()
+        if self.checks.get("quiet_lock"):
+            self.check_quiet_lock(valid, delivered)
         if self.checks.get("image"):
             self.check_image()
         if self.checks.get("adc_held"):
@@ -558,6 +560,85 @@ class Trial:
             if took > relock_bound:
                 self.problem(f"relock after {took / self.period(1):.2f} symbols, bound "
                              f"{relock_bound / self.period(1):.1f}")
+
+    def locks(self):
+        """Cycles of the polls at which STATUS.LOCKED was first seen set and first seen clear again."""
+        spans, since = [], None
+        for cycle, status, _ in self.trace:
+            if status & LOCKED and since is None:
+                since = cycle
+            elif not status & LOCKED and since is not None:
+                spans.append((since, cycle))
+                since = None
+        if since is not None:
+            spans.append((since, None))
+        return spans
+
+    def check_quiet_lock(self, valid, delivered):
+        """A lock under which no symbol is delivered ends 16 periods after it was declared.
+
+        The windows of symbols checks["quiet_lock"][0] to [1], seven apart,
+        hold no signal. Every symbol from three before the first to three
+        after the last lies within three symbols of such a window, so none
+        may leave, and no lock declared on them may outlast 16 periods. At
+        least one must end exactly then, with IRQ_STATUS.LOSS and a new
+        search, unless checks["quiet_rule"] is 0. A lock may also end
+        earlier by the rule for bad symbols in a row. Both edges are seen at a poll, so
+        each may have come up to a poll and an APB read earlier. After the
+        dropouts end the receiver must deliver within the relock bound.
+        """
+        first, last = self.checks["quiet_lock"]
+        period = self.period(0)
+        slack = TRACE_POLL + 64
+        start = self.sample_cycle(self.symbol_sample(first))
+        end = self.sample_cycle(self.symbol_sample(last + 1))
+        quiet_symbols = [tx for _, tx, _, _ in valid if first - 3 <= tx <= last + 3]
+        if quiet_symbols:
+            self.problem(f"transmitted symbols {quiet_symbols} delivered, within three symbols of a window "
+                         f"without signal")
+        unknown = [count for count, tx, cycle, _ in delivered if tx is None and cycle < end + 4 * period]
+        if unknown:
+            self.problem(f"symbol counts {unknown} delivered during the dropouts, matching no transmitted symbol")
+        quiet = [(on, off) for on, off in self.locks() if start <= on < end + 4 * period]
+        ended = [(on, off) for on, off in quiet if off is not None]
+        self.notes.append("locks under the dropouts, declared and ended in periods from the first dropout: "
+                          + (" ".join(f"{(on - start) / period:.2f}-"
+                                      + (f"{(off - start) / period:.2f}" if off is not None else "end")
+                                      for on, off in quiet) or "none"))
+        exact = [(on, off) for on, off in ended if off - on - slack <= 16 * period <= off - on + slack]
+        if self.checks.get("quiet_rule", 1) and not exact:
+            self.problem("no lock under the dropouts ended 16 periods after it was declared, so the rule "
+                         "was not reached")
+        beats = [cycle for _, _, cycle, _ in delivered]
+        for on, off in quiet:
+            first_beat = min([cycle for cycle in beats if cycle > on] + [off if off is not None else float("inf")])
+            if first_beat - on - slack > 16 * period:
+                self.problem(f"lock declared at {(on - start) / period:.2f} periods outlasts 16 periods "
+                             f"without a delivered symbol")
+        for on, off in ended:
+            searched = [cycle for cycle, status, _ in self.trace if cycle >= off
+                        and STATE_NAMES[status & STATE_MASK] in ("search", "agc")]
+            if not searched or searched[0] > off + slack:
+                self.problem(f"no return to search when the lock of {(on - start) / period:.2f} periods ended")
+        if ended:
+            raised = [cycle for cycle, _, irq in self.trace if irq & IRQ_LOSS and cycle >= ended[0][1] - slack]
+            if not raised or raised[0] > ended[0][1] + slack:
+                self.problem("IRQ_STATUS.LOSS not set when the first quiet lock ended")
+            relocked = [on for on, _ in self.locks() if on > ended[0][1]]
+            if not relocked:
+                self.problem("no lock after the first quiet lock ended")
+        window = self.model.config.get("loss", 4)
+        bound = (2 * cases_sync.ACQ_LIMIT + window) * period
+        after = [cycle for _, tx, cycle, _ in valid if tx > last + 3]
+        if not after:
+            self.problem(f"no valid symbol after the dropouts ended (bound {bound / period:.0f} periods)")
+        else:
+            took = after[0] - end
+            self.notes.append(f"first valid symbol {took / period:.2f} periods after the dropouts ended "
+                              f"(bound {bound / period:.0f})")
+            if took > bound:
+                self.problem(f"first valid symbol {took / period:.2f} periods after the dropouts ended, "
+                             f"bound {bound / period:.0f}")
 
     def check_no_loss(self):
         """IRQ_STATUS.LOSS stays clear while the signal is present.

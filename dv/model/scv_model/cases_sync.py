@@ -2,6 +2,7 @@
 
 import copy
 
+from . import params as P
 from .cases import CASES, QAM16, QAM64, QPSK, case, length, segment
 
 SPACING_2K = 64e6 / 7 / 2048
@@ -47,6 +48,13 @@ def timed(base, checks, **run):
     if "acq_limit" in checks and "HP BER" in checks["rows"]:
         out["checks"]["settled"] = 1
     return out
+
+
+def dropouts(mode, guard, first, last, every, lead=2000, ramp=32):
+    """The signal off over symbols first, first + every, ... up to last, with short ramps inside each."""
+    period = 2 * P.symbol_len(P.MODE_BY_NAME[mode], P.GUARD_BY_NAME[guard])
+    return [{"path": 0, "start": lead + s * period, "stop": lead + (s + 1) * period, "ramp": ramp}
+            for s in range(first, last + 1, every)]
 
 
 def from_model(name, checks, **run):
@@ -201,6 +209,28 @@ SYNC_CASES = {
              min_symbols=1),
         {"rows": ("files", "tuner", "HP whole symbols", "HP order", "LP idle"), "acq_limit": 2 * ACQ_LIMIT,
          "locked": 1, "acq_register": 1}),
+
+    # A lock that delivers nothing: the window of every seventh symbol holds
+    # no signal, so every symbol lies within three of an empty window and is
+    # refused, while at most two symbols in a row fail the pilot test. No lock
+    # may go 16 periods without a delivery, at least one must end by that
+    # rule, and after the dropouts the receiver must deliver within the
+    # relock bound. Both watchdog bounds are widened, because the
+    # acquisition delivers late on purpose.
+    "sync_quiet_lock_2k": timed(
+        case([segment("2k", "g32", QPSK, 75)],
+             {"snr_db": 30.0, "fades": dropouts("2k", "g32", 1, 50, 7)}, min_symbols=4),
+        {"rows": SOFT_ROWS, "quiet_lock": (1, 50), "locked": 1},
+        quiet_periods=24, acq_periods=90),
+
+    # The same dropouts up to symbol 29 on other noise, with the relock
+    # judged against the model. A lock may end earlier by another loss rule,
+    # so the 16-period rule is not required here.
+    "sync_dropout_relock_2k": timed(
+        case([segment("2k", "g32", QPSK, 56)],
+             {"snr_db": 30.0, "fades": dropouts("2k", "g32", 1, 29, 7)}, min_symbols=4),
+        {"rows": SOFT_ROWS, "quiet_lock": (1, 29), "quiet_rule": 0, "locked": 1},
+        quiet_periods=24, acq_periods=64),
 
     # ADC domain held in reset past the starvation timeout in mid-traffic
     "sync_adc_held_2k": timed(
