@@ -245,6 +245,8 @@ class Trial:
             self.check_quiet_lock(valid, delivered)
         if self.checks.get("image"):
             self.check_image()
+        if self.checks.get("refill_resume"):
+            self.check_refill_resume(delivered)
         if self.checks.get("adc_held"):
             self.check_adc_held(valid)
         if self.checks.get("converge"):
@@ -639,6 +641,72 @@ class Trial:
             if took > bound:
                 self.problem(f"first valid symbol {took / period:.2f} periods after the dropouts ended, "
                              f"bound {bound / period:.0f}")
+
+    def bursts_in_window(self, tx):
+        """Impulse bursts inside the FFT window of transmitted symbol tx, None when one straddles an edge.
+
+        The window starts at the centre of the span free of intersymbol
+        interference plus the offset that the checker fitted to the block's
+        cells, and a burst within a guard of either edge counts as straddling.
+        """
+        if tx not in self.checker.windows:
+            return None
+        index, _ = self.model.symbols[tx]
+        seg = self.model.segments[index]
+        begin = self.symbol_sample(tx) + 2 * (seg.Ng / 2 + self.checker.windows[tx])
+        finish = begin + 2 * seg.N
+        length = int(self.model.genie.get("impulse_length", 0))
+        inside = 0
+        for at in np.atleast_1d(self.model.genie.get("impulses", [])):
+            if begin + 2 * seg.Ng <= at and at + length <= finish - 2 * seg.Ng:
+                inside += 1
+            elif at + length > begin - 2 * seg.Ng and at < finish + 2 * seg.Ng:
+                return None
+        return inside
+
+    def check_refill_resume(self, delivered):
+        """The impulse refill corrects the first delivered symbols after each loss or mode change.
+
+        A corrected symbol's last cell leaves the refill 44 (K + 1) cycles
+        after its first cell entered, where a symbol without blanked instants
+        passes in about the 4 K cycles that chest takes to send it, so its
+        first HP beat comes about 40 K cycles later after its window. Symbols
+        of each segment after the first whose window holds no burst give the
+        pass-through latency. The first three delivered symbols of the
+        segment whose window holds one whole burst must come at least 20 K
+        cycles later than that, and every symbol without a burst earlier.
+        """
+        for index in range(1, len(self.model.segments)):
+            seg = self.model.segments[index]
+            carriers = self.model.tables.maps[seg.mode].K
+            rows = []
+            for count, tx, cycle, _ in delivered:
+                if tx is None or self.model.symbols[tx][0] != index:
+                    continue
+                bursts = self.bursts_in_window(tx)
+                if bursts is None:
+                    continue
+                end = self.sample_cycle(self.symbol_sample(tx) + 2 * (seg.Ng / 2 + self.checker.windows[tx] + seg.N))
+                rows.append((tx, bursts, cycle - end))
+            plain = [latency for _, bursts, latency in rows if bursts == 0]
+            hit = [(tx, latency) for tx, bursts, latency in rows if bursts == 1][:3]
+            self.notes.append(f"segment {index} latency from window end to first HP beat (symbol:bursts:cycles): "
+                              + " ".join(f"{tx}:{bursts}:{latency:.0f}" for tx, bursts, latency in rows))
+            if not plain:
+                self.problem(f"segment {index}: no delivered symbol without a burst to take the pass-through "
+                             f"latency from")
+                continue
+            if not hit:
+                self.problem(f"segment {index}: no delivered symbol with one whole burst in its window")
+                continue
+            threshold = float(np.median(plain)) + 20 * carriers
+            late = [tx for tx, latency in hit if latency < threshold]
+            if late:
+                self.problem(f"segment {index}: symbols {late} with a burst left without the refill's latency "
+                             f"(below {threshold:.0f} cycles)")
+            slow = [tx for tx, bursts, latency in rows if bursts == 0 and latency >= threshold]
+            if slow:
+                self.problem(f"segment {index}: symbols {slow} without a burst held as long as corrected ones")
 
     def check_no_loss(self):
         """IRQ_STATUS.LOSS stays clear while the signal is present.

@@ -232,6 +232,32 @@ SYNC_CASES = {
         {"rows": SOFT_ROWS, "quiet_lock": (1, 29), "quiet_rule": 0, "locked": 1},
         quiet_periods=24, acq_periods=64),
 
+    # Review N17: the impulse refill across a loss and return in another
+    # guard, and across a committed change from 2K to 8K. Bursts come every
+    # two periods of the later mode, so most of its windows hold one burst or
+    # none, and the refill's latency at the HP port tells corrected symbols
+    # from those passed through.
+    "bad_impulse_loss_g4_g32": timed(
+        case([segment("2k", "g4", QAM16, 16), segment("2k", "g32", QAM16, 20, gap=40000)],
+             {"impulse": {"length": 20, "level_db": 20.0, "period": 4 * P.symbol_len(0, 0)}},
+             config={"blind": 1, "blank_enable": 1}, min_symbols=2),
+        {"rows": ("files", "tuner", "HP whole symbols", "HP order", "LP idle"), "loss": 1, "locked": 1,
+         "refill_resume": 1}),
+    "bad_impulse_mode_2k_8k": timed(
+        case([segment("2k", "g32", QAM16, 14), segment("8k", "g32", QAM16, 22)],
+             {"impulse": {"length": 20, "level_db": 20.0, "period": 4 * P.symbol_len(1, 0)}},
+             config={"blank_enable": 1}, run={"commit": 1}, min_symbols=4),
+        {"rows": ("files", "tuner", "HP whole symbols", "HP order", "LP idle"), "locked": 1,
+         "refill_resume": 1}),
+
+    # Use case 3: loss and return in another guard under a CW carrier, judged
+    # on the loss and relock bounds
+    "bad_cw_loss_g4_g32": timed(
+        case([segment("2k", "g4", QAM16, 16), segment("2k", "g32", QAM16, 20, gap=40000)],
+             {"cw": {"freq_hz": 1.234e6, "level_db": -6.0}},
+             config={"blind": 1, "notch_enable": 1}, min_symbols=2),
+        {"rows": ("files", "tuner", "HP whole symbols", "HP order", "LP idle"), "loss": 1, "locked": 1}),
+
     # ADC domain held in reset past the starvation timeout in mid-traffic
     "sync_adc_held_2k": timed(
         case([segment("2k", "g4", QAM16, 32)], min_symbols=4),
