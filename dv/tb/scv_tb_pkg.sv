@@ -1383,9 +1383,10 @@ package scv_tb_pkg;
       if (error_count != 0) abort("case files incomplete");
 
       // A case whose stimulus keeps a lock from delivering on purpose widens both bounds
-      acq_bound     = run_info.get_or("acq_periods", 2 * 14 + settings.get_or("loss", 4)) * symbol_bound;
+      acq_bound     = symbol_bound *
+                      run_info.get_or("acq_periods", 2 * 14 + settings.get_or("loss", 4));
       quiet_periods = run_info.get_or("quiet_periods", 8);
-      cycle_limit = samples * CLK_PER_ADC + 1_000_000 + 16 * longint'(symbol_bound);
+      cycle_limit   = samples * CLK_PER_ADC + 1_000_000 + 16 * longint'(symbol_bound);
       $display("%s: %0d samples", test_name, samples);
 
       start_background();
