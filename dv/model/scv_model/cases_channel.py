@@ -36,9 +36,10 @@ def adc_sample(mode, guard, symbol, lead=LEAD):
 # A CW carrier on branch 0 only, half-way between two carriers after the 0.23-carrier offset
 CW_CARRIER_HZ = (276.5 + 0.23) * P.OFDM_RATE / 2048
 
-# Rows that judge a bad-input case. The model blanks and notches but rebuilds
-# neither the blanked samples nor the notch response, so soft values and cells
-# are printed but not judged.
+# Rows that judge a bad-input case. The model blanks by the front's rule and
+# notches, but rebuilds neither the blanked samples nor the notch response, so
+# soft values and cells are printed but not judged. CSI is judged where the
+# notch leaves it alone.
 BAD_ROWS = ("files", "tuner", "HP whole symbols", "HP order", "HP BER", "HP BER against clean", "LP idle",
             "symbols delivered")
 LOCK_ROWS = ("files", "tuner", "HP whole symbols", "HP order", "HP BER", "window on the first path",
@@ -95,11 +96,11 @@ CASES = {
     # use case 3 beyond the 2K zero-IF set: impulses at low IF (review N10), in
     # 8K guard 1/32 with the refill's cycle use, and a CW carrier in 8K (N12)
     "impulse_lowif_2k": judged(screen(case([segment("2k", "g4", QAM16, 20)], {"impulse": IMPULSE_2K},
-                                           config={"blank_enable": 1, "input_zif": 0})), BAD_ROWS),
+                                           config={"blank_enable": 1, "input_zif": 0})), BAD_ROWS + ("CSI",)),
     "impulse_8k_g32": judged(screen(case([segment("8k", "g32", QAM16, 20)], {"impulse": IMPULSE_8K_G32},
                                          config={"blank_enable": 1}, run={"cycles_limit_pct": 85},
                                          min_symbols=4)),
-                             BAD_ROWS + ("registers read", "cycle use")),
+                             BAD_ROWS + ("registers read", "cycle use", "CSI")),
     "cw_8k_g32": judged(screen(case([segment("8k", "g32", QAM16, 20)],
                                     {"cw": {"freq_hz": 1.234e6, "level_db": -6.0}},
                                     config={"notch_enable": 1}, min_symbols=4)), BAD_ROWS),

@@ -210,7 +210,7 @@ SYNC_CASES = {
         reset_adc_at=14 * 5120 + 2333, reset_len=4000),
 
     # use case 3, bad input: BER within twice the clean figure of the same seed
-    "bad_impulse_2k": from_model("impulse_2k", {"rows": SOFT_ROWS + ("HP BER against clean",),
+    "bad_impulse_2k": from_model("impulse_2k", {"rows": SOFT_ROWS + ("HP BER against clean", "CSI"),
                                                 "acq_limit": 2 * ACQ_LIMIT}),
     "bad_cw_2k": from_model("cw_2k", {"rows": SOFT_ROWS + ("HP BER against clean",), "notch": 1}),
     "bad_adjacent_zif_2k": from_model("adjacent_2k_zif", {"rows": SOFT_ROWS + ("HP BER against clean",)}),

@@ -152,7 +152,8 @@ def level_gain(x, target, starts, hold=None, step=2.0 ** -24):
 
     x = np.asarray(x)
     samples, branches = x.shape
-    hold = np.zeros(samples, dtype=bool) if hold is None else np.asarray(hold, dtype=bool)
+    hold = np.zeros((samples, branches), dtype=bool) if hold is None else \
+        np.broadcast_to(np.asarray(hold, dtype=bool).reshape(samples, -1), (samples, branches))
     gain = np.empty((samples, branches))
     for b in range(branches):
         start = min(max(int(starts[b]), 0), max(samples - 1, 0))
@@ -166,7 +167,7 @@ def level_gain(x, target, starts, hold=None, step=2.0 ** -24):
         # to first order in the step, a linear filter over the samples that are
         # not held. Its relative error is of the order of step times target
         # (2e-4 at the reset target), far below the checker's tolerances.
-        active = np.flatnonzero(~hold[start:]) + start
+        active = np.flatnonzero(~hold[start:, b]) + start
         pole = 1.0 - step * target
         after = np.full(samples - start, np.nan)
         if len(active):
@@ -178,5 +179,58 @@ def level_gain(x, target, starts, hold=None, step=2.0 ** -24):
             gain[start:, b] = 1.0 / inverse
             gain[start, b] = g
         else:
-            gain[start:, b] = level_loop(magnitude[start:], target, g, hold[start:], step)
+            gain[start:, b] = level_loop(magnitude[start:], target, g, hold[start:, b], step)
     return gain
+
+
+ENVELOPE_SHIFT = 10
+# floor of the run rule's threshold, in ADC LSB
+RUN_THRESHOLD_FLOOR = 4.0
+CONFIRM_SPAN = 3
+
+
+def blanker(magnitude, factor, pre=None, post=None):
+    """The front's blanker on the L1 magnitudes of one branch, in ADC LSB after DC removal.
+
+    The envelope E moves by 2^-10 of (X - E) per sample, where X is the
+    magnitude or, for a sample over the threshold, the threshold itself. A
+    sample is over when its magnitude exceeds factor / 2 times E. Without run
+    counts (pre None) every over sample is blanked, and E starts at the mean
+    magnitude of the first 1024 samples. With them the threshold is at least
+    4 LSB and E starts at 0. An over sample is accepted when another over
+    sample follows within CONFIRM_SPAN, or when it lies within post of the
+    last accepted one, and each accepted sample blanks pre samples before it
+    to post after it. Returns the over and the blanked masks.
+    """
+    magnitude = np.asarray(magnitude, dtype=float)
+    count = len(magnitude)
+    runs = pre is not None
+    gain = 2.0 ** -ENVELOPE_SHIFT
+    half = factor / 2.0
+    floor = RUN_THRESHOLD_FLOOR if runs else 0.0
+    envelope = 0.0 if runs else float(magnitude[:1 << ENVELOPE_SHIFT].mean()) if count else 0.0
+    over = np.zeros(count, dtype=bool)
+    values = magnitude.tolist()
+    for n in range(count):
+        threshold = max(envelope * half, floor)
+        value = values[n]
+        if value > threshold:
+            over[n] = True
+            value = threshold
+        envelope += (value - envelope) * gain
+    if not runs:
+        return over, over.copy()
+
+    later = np.zeros(count, dtype=bool)
+    for step in range(1, CONFIRM_SPAN + 1):
+        later[:-step] |= over[step:]
+    accepted = np.zeros(count, dtype=bool)
+    last = None
+    for n in np.flatnonzero(over):
+        if later[n] or (last is not None and n - last <= post):
+            accepted[n] = True
+            last = n
+    blanked = np.zeros(count + pre + post + 1, dtype=bool)
+    for shift in range(pre + post + 1):
+        blanked[shift:shift + count] |= accepted
+    return over, blanked[pre:pre + count]

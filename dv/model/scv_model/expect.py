@@ -41,22 +41,42 @@ class Expected:
         rows = driven[:samples]
         # the front's DC loop starts with the receiver's enable, again after a core reset
         restarts = [0] + [self.run["reset_core_at"]] * (self.run.get("reset_core_at", -1) >= 0)
-        hold = self.blanked(samples) if self.config.get("blank_enable", 0) else None
         trim = self.config.get("dc_trim", 0)
-        adc_i = dsp.dc_removal(rows[:, [0, 2]], restarts, hold, trim)
-        adc_q = dsp.dc_removal(rows[:, [1, 3]], restarts, hold, trim)
+
+        def removal(hold):
+            # the DC loop of each branch holds on that branch's samples over the blanker threshold
+            columns = [dsp.dc_removal(rows[:, [column]], restarts, None if hold is None else hold[:, column // 2],
+                                      trim) for column in range(4)]
+            return np.hstack([columns[0], columns[2]]), np.hstack([columns[1], columns[3]])
+
+        adc_i, adc_q = removal(None)
+        blanked = None
+        if self.config.get("blank_enable", 0):
+            # the loop's hold and the blanker depend on each other, so the mask
+            # is taken on the samples without the hold and then once more
+            over, blanked = self.blank(adc_i, adc_q)
+            adc_i, adc_q = removal(over)
+            over, blanked = self.blank(adc_i, adc_q)
         pre = self.undo_tuner(adc_i, adc_q, rows)
         fi_set = None if self.config.get("fi_auto", 0) else self.config.get("fi_set", 3)
         self.receiver = rx.Receiver(pre, self.genie, self.segments, self.starts, self.tables,
                                     [t["cells"] for t in self.tx], fi_set=fi_set,
-                                    notch_cw=bool(self.config.get("notch_enable", 1)),
+                                    notch_cw=self.notched_branches(),
                                     fades=self.case["channel"].get("fades", ()),
                                     noise_shift=self.config.get("noise_shift", 3),
                                     thresholds=[self.config.get(f"spread_thr{i}", 0) for i in range(3)],
                                     level=(tuner.gain_linear(self.reference), self.level_starts,
-                                           self.config.get("level_target", LEVEL_TARGET)))
+                                           self.config.get("level_target", LEVEL_TARGET)),
+                                    steps=self.steps, blanked=blanked)
         self.offsets = [np.zeros(seg.symbols) for seg in self.segments]
         self.results = self.receiver.run(self.offsets)
+
+    def notched_branches(self):
+        """Branches whose notch locks on the case's CW carrier."""
+        cw = self.case["channel"].get("cw")
+        if not cw or not self.config.get("notch_enable", 1):
+            return ()
+        return tuple(cw.get("branches", range(2)))
 
     def undo_tuner(self, adc_i, adc_q, rows):
         """Pre-tuner estimate that keeps the steps of agc_word, as the block sees them."""
@@ -71,8 +91,9 @@ class Expected:
         # first symbol and would carry the settling for several symbols.
         settled = np.repeat(self.agc_settled(rows, reference), AGC_BLOCK, axis=0)[:len(rows)]
         self.level_starts = np.argmax(settled, axis=0)
-        words = np.where(settled, reference, words)
-        return tuner.undo(adc_i, adc_q, words, rows[:, 6], self.zero_if)
+        divided = np.where(settled, reference, words)
+        self.steps = tuner.gain_linear(words) / tuner.gain_linear(divided)
+        return tuner.undo(adc_i, adc_q, divided, rows[:, 6], self.zero_if)
 
     def agc_settled(self, rows, reference):
         """Per AGC block and branch, whether the AGC has reached its level yet.
@@ -90,13 +111,14 @@ class Expected:
         near = level & (np.abs(words - reference) <= SETTLED_DB * tuner.GAIN_STEPS_PER_DB)
         return np.maximum.accumulate(near, axis=0)
 
-    def blanked(self, samples):
-        """ADC samples of the impulse bursts, on which the DC loop holds."""
-        mask = np.zeros(samples, dtype=bool)
-        length = int(self.genie.get("impulse_length", 0))
-        for at in np.atleast_1d(self.genie.get("impulses", [])):
-            mask[int(at):int(at) + length] = True
-        return mask
+    def blank(self, adc_i, adc_q):
+        """Over and blanked ADC samples of each branch by the front's rule and CFG_FRONT fields."""
+        magnitude = np.abs(adc_i) + (np.abs(adc_q) if self.zero_if else 0.0)
+        factor = self.config.get("blank_factor", 8)
+        pre, post = self.config.get("blank_pre"), self.config.get("blank_post")
+        masks = [dsp.blanker(magnitude[:, b], factor, pre, 0 if post is None else post)
+                 for b in range(magnitude.shape[1])]
+        return np.stack([m[0] for m in masks], axis=1), np.stack([m[1] for m in masks], axis=1)
 
     def match_window(self, tx, carriers, cells, guess=None):
         """Window offset of symbol tx at which the model's cells come closest to cells."""

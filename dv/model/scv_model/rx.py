@@ -182,12 +182,18 @@ def common_phase(Y, continual, restarts=(0,)):
     return phase
 
 
-def notch(x, freq_hz):
-    """Remove a steady carrier at freq_hz, as a notch that has long since locked would."""
+def notch(x, freq_hz, gain=None):
+    """Remove a steady carrier at freq_hz, as a notch that has long since locked would.
+
+    The carrier has one amplitude before the tuner, so in samples that keep
+    the AGC steps it follows gain, the tuner gain of each sample relative to
+    the one divided out. One complex amplitude is fitted to the whole run.
+    """
     n = np.arange(len(x))
+    gain = np.ones(len(x)) if gain is None else np.asarray(gain, dtype=float)
     shift = np.exp(-2j * np.pi * freq_hz / P.ADC_RATE * n)
-    tone = np.mean(x * shift)
-    return x - tone * np.conj(shift)
+    tone = np.sum(x * shift * gain) / np.sum(gain ** 2)
+    return x - tone * gain * np.conj(shift)
 
 
 def temporal_interpolate(pilots, cmap, sp_start, restarts=(0,)):
@@ -258,19 +264,23 @@ class Receiver:
     """
 
     def __init__(self, pre, genie, segments, starts, tables, tx_cells, fi_set=3, genie_channel=False,
-                 notch_cw=True, fades=(), noise_shift=3, thresholds=(0, 0, 0), level=None):
+                 notch_cw=True, fades=(), noise_shift=3, thresholds=(0, 0, 0), level=None, steps=None,
+                 blanked=None):
         samples, self.branches = pre.shape
         n = np.arange(samples)
         y = pre / genie["scale"]
         cw_hz = genie.get("cw_hz", np.nan)
-        if np.isfinite(cw_hz) and notch_cw:
-            for b in range(self.branches):
-                y[:, b] = notch(y[:, b], cw_hz)
+        notched = tuple(range(self.branches)) if notch_cw is True else tuple(notch_cw or ())
+        for b in notched if np.isfinite(cw_hz) else ():
+            y[:, b] = notch(y[:, b], cw_hz, None if steps is None else steps[:, b])
         y = y * np.exp(-2j * np.pi * genie["freq_offset_hz"] / P.ADC_RATE * n)[:, None]
-        blanked = np.zeros(samples, dtype=bool)
-        for at in genie["impulses"]:
-            blanked[max(at - BLANK_MARGIN, 0):at + genie["impulse_length"] + BLANK_MARGIN] = True
+        if blanked is None:
+            blanked = np.zeros(samples, dtype=bool)
+            for at in genie["impulses"]:
+                blanked[max(at - BLANK_MARGIN, 0):at + genie["impulse_length"] + BLANK_MARGIN] = True
+            blanked = np.repeat(blanked[:, None], self.branches, axis=1)
         y[blanked] = 0
+        self.blanked = blanked.any(axis=1)
         for b in range(self.branches):
             y[:, b] = dsp.fft_mask(y[:, b], P.ADC_RATE, LPF_PASS_HZ, LPF_STOP_HZ)
 
@@ -324,18 +334,30 @@ class Receiver:
             length = seg.symbols * (seg.N + seg.Ng) + 2 * seg.Ng + 64
             t = self.starts[index] / 2.0 + frac + np.arange(-seg.Ng - 32, length - seg.Ng - 32)
             positions = (1 + self.genie["eps"]) * (2 * t + 2 * self.genie["delay"])
-            self.streams[key] = np.stack([dsp.interpolate(self.y[:, b], positions)
-                                          for b in range(self.branches)])
+            self.streams[key] = (np.stack([dsp.interpolate(self.y[:, b], positions)
+                                           for b in range(self.branches)]), positions)
         return self.streams[key]
+
+    def window_start(self, index, s, offset):
+        seg = self.segments[index]
+        begin = s * (seg.N + seg.Ng) + self.base(index) + offset
+        whole = np.floor(begin)
+        return begin - whole, int(whole) + seg.Ng + 32
+
+    def blank_count(self, index, s, offset=0.0):
+        """Samples of a symbol's window with a blanked ADC sample on either tap next to them."""
+        seg = self.segments[index]
+        frac, first = self.window_start(index, s, offset)
+        positions = self.stream(index, frac)[1][first:first + seg.N]
+        taps = np.floor(positions).astype(np.int64)[:, None] + np.arange(2)[None, :]
+        inside = (taps >= 0) & (taps < len(self.blanked))
+        return int(np.sum(np.any(inside & self.blanked[np.clip(taps, 0, len(self.blanked) - 1)], axis=1)))
 
     def spectrum(self, index, s, offset=0.0):
         """Active carriers of symbol s of both branches, window moved by offset."""
         seg = self.segments[index]
-        begin = s * (seg.N + seg.Ng) + self.base(index) + offset
-        whole = np.floor(begin)
-        data = self.stream(index, begin - whole)
-        first = int(whole) + seg.Ng + 32
-        window = data[:, first:first + seg.N]
+        frac, first = self.window_start(index, s, offset)
+        window = self.stream(index, frac)[0][:, first:first + seg.N]
         signed, bins = P.carrier_bins(seg.mode)
         key = (seg.mode, float(offset))
         turn = self.turns.get(key)
@@ -418,18 +440,20 @@ class Receiver:
         csi = np.empty((S, K), dtype=np.int64)
         mer = np.empty(S)
         tps = np.full(S, -1, dtype=np.int64)
+        blanks = np.array([self.blank_count(index, s, offsets[s]) for s in range(S)])
         for s in range(S):
             data = data_mask[s]
             # the restart symbol and the one after it are scaled by their own
             # running mean over the data cells up to each cell
             if s == 0 or s in restarts or s - 1 in restarts:
                 sums = np.cumsum(np.where(data, combined[s], 0.0))
-                counts = np.cumsum(data)
+                counts = np.maximum(np.cumsum(data), 1)
                 first = np.argmax(data)
-                mean = np.where(counts > 0, sums / np.maximum(counts, 1), combined[s][first])
+                sums = np.where(np.cumsum(data) > 0, sums, combined[s][first])
             else:
-                mean = combined[s - 1][data_mask[s - 1]].mean()
-            csi[s] = np.clip(np.floor(combined[s] * 64.0 / mean + 0.5), 0, 255)
+                sums = combined[s - 1][data_mask[s - 1]].sum()
+                counts = data_mask[s - 1].sum()
+            csi[s] = self.scaled_csi(combined[s], sums, counts, blanks[s], N)
             mer[s] = mer_db(x[s, data], seg.constel, seg.alpha)
             if s > 0:
                 product = np.sum(Y[:, s, cmap.tps_list] * np.conj(Y[:, s - 1, cmap.tps_list]), axis=0)
@@ -439,7 +463,21 @@ class Receiver:
         result.Y, result.H, result.x, result.csi, result.mer, result.tps = Y, H, x, csi, mer, tps
         result.weights, result.phase = weights, phase
         result.centres, result.sets, result.spreads = centres, choice, spreads
+        result.blanks = blanks
         return result
+
+    @staticmethod
+    def scaled_csi(power, sums, counts, blanks, N):
+        """CSI of combined powers against a mean of sums over counts cells.
+
+        Blanked samples shrink the count to floor(n (N - 4 B) / N), so a symbol
+        with B blanked samples reads about 1 - 4 B / N lower. A count of 0 gives
+        a CSI of 0.
+        """
+        reduced = np.floor(np.asarray(counts) * max(N - 4 * int(blanks), 0) / N)
+        with np.errstate(divide="ignore", invalid="ignore"):
+            value = np.where(reduced > 0, power * 64.0 * reduced / np.maximum(sums, 1e-300), 0.0)
+        return np.clip(np.floor(value + 0.5), 0, 255)
 
     def placement(self, index, grids, restarts, offsets):
         """Interpolator centre, set and delay spread of every symbol, from the averaged profile.

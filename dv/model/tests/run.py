@@ -579,6 +579,55 @@ def dc_loop_hold_and_trim():
 
 
 @test
+def blanker_rules():
+    from scv_model import dsp
+    settle = np.full(5000, 10.0)
+
+    # the run rule's example: 112 has no over sample after it and lies 8 past 104
+    magnitude = np.r_[settle, np.full(300, 10.0)]
+    for n in (100, 101, 104, 112):
+        magnitude[5000 + n] = 1000.0
+    over, blanked = dsp.blanker(magnitude, 8, 5, 5)
+    expect(np.flatnonzero(over[5000:]).tolist() == [100, 101, 104, 112], "over samples of the example")
+    expect(np.flatnonzero(blanked[5000:]).tolist() == list(range(95, 110)), "runs of the example")
+
+    # per sample, every over sample is blanked and a sample at the threshold is kept
+    magnitude = np.r_[settle, 40.0, 40.5, 10.0, 1000.0, 10.0]
+    over, blanked = dsp.blanker(magnitude, 8)
+    expect(np.flatnonzero(blanked).tolist() == [5001, 5003] and np.array_equal(over, blanked),
+           f"per-sample blanking {np.flatnonzero(blanked).tolist()}")
+
+    # a blanked sample enters the envelope at the threshold, so a burst lifts it by 6 % at most
+    burst = np.r_[settle, np.full(20, 1e4), 45.0]
+    over, _ = dsp.blanker(burst, 8)
+    expect(over[5000:].all(), "a 20-sample burst raised the envelope by its own level")
+
+
+@test
+def csi_blank_count():
+    from scv_model.rx import Receiver
+    power = np.full(4, 2.0)
+    csi = [Receiver.scaled_csi(power, 2.0 * 1512, 1512, blanks, 2048)[0] for blanks in (0, 64, 512, 600)]
+    expect(csi == [64, 56, 0, 0], f"CSI with 0, 64, 512 and 600 blanked samples in 2K: {csi}")
+    expect(Receiver.scaled_csi(power, 2.0 * 6048, 6048, 64, 8192)[0] == 62, "8K blank count")
+
+
+@test
+def notch_through_gain_steps():
+    from scv_model import params as P
+    from scv_model.rx import notch
+    rng = np.random.default_rng(5)
+    n = np.arange(200000)
+    gain = np.where(n < 80000, 1.0, 10 ** (-3 / 20))
+    signal = (rng.normal(size=len(n)) + 1j * rng.normal(size=len(n))) / np.sqrt(2)
+    tone = 0.7 * gain * np.exp(2j * np.pi * 1.234e6 / P.ADC_RATE * n)
+    left = [10 * np.log10(np.mean(np.abs(notch(signal + tone, 1.234e6, steps) - signal) ** 2))
+            for steps in (gain, None)]
+    expect(left[0] < -45 and left[1] > -30, f"tone left after the notch: {left[0]:.1f} dB with the gain "
+                                            f"steps, {left[1]:.1f} dB without")
+
+
+@test
 def common_phase_per_branch():
     from scv_model.rx import common_phase
     rng = np.random.default_rng(7)
