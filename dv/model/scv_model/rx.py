@@ -37,8 +37,8 @@ HELD_OFFSET_CELLS = 32
 # accepted at least this many cycles before it, one cell every CELL_CYCLES
 MEAN_LAG_CYCLES = (13, 14)
 CELL_CYCLES = 4
-# The branch means settle to this gain once enough cells have restarted them
-MEAN_SHIFT = 8
+# The branch means restart with every symbol and step by at most this shift
+MEAN_SHIFT = 13
 # symbols on either side of a segment boundary whose pilots the temporal interpolation can reach
 PILOT_REACH = 4
 
@@ -508,12 +508,13 @@ class Receiver:
         of its new states. Data and TPS residuals against the deciding
         branch's decisions then move the states by 2^-s of the log2
         difference, with s the bit length of the symbols since the fresh
-        start, at most noise_shift, and every measured cell moves the branch
-        means. The restart symbol and the one after it take their own levels
-        and restart the means, because the restart symbol's estimate comes
+        start, at most noise_shift. The branch means restart with every
+        symbol, so the levels and offsets held for a symbol are the means
+        over the whole symbol before it. The restart symbol and the one after
+        it take their own levels, because the restart symbol's estimate comes
         from an incomplete pilot grid. Such a symbol is weighed by the branch
         offsets alone, those held from the symbol before until
-        HELD_OFFSET_CELLS measured cells have restarted the means and then
+        HELD_OFFSET_CELLS measured cells have entered the means and then
         those of the means as they stand when each cell enters, and its pilot
         carriers take the level measured last below them. The choice of the
         deciding branch takes no state lower than SCORE_FLOOR below its state
@@ -583,7 +584,7 @@ class Receiver:
                 shift = min(since.bit_length(), self.noise_shift)
                 dead_zone = self.rise_dead_zone(since, self.noise_shift)
                 weight = 2.0 ** -self.excess(state, mean, state_level, dead_zone)
-                mean = self.running_means(cells, mean)
+                mean = self.restarted_means(cells)[:, -1]
             weight = weight * scale[:, None]
             weights[s] = weight
             combined[s] = np.sum(power * weight, axis=0)
@@ -597,7 +598,7 @@ class Receiver:
             else:
                 moved = state + (level - state) / 2.0 ** shift
                 state = np.where(measured, moved, state)
-                state_level = self.running_means(state[:, measured], state_level)
+                state_level = self.restarted_means(state[:, measured])[:, -1]
             last_level = cells[:, -1]
         return x, combined, weights
 
@@ -639,18 +640,12 @@ class Receiver:
         return np.minimum(excess, EXCESS_MAX / unit)
 
     @staticmethod
-    def running_means(cells, start):
-        """Branch means after the measured cells of a symbol, moving by 2^-MEAN_SHIFT from start."""
-        gain = 2.0 ** -MEAN_SHIFT
-        return lfilter([gain], [1, -(1 - gain)], cells, axis=1, zi=(start * (1 - gain))[:, None])[0][:, -1]
-
-    @staticmethod
     def restarted_means(cells):
-        """Branch means after each measured cell of a symbol that restarts them.
+        """Branch means after each measured cell of a symbol.
 
         The first cell sets the mean, and cell n after it moves the mean by
         2^-k of its difference, with k the bit length of n, at most MEAN_SHIFT,
-        so the mean starts as a plain average and settles to a 2^-MEAN_SHIFT one.
+        so the mean stays close to a plain average over the symbol.
         """
         B, count = cells.shape
         track = np.empty((B, count))
