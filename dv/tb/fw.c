@@ -17,7 +17,7 @@
 /* Reset values of the register table in the interface specification */
 #define RESET_CFG_MODE     0x0000001Cu
 #define RESET_CFG_DEMAP    0x00000012u
-#define RESET_CFG_FRONT    0x00064020u
+#define RESET_CFG_FRONT    0x55064020u
 #define RESET_CFG_CELLS    0x17A005E8u
 #define RESET_CFG_CHEST    0x00000036u
 #define RESET_CFG_LOOPS    0x00008484u
@@ -321,7 +321,11 @@ static int build_config(const char *path)
             FIELD(setting("agc_target", 0x40, 1) & SCV_CFG_FRONT_AGC_TARGET_MASK,
                   SCV_CFG_FRONT_AGC_TARGET_SHIFT) |
             FIELD(setting("agc_shift", 6, 1) & SCV_CFG_FRONT_AGC_SHIFT_MASK,
-                  SCV_CFG_FRONT_AGC_SHIFT_SHIFT);
+                  SCV_CFG_FRONT_AGC_SHIFT_SHIFT) |
+            FIELD(setting("blank_pre", 5, 0) & SCV_CFG_FRONT_BLANK_PRE_MASK,
+                  SCV_CFG_FRONT_BLANK_PRE_SHIFT) |
+            FIELD(setting("blank_post", 5, 0) & SCV_CFG_FRONT_BLANK_POST_MASK,
+                  SCV_CFG_FRONT_BLANK_POST_SHIFT);
     cells = FIELD(setting("data_cells_2k", 1512, 1) & SCV_CFG_CELLS_MASK, SCV_CFG_CELLS_2K_SHIFT) |
             FIELD(setting("data_cells_8k", 6048, 1) & SCV_CFG_CELLS_MASK, SCV_CFG_CELLS_8K_SHIFT);
     chest = (setting("fi_auto", 0, 0) ? SCV_CFG_CHEST_FI_AUTO : 0u) |
@@ -354,7 +358,9 @@ static int build_config(const char *path)
         FIELD(SCV_CFG_FRONT_BLANK_FACTOR_MASK, SCV_CFG_FRONT_BLANK_FACTOR_SHIFT) |
         SCV_CFG_FRONT_NOTCH_ENABLE |
         FIELD(SCV_CFG_FRONT_AGC_TARGET_MASK, SCV_CFG_FRONT_AGC_TARGET_SHIFT) |
-        FIELD(SCV_CFG_FRONT_AGC_SHIFT_MASK, SCV_CFG_FRONT_AGC_SHIFT_SHIFT)};
+        FIELD(SCV_CFG_FRONT_AGC_SHIFT_MASK, SCV_CFG_FRONT_AGC_SHIFT_SHIFT) |
+        FIELD(SCV_CFG_FRONT_BLANK_PRE_MASK, SCV_CFG_FRONT_BLANK_PRE_SHIFT) |
+        FIELD(SCV_CFG_FRONT_BLANK_POST_MASK, SCV_CFG_FRONT_BLANK_POST_SHIFT)};
     config_registers[3] = (struct config_register){"CFG_CELLS", SCV_CFG_CELLS_OFFSET, cells,
         FIELD(SCV_CFG_CELLS_MASK, SCV_CFG_CELLS_2K_SHIFT) |
         FIELD(SCV_CFG_CELLS_MASK, SCV_CFG_CELLS_8K_SHIFT)};
@@ -475,7 +481,7 @@ static void check_configuration_reset(uint32_t delta)
     static const struct expected_register values[] = {
         {SCV_CFG_MODE_OFFSET, RESET_CFG_MODE, 0x7Fu},
         {SCV_CFG_DEMAP_OFFSET, RESET_CFG_DEMAP, 0x1Fu},
-        {SCV_CFG_FRONT_OFFSET, RESET_CFG_FRONT, 0x000FFF7Fu},
+        {SCV_CFG_FRONT_OFFSET, RESET_CFG_FRONT, 0x777FFF7Fu},
         {SCV_CFG_CELLS_OFFSET, RESET_CFG_CELLS, 0x1FFF1FFFu},
         {SCV_CFG_CHEST_OFFSET, RESET_CFG_CHEST, 0xF7u},
         {SCV_CFG_SPREAD01_OFFSET, 0, 0x0FFF0FFFu},

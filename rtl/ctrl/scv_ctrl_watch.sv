@@ -33,6 +33,8 @@ module scv_ctrl_watch
     logic       iq_enable;
     logic       notch_enable;
     logic       blank_enable;
+    logic [2:0] blank_pre;
+    logic [2:0] blank_post;
   } resync_fields_t;
 
   resync_fields_t                resync_fields;
@@ -50,6 +52,8 @@ module scv_ctrl_watch
     resync_fields.iq_enable    = cfg.iq_enable;
     resync_fields.notch_enable = cfg.notch_enable;
     resync_fields.blank_enable = cfg.blank_enable;
+    resync_fields.blank_pre    = cfg.blank_pre;
+    resync_fields.blank_post   = cfg.blank_post;
   end
 
   assign starve_limit = STARVE_W'(({8'b0, cfg.starve_timeout} << 6) >> TIMEOUT_SHIFT);

@@ -2,8 +2,10 @@
 //
 // Each sample runs through a fixed pipeline and the next one arrives at least
 // 16 cycles later, so every adaptive loop has closed before it is used again.
-// The blanker zeroes a sample whose L1 magnitude exceeds blank_factor/2 times
-// a tracked envelope. At zero IF the imaginary part is corrected by an
+// The blanker compares each sample's L1 magnitude with blank_factor/2 times a
+// tracked envelope, and zeroes a run around every confirmed sample above it,
+// so the samples pass through a fixed delay line that gives the look-ahead
+// for blank_pre. At zero IF the imaginary part is corrected by an
 // adaptive phase term (I leaking into Q) and an adaptive gain term, and one
 // multiplier is shared by all products of a sample.
 module scv_front_branch
@@ -53,6 +55,15 @@ module scv_front_branch
   localparam int unsigned COEF_ACC_W = 32;
   localparam int unsigned ADC_SHIFT = SAMPLE_W - ADC_W;
   localparam int unsigned THRESHOLD_FLOOR = 1 << (ADC_SHIFT + 2);
+  // A run starts only where a second sample above the threshold follows
+  // within BLANK_SPAN samples, which keeps false runs rare at low IF.
+  localparam int unsigned BLANK_SPAN = 3;
+  localparam int unsigned BLANK_RUN_W = $bits(cfg.blank_pre);
+  localparam int unsigned BLANK_PRE_MAX = (1 << BLANK_RUN_W) - 1;
+  localparam int unsigned LINE_DELAY = BLANK_PRE_MAX + BLANK_SPAN;
+  localparam int unsigned RUN_COUNT_W = BLANK_RUN_W + 1;
+  localparam int unsigned LINE_LENGTH = LINE_DELAY + 1;
+  localparam int unsigned FILL_W = $clog2(LINE_LENGTH + 1);
 
   typedef logic signed [SAMPLE_W-1:0] sample_value_t;
 
@@ -172,29 +183,97 @@ module scv_front_branch
     end
   end
 
-  // Stage 5: blank decision
-  logic             over_5;
-  logic             blank_5;
-  logic [MAG_W-1:0] env_in_5;
+  // Stage 5: threshold compare, delay line
+  typedef struct packed {
+    sample_value_t re;
+    sample_value_t im;
+    logic          clip;
+  } line_entry_t;
 
-  assign over_5 = (THRESHOLD_W'(mag_4) > threshold);
+  logic                       over_5;
+  logic        [   MAG_W-1:0] env_in_5;
+  logic        [LINE_DELAY:0] over_line;
+  line_entry_t [LINE_DELAY:0] sample_line;
+  logic        [  FILL_W-1:0] line_fill;
+  logic                       line_full;
+
+  assign over_5    = (THRESHOLD_W'(mag_4) > threshold);
+  assign line_full = (line_fill == FILL_W'(LINE_LENGTH));
 
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
-      blank_5  <= cfg.blank_enable && over_5;
-      env_in_5 <= over_5 ? MAG_W'(threshold) : mag_4;
+      env_in_5    <= over_5 ? MAG_W'(threshold) : mag_4;
+      sample_line <= {sample_line[LINE_DELAY-1:0], {y_re_2, y_im_2, clip_1}};
     end
   end
 
-  // Stage 6: zero blanked samples, envelope error
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      over_line <= '0;
+      line_fill <= '0;
+    end else if (stage_valid[4]) begin
+      over_line <= {over_line[LINE_DELAY-1:0], cfg.blank_enable && over_5};
+      if (!line_full) begin
+        line_fill <= line_fill + 1'b1;
+      end
+    end
+  end
+
+  // Run decision for the sample leaving the line. The tap sits blank_pre
+  // samples ahead of it, and a sample above the threshold there is accepted
+  // when one of the BLANK_SPAN samples after it is also above, or when it lies
+  // within blank_post samples of the last accepted one.
+  logic [BLANK_RUN_W-1:0] tap;
+  logic                   tap_over;
+  logic                   tap_ahead;
+  logic                   accept;
+  logic [RUN_COUNT_W-1:0] run_count;
+  logic                   blank_5;
+
+  assign tap = BLANK_RUN_W'(BLANK_PRE_MAX) - cfg.blank_pre;
+
+  always_comb begin
+    tap_over  = over_line[BLANK_SPAN+int'(tap)];
+    tap_ahead = 1'b0;
+    for (int k = 0; k < BLANK_SPAN; k++) begin
+      tap_ahead |= over_line[k+int'(tap)];
+    end
+  end
+
+  assign accept  = tap_over && (tap_ahead || (run_count > RUN_COUNT_W'(cfg.blank_pre)));
+  assign blank_5 = cfg.blank_enable && (accept || (run_count != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_count <= '0;
+    end else if (!cfg.blank_enable) begin
+      run_count <= '0;
+    end else if (stage_valid[5]) begin
+      if (accept) begin
+        run_count <= RUN_COUNT_W'(cfg.blank_pre) + RUN_COUNT_W'(cfg.blank_post);
+      end else if (run_count != '0) begin
+        run_count <= run_count - 1'b1;
+      end
+    end
+  end
+
+  // Stage 6: zero blanked samples, envelope error. The line is not reset, so
+  // its entries are sent as zeros until every one has been written once.
   sample_value_t             z_re_6;
   sample_value_t             z_im_6;
+  logic                      blank_6;
+  logic                      clip_6;
   logic signed   [MAG_W+1:0] env_step_6;
+  line_entry_t               line_out;
+
+  assign line_out = sample_line[LINE_DELAY];
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
-      z_re_6     <= blank_5 ? '0 : y_re_2;
-      z_im_6     <= blank_5 ? '0 : y_im_2;
+      z_re_6     <= (blank_5 || !line_full) ? '0 : line_out.re;
+      z_im_6     <= (blank_5 || !line_full || !cfg.input_zif) ? '0 : line_out.im;
+      blank_6    <= blank_5;
+      clip_6     <= line_full && line_out.clip;
       env_step_6 <= signed'((MAG_W + 2)'(env_in_5)) - signed'((MAG_W + 2)'(envelope));
     end
   end
@@ -251,8 +330,8 @@ module scv_front_branch
       im2_10 <= iq_active ? saturate(
           (PRODUCT_W + 1)'(im1_8) + (PRODUCT_W + 1)'(product >>> IQ_FRAC)
       ) : z_im_6;
-      blank_10 <= blank_5;
-      clip_10 <= clip_1;
+      blank_10 <= blank_6;
+      clip_10 <= clip_6;
     end
   end
 
@@ -291,7 +370,7 @@ module scv_front_branch
       phase_acc <= '0;
       gain_acc <= '0;
     end else begin
-      // DC, frozen on blanked samples
+      // DC, frozen on samples above the threshold
       if (stage_valid[4] && !(cfg.blank_enable && over_5)) begin
         dc_acc_re <= dc_acc_re + ((DC_ACC_W'(diff_re_1) <<< DC_GEARS) >>> dc_gear);
         dc_acc_im <= dc_acc_im + ((DC_ACC_W'(diff_im_1) <<< DC_GEARS) >>> dc_gear);
@@ -354,6 +433,12 @@ module scv_front_branch
   assert property (@(posedge clk) disable iff (!checks_on)
     out_valid && !cfg.input_zif |-> (out_value.im == '0))
   else $error("scv_front_branch: imaginary part at low IF");
+
+  a_blanked_zero :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    out_valid && out_blank |-> (out_value == '0))
+  else $error("scv_front_branch: blanked sample not zero");
+
 `endif
 
 endmodule

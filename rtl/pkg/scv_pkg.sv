@@ -126,6 +126,8 @@ package scv_pkg;
     logic                 iq_enable;
     logic                 blank_enable;
     logic [3:0]           blank_factor;
+    logic [2:0]           blank_pre;
+    logic [2:0]           blank_post;
     logic                 notch_enable;
     logic [3:0]           notch_lock_shift;
     logic [3:0]           notch_release_shift;
@@ -428,9 +430,9 @@ package scv_pkg;
 
   // Locked notch of one branch, r2c to chest
   typedef struct packed {
-    logic                       locked;
-    logic signed [NCO_W-1:0]    freq;    // at the resampled rate, 2^NCO_W is one sample rate
-    logic [NOTCH_RADIUS_W-1:0]  radius;  // pole radius, unsigned fraction
+    logic                      locked;
+    logic signed [NCO_W-1:0]   freq;    // at the resampled rate, 2^NCO_W is one sample rate
+    logic [NOTCH_RADIUS_W-1:0] radius;  // pole radius, unsigned fraction
   } scv_notch_rep_t;
 
   // Additive bias of the carrier on the ADC's 0 Hz at zero IF, eq to chest

@@ -64,7 +64,7 @@ package scv_regs_pkg;
     32'h0000_0000,
     32'h0000_0036,
     32'h17A0_05E8,
-    32'h0006_4020,
+    32'h5506_4020,
     32'h0000_0012,
     32'h0000_001C
   };
@@ -137,6 +137,8 @@ package scv_regs_pkg;
         w[15:8]  = c.agc_target;
         w[19:16] = c.agc_shift;
         w[22:20] = c.dc_trim;
+        w[26:24] = c.blank_pre;
+        w[30:28] = c.blank_post;
       end
       CFG_CELLS: begin
         w[12:0]  = 13'(c.data_cells_2k);
@@ -202,6 +204,8 @@ package scv_regs_pkg;
         n.agc_target   = w[15:8];
         n.agc_shift    = w[19:16];
         n.dc_trim      = w[22:20];
+        n.blank_pre    = w[26:24];
+        n.blank_post   = w[30:28];
       end
       CFG_CELLS: begin
         n.data_cells_2k = CARRIER_W'(w[12:0]);

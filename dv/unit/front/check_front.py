@@ -6,9 +6,12 @@ import sys
 
 import numpy as np
 
-from gen_front import DC_STEP, DC_STEP_AT, EDGE_PROBES
+from gen_front import BURST_LENGTH, DC_STEP, DC_STEP_AT, EDGE_PROBES, QUIET_SPAN, RUN_SWITCH_AT
 
 TUNER_DB_PER_STEP = 0.025
+SYMBOL_SAMPLES = 5120  # one 2K symbol with guard 1/4
+FALSE_RUNS_MAX = 0.5  # per branch and symbol
+SETTLE = 5000
 
 
 def load(out_dir, name):
@@ -117,22 +120,51 @@ def check_agc(out_dir, res):
                 adc[-1, 6 + b] == 0)
 
 
-def check_blank(out_dir, case_dir, res):
-    out, adc = load(out_dir, "blank")
-    impulses = np.load(os.path.join(case_dir, "case_blank_impulses.npy"))
+def check_runs(out_dir, case_dir, res, name, counts):
+    """Every burst sample flagged, each run exactly from blank_pre before to blank_post after it.
+
+    counts gives (first sample, blank_pre, blank_post) in order. Near a burst
+    the signal stays under the threshold, so the run edges are exact there.
+    """
+    out, adc = load(out_dir, name)
+    starts = np.load(os.path.join(case_dir, f"case_{name}_impulses.npy"))
     lag, err = align(out[:, 0], adc[:, 0], 0)
-    # The DC estimate follows the signal's own content near DC by a few LSB
-    res.add("blank", "output against ADC log", f"{err / 16:.2f} LSB", "< 4 LSB", err < 64)
-    first = max(0, -lag)
-    n = min(len(out), len(adc) - lag, len(impulses) - lag)
-    flagged = out[first:n, 2].astype(bool)
-    expected = impulses[first + lag:n + lag]
-    hit = np.mean(flagged[expected]) if expected.any() else 0.0
-    false = np.mean(flagged[~expected])
-    zeroed = np.all(out[first:n][flagged, 0] == 0) and np.all(out[first:n][flagged, 1] == 0)
-    res.add("blank", "impulse samples blanked", f"{100 * hit:.1f} %", ">= 99 %", hit >= 0.99)
-    res.add("blank", "other samples blanked", f"{100 * false:.3f} %", "< 0.1 %", false < 0.001)
-    res.add("blank", "blanked samples zeroed", str(zeroed), "True", zeroed)
+    res.add(name, "output against ADC log", f"{err / 16:.2f} LSB", "< 4 LSB", err < 64)
+    for b in range(2):
+        flagged = np.zeros(len(adc), bool)
+        index = np.arange(len(out)) + lag
+        inside = (index >= 0) & (index < len(adc))
+        flagged[index[inside]] = out[inside, 3 * b + 2] != 0
+        zeroed = np.all(out[out[:, 3 * b + 2] != 0][:, [3 * b, 3 * b + 1]] == 0)
+        expected = np.zeros(len(adc), bool)
+        near = np.zeros(len(adc), bool)
+        for start in starts:
+            pre, post = [(p, q) for first, p, q in counts if start >= first][-1]
+            expected[start - pre:start + BURST_LENGTH + post] = True
+            near[start - QUIET_SPAN:start + BURST_LENGTH + QUIET_SPAN] = True
+        burst = np.zeros(len(adc), bool)
+        for start in starts:
+            burst[start:start + BURST_LENGTH] = True
+        hit = np.count_nonzero(flagged & burst)
+        wrong = np.count_nonzero((flagged != expected) & near)
+        outside = np.count_nonzero(flagged[SETTLE:] & ~near[SETTLE:])
+        res.add(name, f"branch {b} burst samples flagged", f"{hit}", f"{np.count_nonzero(burst)}",
+                hit == np.count_nonzero(burst))
+        res.add(name, f"branch {b} samples off the expected runs", f"{wrong}", "0", wrong == 0)
+        res.add(name, f"branch {b} flagged samples zeroed", str(zeroed), "True", zeroed)
+        res.add(name, f"branch {b} flagged away from bursts", f"{outside}", "info", True)
+
+
+def check_quiet(out_dir, res):
+    """False runs of a clean low-IF signal at BLANK_FACTOR 8."""
+    out, _ = load(out_dir, "quiet")
+    symbols = (len(out) - SETTLE) / SYMBOL_SAMPLES
+    for b in range(2):
+        flags = out[SETTLE:, 3 * b + 2] != 0
+        runs = np.count_nonzero(flags[1:] & ~flags[:-1]) + int(flags[0])
+        rate = runs / symbols
+        res.add("quiet", f"branch {b} false runs per symbol", f"{rate:.3f}", f"<= {FALSE_RUNS_MAX}",
+                rate <= FALSE_RUNS_MAX)
 
 
 def check_lowif(out_dir, res):
@@ -187,7 +219,9 @@ def main():
     res = Results()
     check_zif(args.out_dir, res)
     check_agc(args.out_dir, res)
-    check_blank(args.out_dir, args.case_dir, res)
+    check_runs(args.out_dir, args.case_dir, res, "blank", [(0, 5, 5)])
+    check_runs(args.out_dir, args.case_dir, res, "blankif", [(0, 5, 5), (RUN_SWITCH_AT, 2, 7)])
+    check_quiet(args.out_dir, res)
     check_lowif(args.out_dir, res)
     check_edge(args.out_dir, res)
     check_dc_trim(args.out_dir, res)

@@ -14,6 +14,11 @@ DC_STEP_AT = 50000
 DC_STEP = 100.0  # ADC LSB on each component
 REENABLE_AT = 30000
 REENABLE_GAP = 2000
+BURST_LENGTH = 20
+BURST_SPACING = 2100
+BURST_LEVEL = 10.0  # 20 dB above the signal's RMS
+RUN_SWITCH_AT = 21000
+QUIET_SPAN = 16
 
 
 def ofdm_like(rng, length, n=4096, used=1705, centre=True):
@@ -36,9 +41,34 @@ def iq_imbalance(x, gain, phase_deg):
     return x.real + 1j * gain * (np.sin(phi) * x.real + np.cos(phi) * x.imag)
 
 
-def write_case(path, header, branches, impulses=None):
+def noise_bursts(rng, branches, rms, first, length, zif):
+    """Gaussian bursts at +20 dB whose two first and two last samples sit at the burst level.
+
+    The signal around each burst is limited to twice its RMS, so only the burst
+    can start or extend a run there. Returns the burst starts.
+    """
+    starts = list(range(first, length - 100, BURST_SPACING))
+    for start in starts:
+        for b in range(len(branches)):
+            x = branches[b]
+            near = slice(start - QUIET_SPAN, start + BURST_LENGTH + QUIET_SPAN)
+            loud = np.abs(x[near]) > 2 * rms
+            x[near][loud] *= 2 * rms / np.abs(x[near][loud])
+            if zif:
+                burst = (rng.standard_normal(BURST_LENGTH) + 1j * rng.standard_normal(BURST_LENGTH)) / np.sqrt(2)
+                edge = np.exp(2j * np.pi * rng.random(4))
+            else:
+                burst = rng.standard_normal(BURST_LENGTH) + 0j
+                edge = rng.choice([-1.0, 1.0], 4) + 0j
+            burst[[0, 1, -2, -1]] = edge
+            x[start:start + BURST_LENGTH] = BURST_LEVEL * rms * burst
+    return np.array(starts)
+
+
+def write_case(path, header, branches, impulses=None, runs=(5, 5, -1, 5, 5)):
+    """Header as below, then blank_pre blank_post switch_at switch_pre switch_post."""
     with open(path, "w") as f:
-        f.write(" ".join(str(v) for v in header) + "\n")
+        f.write(" ".join(str(v) for v in list(header) + list(runs)) + "\n")
         length = len(branches[0])
         for i in range(length):
             words = []
@@ -85,21 +115,37 @@ def main():
     write_case(path, ["agc", 1, 0, 0, 8, target, 6, 0, 0, -1, 0, -1, length, 0, -1, 0], branches)
     cases.append(path)
 
-    # Impulses of 20 samples at +20 dB, blanker on, lower target for headroom
+    # Noise bursts of 20 samples at +20 dB, blanker on, lower target for
+    # headroom. The zero-IF case keeps the reset run counts, and the low-IF
+    # case changes them half-way.
     length = 40000
     target = 0x20
     rms = target * 8 / np.sqrt(0.5)
-    impulses = np.zeros(length, bool)
     branches = [ofdm_like(rng, length, centre=False) * rms,
                 ofdm_like(rng, length, centre=False) * rms]
-    for start in range(3000, length - 100, 2100):
-        impulses[start:start + 20] = True
-        for b in range(2):
-            phase = np.exp(2j * np.pi * rng.random(20))
-            branches[b][start:start + 20] = 10.0 * rms * phase
+    starts = noise_bursts(rng, branches, rms, 3000, length, zif=True)
     path = os.path.join(args.out, "case_blank.txt")
     write_case(path, ["blank", 1, 0, 1, 8, target, 6, 0, 0, -1, 0, -1, length, 0, -1, 0], branches,
-               impulses)
+               starts)
+    cases.append(path)
+
+    t = np.arange(length)
+    carrier = np.exp(2j * np.pi * 0.25 * t)
+    rms = target * 8 * np.sqrt(2)
+    branches = [np.real(ofdm_like(rng, length) * carrier) * rms + 0j,
+                np.real(ofdm_like(rng, length) * carrier) * rms + 0j]
+    starts = noise_bursts(rng, branches, rms / np.sqrt(2), 3000, length, zif=False)
+    path = os.path.join(args.out, "case_blankif.txt")
+    write_case(path, ["blankif", 0, 0, 1, 8, target, 6, 0, 0, -1, 0, -1, length, 0, -1, 0], branches,
+               starts, runs=(5, 5, RUN_SWITCH_AT, 2, 7))
+    cases.append(path)
+
+    # Clean low IF with the blanker on, for the false-run rate
+    length = 60000
+    carrier = np.exp(2j * np.pi * 0.25 * np.arange(length))
+    branches = [np.real(ofdm_like(rng, length) * carrier) * rms + 0j for _ in range(2)]
+    path = os.path.join(args.out, "case_quiet.txt")
+    write_case(path, ["quiet", 0, 0, 1, 8, target, 6, 0, 0, -1, 0, -1, length, 0, -1, 0], branches)
     cases.append(path)
 
     # Real low IF at fs/4 with a DC offset on I

@@ -94,6 +94,11 @@ module tb_front;
     int    dc_trim;
     int    disable_at;
     int    disable_len;
+    int    blank_pre;
+    int    blank_post;
+    int    switch_at;
+    int    switch_pre;
+    int    switch_post;
     int    fd;
 
     function bit open(string path);
@@ -103,7 +108,7 @@ module tb_front;
       end
       return $fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           name,
           zif,
           iq_enable,
@@ -119,8 +124,13 @@ module tb_front;
           length,
           dc_trim,
           disable_at,
-          disable_len
-      ) == 16;
+          disable_len,
+          blank_pre,
+          blank_post,
+          switch_at,
+          switch_pre,
+          switch_post
+      ) == 21;
     endfunction
   endclass
 
@@ -314,6 +324,8 @@ module tb_front;
     cfg.agc_target   = 8'(c.agc_target);
     cfg.agc_shift    = 4'(c.agc_shift);
     cfg.dc_trim      = 3'(c.dc_trim);
+    cfg.blank_pre    = 3'(c.blank_pre);
+    cfg.blank_post   = 3'(c.blank_post);
 
     // Both resets, then enable
     enable           = 1'b0;
@@ -382,6 +394,13 @@ module tb_front;
 
     if (c.disable_at >= 0) begin
       check_reenable(c.disable_at, c.disable_len);
+    end
+
+    // Run counts changed in mid-stream, as a commit would
+    if (c.switch_at >= 0) begin
+      wait_samples(c.switch_at - sample_index);
+      cfg.blank_pre  = 3'(c.switch_pre);
+      cfg.blank_post = 3'(c.switch_post);
     end
 
     while (!stimulus_done) begin

@@ -41,11 +41,11 @@ interface regs_if
   logic                                      tps_pop;
   logic              [  APB_DATA_W-1:0]      tps_word;
 
-  logic                                      tbl_req_valid [2];
-  logic                                      tbl_req_ready [2];
-  scv_tbl_req_t                              tbl_req       [2];
-  logic                                      tbl_rsp_valid [2];
-  scv_tbl_rsp_t                              tbl_rsp       [2];
+  logic                                      tbl_req_valid    [2];
+  logic                                      tbl_req_ready    [2];
+  scv_tbl_req_t                              tbl_req          [2];
+  logic                                      tbl_rsp_valid    [2];
+  scv_tbl_rsp_t                              tbl_rsp          [2];
 
   logic                                      irq;
 
@@ -294,7 +294,7 @@ package tb_regs_pkg;
       shadow_reset = '{
           32'h1C,
           32'h12,
-          32'h0006_4020,
+          32'h5506_4020,
           32'h17A0_05E8,
           32'h36,
           32'h0,
@@ -393,10 +393,10 @@ package tb_regs_pkg;
       expect_read(18'h104, 32'h1F, "CFG_DEMAP readback");
       expect_write(18'h104, 32'h12, 0, "CFG_DEMAP restore");
       expect_write(18'h11C, 32'h8484, 0, "CFG_LOOPS restore");
-      // CFG_FRONT: DC_TRIM in [22:20], nothing above it
+      // CFG_FRONT: DC_TRIM in [22:20], BLANK_PRE in [26:24], BLANK_POST in [30:28]
       expect_write(18'h108, 32'hFFF6_4020, 0, "CFG_FRONT write");
-      expect_read(18'h108, 32'h0076_4020, "CFG_FRONT readback");
-      expect_write(18'h108, 32'h0006_4020, 0, "CFG_FRONT restore");
+      expect_read(18'h108, 32'h7776_4020, "CFG_FRONT readback");
+      expect_write(18'h108, 32'h5506_4020, 0, "CFG_FRONT restore");
     endtask
 
     task automatic test_strobes();
@@ -412,8 +412,8 @@ package tb_regs_pkg;
       expect_write(18'h120, 32'h0400_0000, 0, "CFG_TIMING restore");
       // CFG_FRONT: AGC_SHIFT sits in lane 2
       expect_write(18'h108, 32'h000F_FFFF, 0, "CFG_FRONT lane 2", 4'b0100);
-      expect_read(18'h108, 32'h000F_4020, "CFG_FRONT after lane 2");
-      expect_write(18'h108, 32'h0006_4020, 0, "CFG_FRONT restore");
+      expect_read(18'h108, 32'h550F_4020, "CFG_FRONT after lane 2");
+      expect_write(18'h108, 32'h5506_4020, 0, "CFG_FRONT restore");
       // CTRL.ENABLE in lane 0 only
       expect_write(18'h004, 32'h0000_0001, 0, "CTRL without lane 0", 4'b1110);
       expect_read(18'h004, 32'h0, "CTRL after write without lane 0");
@@ -498,6 +498,18 @@ package tb_regs_pkg;
             && vif.cfg.notch_release_shift == 4'd3,
           "CFG_R2C applied after the strobe");
       expect_write(18'h128, 32'h0054_0CC4, 0, "CFG_R2C restore");
+
+      // Blanker run counts
+      expect_write(18'h108, 32'h2706_4020, 0, "CFG_FRONT run counts shadow");
+      expect_read(18'h188, 32'h5506_4020, "active CFG_FRONT before the strobe");
+      check(vif.cfg.blank_pre == 3'd5 && vif.cfg.blank_post == 3'd5,
+            "run counts unchanged before the strobe");
+      expect_write(18'h004, 32'h2, 0, "commit CFG_FRONT");
+      pulse_boundary();
+      check(vif.cfg.blank_pre == 3'd7 && vif.cfg.blank_post == 3'd2,
+            "run counts applied after the strobe");
+      expect_read(18'h188, 32'h2706_4020, "active CFG_FRONT after the strobe");
+      expect_write(18'h108, 32'h5506_4020, 0, "CFG_FRONT restore");
 
       // Restore demap and lock words
       expect_write(18'h104, 32'h12, 0, "CFG_DEMAP restore");
