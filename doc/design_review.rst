@@ -372,15 +372,20 @@ Where the covering test does not exist yet, the row says so.
        samples under the threshold, and every unflagged sample costs more than
        the refill regains
      - serious
-     - the blanker zeroes a run from ``BLANK_PRE`` samples before the first
-       sample above the threshold to ``BLANK_POST`` after the last, and the
-       model blanks by the same rule
-     - ``unit-front`` (every burst sample flagged at both input formats) and
-       ``top-bad_impulse_2k``. Not in this revision: the blanker still flags
-       single samples, and ``top-bad_impulse_2k`` fails. A trial of the run
-       rule passed its unit test but with ``REFILL_MAX`` = 32 and the false
-       runs at low IF it made the impulse cases worse and stopped 8K delivery
-       (see the README), so it needs N14 and a rule against false runs first
+     - the blanker zeroes every sample from ``BLANK_PRE`` before to
+       ``BLANK_POST`` after each accepted sample above the threshold. A sample
+       is accepted when one of the next 3 is also above the threshold or when
+       it lies within ``BLANK_POST`` of the last accepted one, which keeps
+       clean low-IF signals from starting runs (6.8 false runs per 2K symbol
+       and branch without the rule, 0.08 with it, in the study of
+       ``doc/interface.rst``)
+     - ``unit-front`` (cases blank and blankif: every burst sample flagged at
+       both input formats and the run edges exact; case quiet: false runs of
+       a clean low-IF signal). ``top-bad_impulse_2k`` (419 errors, model 404)
+       and ``top-impulse_lowif_2k`` (681.5 errors, model 620.5) still fail
+       against twice the clean figure, with ``REFILL_MAX`` = 32 (N14) and N15
+       open and the model still blanking a fixed 2 samples either side of
+       each burst
    * - N14
      - bursts at one per symbol period and random positions put two into one
        window in seven (48 instants with the run), past ``REFILL_MAX`` = 32, so
@@ -437,7 +442,10 @@ Where the covering test does not exist yet, the row says so.
        delay line whose length follows it shifts the sample stream by a sample
        with no tag recording it
      - low
-     - fixed-length delay line with a selectable tap, and a change of either
-       count re-synchronizes like the blanker enable
-     - ``unit-front`` and ``unit-regs``. Not in this revision, which has no run
+     - a delay line of a fixed 11 samples per branch with the tap chosen by
+       ``BLANK_PRE``, and a change of either count re-synchronizes like the
+       blanker enable
+     - ``unit-front`` (case blankif changes both counts in mid-stream and
+       checks the run edges before and after) and ``unit-regs`` (both counts
+       through the shadow copy). No top-level case commits a change of the
        counts

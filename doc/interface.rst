@@ -1345,8 +1345,8 @@ samples) the framer issues the boundary strobe every 4096 ``clk`` cycles, so a
 commit always takes effect within 4096 cycles plus one symbol period.
 
 A committed change of ``blind``, ``mode``, ``guard``, ``input_zif``,
-``afc_tuner``, ``iq_enable``, ``notch_enable`` or ``blank_enable`` makes an
-enabled receiver re-synchronize from search. Symbols that have not left the
+``afc_tuner``, ``iq_enable``, ``notch_enable``, ``blank_enable``, ``blank_pre``
+or ``blank_post`` makes an enabled receiver re-synchronize from search. Symbols that have not left the
 channel estimator when the re-synchronization starts are discarded. Symbols
 whose last cell has reached the deinterleaver leave whole, and a symbol still
 entering it is refused whole. Other fields take effect with the next framed
@@ -1552,10 +1552,10 @@ Shadow configuration, with the active copy at offset + 0x80 (read-only):
        (0 3-bit, 1 4-bit soft bits)
    * - 0x108
      - ``CFG_FRONT``
-     - 0x00064020
+     - 0x55064020
      - [0] ``IQ_ENABLE``, [1] ``BLANK_ENABLE``, [5:2] ``BLANK_FACTOR``, [6]
        ``NOTCH_ENABLE``, [15:8] ``AGC_TARGET``, [19:16] ``AGC_SHIFT``, [22:20]
-       ``DC_TRIM``
+       ``DC_TRIM``, [26:24] ``BLANK_PRE``, [30:28] ``BLANK_POST``
    * - 0x10C
      - ``CFG_CELLS``
      - 0x17A005E8
@@ -1612,10 +1612,11 @@ symbol's own mode.
 ``AGC_TARGET`` is the wanted RMS level of the ADC input in units of 8 LSB of a
 12-bit ADC word. At zero IF the level is that of the complex sample I + jQ, so
 each component settles 3 dB below it. ``BLANK_FACTOR`` sets the blanker
-threshold at ``BLANK_FACTOR``/2 times the tracked envelope. The tracked
-envelope is the running mean of the sample's L1 magnitude (weight 2\ :sup:`-10`
-per sample, a blanked sample counted at the threshold), so at low IF a clean
-signal crosses it too (about 1.6 % of its samples at 6, 0.14 % at 8).
+threshold at ``BLANK_FACTOR``/2 times the tracked envelope, with a floor of 4
+ADC LSB. The tracked envelope is the running mean of the sample's L1 magnitude
+(weight 2\ :sup:`-10` per sample, a sample above the threshold counted at the
+threshold), so at low IF a clean signal crosses it too (about 1.6 % of its
+samples at 6, 0.14 % at 8).
 
 The AGC measures the mean of I\ :sup:`2` + Q\ :sup:`2` (I\ :sup:`2` alone at
 low IF) over blocks of 256 ADC samples. ``agc_word`` moves by (T - P) /
@@ -1633,14 +1634,113 @@ every ADC sample of an enabled receiver in which a word of the branch is at a
 rail, and the samples keep flowing, so the receiver carries on with the
 clipped signal.
 
-A sample whose L1 magnitude (abs(I) + abs(Q) at zero IF, abs(I) at low IF,
-after DC removal) is above the blanker threshold is set to zero and flagged
-when ``BLANK_ENABLE`` is set. A sample exactly at the threshold is kept. The
-flag travels with the sample, the guard correlator ignores flagged samples, and
-the number of samples of an FFT window in which either branch was blanked
+The impulse blanker compares the L1 magnitude of each sample (abs(I) +
+abs(Q) at zero IF, abs(I) at low IF, after DC removal) with the threshold. A
+sample exactly at the threshold is not above it. With ``BLANK_ENABLE`` set, the blanker zeroes
+and flags runs of samples around an impulse, because a noise burst 20 dB above
+the signal still has samples under the threshold, and each of those would pass
+with its impulse in it. We walk the samples of a branch in order:
+
+* a sample above the threshold is accepted when at least one of the next 3
+  samples is also above it, or when it lies at most ``BLANK_POST`` samples
+  after the last accepted sample;
+* every sample from ``BLANK_PRE`` samples before to ``BLANK_POST`` samples
+  after an accepted sample is zeroed (both components) and flagged.
+
+A sample above the threshold that is not accepted passes unchanged. For
+example, with both counts at 5 and samples 100, 101, 104 and 112 above the
+threshold and none other nearby, samples 100, 101 and 104 are accepted, 95 to
+109 are zeroed, and 112 passes because none of 113 to 115 is above the
+threshold and it lies 8 samples after sample 104.
+
+The look-ahead comes from a delay line of a fixed 11 samples (7 for the largest
+``BLANK_PRE`` and 3 for the confirmation) in each branch, so the counts never
+shift the sample stream. After a processing-domain reset the first 11 samples
+leave the front as zeros without a flag. A committed change of either count
+re-synchronizes the receiver (see configuration).
+
+The flag travels with the sample, the guard correlator ignores flagged samples,
+and the number of samples of an FFT window in which either branch was blanked
 enters the symbol's tag, saturating at 1023. The framer also lists each blanked
 ADC sample with its exact position for the impulse refill (see blanked
 instants below).
+
+The confirmation is there for low IF. There a clean signal at ``BLANK_FACTOR``
+8 crosses the threshold about 7 times per 2K symbol period (5,120 ADC
+samples), and without it each crossing would start a run of 11 samples. The
+table gives the rule on the ADC words of ``top-bad_impulse_2k`` (zero IF) and
+``top-impulse_lowif_2k`` and of the same two cases without impulses, with
+``BLANK_FACTOR`` 8 and both counts at 5, both branches (170 and 172 bursts of
+20 samples at +20 dB). The span is the number of samples after a crossing in
+which a second one confirms it. False runs are counted from the 5,000th
+sample on, after the envelope has settled on the signal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - span
+     - bursts fully flagged
+     - burst samples missed
+     - mean run
+     - false runs per symbol and branch
+   * - zero IF
+     - none
+     - 170
+     - 0
+     - 29.7
+     - 0.118
+   * - zero IF
+     - 1
+     - 168
+     - 3
+     - 29.4
+     - 0
+   * - zero IF
+     - 2
+     - 169
+     - 1
+     - 29.6
+     - 0
+   * - zero IF
+     - 3
+     - 170
+     - 0
+     - 29.7
+     - 0
+   * - low IF
+     - none
+     - 172
+     - 0
+     - 32.0
+     - 6.84
+   * - low IF
+     - 1
+     - 144
+     - 95
+     - 28.9
+     - 0.023
+   * - low IF
+     - 2
+     - 164
+     - 28
+     - 30.0
+     - 0.070
+   * - low IF
+     - 3
+     - 168
+     - 9
+     - 30.4
+     - 0.076
+
+The block uses a span of 3. The table comes from ``make -C dv/unit/front study``,
+which tracks the envelope in floating point.
+
+At low IF the bursts are band-limited and clip the ADC, and a few of their
+samples lie under the threshold more than ``BLANK_POST`` samples from the last
+accepted one, which leaves 9 of 3,440 burst samples unflagged at a span of 3.
+With the reset counts of 5 and 5 a 20-sample burst costs a run of about 30
+samples per branch.
 
 The level normalization at the end of r2c scales each branch so that the mean
 of abs(re) + abs(im) of its output settles within a few percent of
@@ -1672,8 +1772,9 @@ The front removes a DC offset from each ADC component with a first-order loop
 whose gain starts at 2\ :sup:`-12` when the receiver is enabled and halves each
 time the number of samples since then doubles, from 2\ :sup:`13` samples on,
 down to 2\ :sup:`-(17 - DC_TRIM)`. The count restarts when the receiver is
-enabled again or reset, and the estimate holds on samples the blanker zeroes
-(it still counts them). With ``DC_TRIM`` at 0 the last gain 2\ :sup:`-17`
+enabled again or reset, and the estimate holds on samples above the blanker
+threshold (it still counts them). Samples that a run zeroes without being
+above the threshold move it. With ``DC_TRIM`` at 0 the last gain 2\ :sup:`-17`
 applies from 2\ :sup:`17` samples on. A larger ``DC_TRIM`` stops the gears
 earlier and follows a drifting offset faster (values above 5 act as 5, which
 keeps the loop at 2\ :sup:`-12`).

@@ -197,8 +197,7 @@ module scv_front_branch
   logic        [  FILL_W-1:0] line_fill;
   logic                       line_full;
 
-  assign over_5    = (THRESHOLD_W'(mag_4) > threshold);
-  assign line_full = (line_fill == FILL_W'(LINE_LENGTH));
+  assign over_5 = (THRESHOLD_W'(mag_4) > threshold);
 
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
@@ -266,7 +265,8 @@ module scv_front_branch
   logic signed   [MAG_W+1:0] env_step_6;
   line_entry_t               line_out;
 
-  assign line_out = sample_line[LINE_DELAY];
+  assign line_full = (line_fill == FILL_W'(LINE_LENGTH));
+  assign line_out  = sample_line[LINE_DELAY];
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin

@@ -9,7 +9,7 @@ VFLAGS    = $(filter-out --top-module $(TB_TOP),$(VFLAGS_COMMON))
 # The harness follows each testbench so that it takes the testbench's timescale
 HARNESS  := $(ROOT)/dv/unit/common/scv_tb_harness.sv
 
-.PHONY: test test_afifo test_front clean
+.PHONY: test test_afifo test_front study clean
 
 test: test_afifo test_front
 
@@ -31,6 +31,10 @@ test_front: $(BUILD)/front/Vtb_front $(BUILD)/cases_$(SEED)/cases.txt
 	mkdir -p $(BUILD)/logs
 	$(BUILD)/front/Vtb_front $(SIM_ARGS_COMMON) +cases=$(BUILD)/cases_$(SEED)/cases.txt +outdir=$(BUILD)/logs
 	$(PYTHON) check_front.py $(BUILD)/logs $(BUILD)/cases_$(SEED)
+
+# Blanker run rule on the impulse cases' ADC words, outside the test
+study:
+	$(PYTHON) study_blank.py
 
 clean:
 	rm -rf $(BUILD)
