@@ -1,11 +1,12 @@
 // Blanked instants of each framed window, listed for the impulse refill.
 //
 // While a window is collected we walk the four instant slots of each written
-// sample, one per cycle, and keep per branch the first REFILL_MAX instants inside
-// the window with their position and phase. When the window completes, its list
-// leaves on the valid/ready stream, branch 0 first and closed by a record with
-// last. A window claimed while the previous list is still out cannot be recorded,
-// so it is sent later as a lone closing record with every overflow bit set.
+// sample, one per cycle, and keep the first REFILL_MAX instants inside the window
+// with their position, phase and the mask of branches blanked there. When the
+// window completes, its list leaves on the valid/ready stream in position order,
+// closed by a record with last. A window claimed while the previous list is still
+// out cannot be recorded, so it is sent later as a lone closing record with
+// overflow set.
 module scv_fft_blank
   import scv_pkg::*;
   import scv_fft_pkg::*;
@@ -46,33 +47,46 @@ module scv_fft_blank
   } rec_state_e;
 
   typedef struct packed {
+    logic [NUM_BRANCHES-1:0]   branches;
     logic [BLANK_POS_W-1:0]    position;
     logic signed [PHASE_W-1:0] phase;
   } entry_t;
 
-  rec_state_e                                          state_q;
-  logic                                                recording_q;
-  logic                                                closing_q;
-  logic             [  WIDE_POS_W-1:0]                 limit_q;
-  logic             [   SYM_CNT_W-1:0]                 count_q;
-  entry_t           [NUM_BRANCHES-1:0][REFILL_MAX-1:0] entry_q;
-  logic             [NUM_BRANCHES-1:0][   COUNT_W-1:0] used_q;
-  logic             [NUM_BRANCHES-1:0]                 overflow_q;
+  rec_state_e                          state_q;
+  logic                                recording_q;
+  logic                                closing_q;
+  logic             [  WIDE_POS_W-1:0] limit_q;
+  logic             [   SYM_CNT_W-1:0] count_q;
+  entry_t           [  REFILL_MAX-1:0] entry_q;
+  logic             [     COUNT_W-1:0] used_q;
+  logic                                overflow_q;
 
-  // Slot walk of one written sample
-  logic                                                walk_q;
-  logic             [      SLOT_W-1:0]                 slot_q;
-  logic             [NUM_BRANCHES-1:0][WIDE_POS_W-1:0] base_q;
-  scv_blank_slots_t [NUM_BRANCHES-1:0]                 slots_q;
-  logic             [NUM_BRANCHES-1:0][WIDE_POS_W-1:0] slot_position;
-  logic             [NUM_BRANCHES-1:0]                 slot_inside;
-  logic                                                walk_end;
+  // Slot walk of one written sample. Both branches share the resampler's
+  // timing, so a slot sits at the same position on each.
+  logic                                walk_q;
+  logic             [      SLOT_W-1:0] slot_q;
+  logic             [  WIDE_POS_W-1:0] base_q;
+  scv_blank_slots_t [NUM_BRANCHES-1:0] slots_q;
+  logic             [  WIDE_POS_W-1:0] slot_position;
+  logic                                slot_inside;
+  logic             [NUM_BRANCHES-1:0] slot_hits;
+  logic signed      [     PHASE_W-1:0] slot_phase;
+  logic                                walk_end;
 
-  for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_slot
-    assign slot_position[b] = base_q[b] + WIDE_POS_W'(HALF_SAMPLE * slot_q);
-    assign slot_inside[b]   = slot_position[b] < limit_q;
-  end
+  assign slot_position = base_q + WIDE_POS_W'(HALF_SAMPLE * slot_q);
+  assign slot_inside = slot_position < limit_q;
   assign walk_end = walk_q && (slot_q == SLOT_W'(BLANK_SLOTS - 1));
+
+  // The mixing phase is the same on every branch, so the lowest hit branch gives it
+  always_comb begin
+    slot_phase = '0;
+    for (int b = NUM_BRANCHES - 1; b >= 0; b--) begin
+      slot_hits[b] = slots_q[b].hit[slot_q] && slot_inside;
+      if (slots_q[b].hit[slot_q]) begin
+        slot_phase = slots_q[b].phase[slot_q];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,56 +104,21 @@ module scv_fft_blank
   // Position of slot 0: the sample's offset in the window, less the Farrow fraction
   always_ff @(posedge clk) begin
     if (wr_valid) begin
-      for (int b = 0; b < NUM_BRANCHES; b++) begin
-        base_q[b] <= (WIDE_POS_W'(wr_addr) << BLANK_FRAC_W) - WIDE_POS_W'(wr_instants[b].frac);
-      end
+      base_q  <= (WIDE_POS_W'(wr_addr) << BLANK_FRAC_W) - WIDE_POS_W'(wr_instants[0].frac);
       slots_q <= wr_instants;
     end
   end
 
-  // Send sequence: current branch and index, and whether anything follows
-  logic [ BRANCH_W-1:0] send_branch_q;
+  // Send sequence
   logic [  INDEX_W-1:0] send_index_q;
   logic                 send_any;
   logic                 send_last;
-  logic [ BRANCH_W-1:0] next_branch;
-  logic                 next_found;
   logic                 unrecorded_q;
   logic                 lost_q;
   logic [SYM_CNT_W-1:0] lost_count_q;
 
-  always_comb begin
-    send_any = 1'b0;
-    for (int b = 0; b < NUM_BRANCHES; b++) begin
-      send_any = send_any || (used_q[b] != '0);
-    end
-  end
-
-  // Next branch after send_branch_q that holds instants
-  always_comb begin
-    next_branch = send_branch_q;
-    next_found  = 1'b0;
-    for (int b = NUM_BRANCHES - 1; b >= 0; b--) begin
-      if (BRANCH_W'(b) > send_branch_q && used_q[b] != '0) begin
-        next_branch = BRANCH_W'(b);
-        next_found  = 1'b1;
-      end
-    end
-  end
-
-  assign send_last = !send_any || ((COUNT_W'(send_index_q) + 1'b1 == used_q[send_branch_q]) && !next_found);
-
-  // First branch that holds instants
-  logic [BRANCH_W-1:0] first_branch;
-
-  always_comb begin
-    first_branch = '0;
-    for (int b = NUM_BRANCHES - 1; b >= 0; b--) begin
-      if (used_q[b] != '0) begin
-        first_branch = BRANCH_W'(b);
-      end
-    end
-  end
+  assign send_any  = (used_q != '0);
+  assign send_last = !send_any || (COUNT_W'(send_index_q) + 1'b1 == used_q);
 
   logic load;
   logic lost_load;
@@ -149,20 +128,19 @@ module scv_fft_blank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= REC_IDLE;
-      recording_q   <= 1'b0;
-      closing_q     <= 1'b0;
-      limit_q       <= '0;
-      count_q       <= '0;
-      used_q        <= '0;
-      overflow_q    <= '0;
-      send_branch_q <= '0;
-      send_index_q  <= '0;
-      unrecorded_q  <= 1'b0;
-      lost_q        <= 1'b0;
-      lost_count_q  <= '0;
-      blank_valid   <= 1'b0;
-      blank_rec     <= '0;
+      state_q      <= REC_IDLE;
+      recording_q  <= 1'b0;
+      closing_q    <= 1'b0;
+      limit_q      <= '0;
+      count_q      <= '0;
+      used_q       <= '0;
+      overflow_q   <= 1'b0;
+      send_index_q <= '0;
+      unrecorded_q <= 1'b0;
+      lost_q       <= 1'b0;
+      lost_count_q <= '0;
+      blank_valid  <= 1'b0;
+      blank_rec    <= '0;
     end else begin
       if (blank_valid && blank_ready) begin
         blank_valid <= 1'b0;
@@ -175,7 +153,7 @@ module scv_fft_blank
             recording_q <= 1'b1;
             limit_q     <= WIDE_POS_W'(1) << (fft_log2(win_mode) + BLANK_FRAC_W);
             used_q      <= '0;
-            overflow_q  <= '0;
+            overflow_q  <= 1'b0;
           end
         end
 
@@ -188,10 +166,9 @@ module scv_fft_blank
             closing_q   <= 1'b1;
             count_q     <= win_count;
           end else if (closing_q && !walk_q && !(wr_valid && recording_q)) begin
-            state_q       <= REC_SEND;
-            closing_q     <= 1'b0;
-            send_branch_q <= first_branch;
-            send_index_q  <= '0;
+            state_q      <= REC_SEND;
+            closing_q    <= 1'b0;
+            send_index_q <= '0;
           end
         end
 
@@ -200,16 +177,13 @@ module scv_fft_blank
             blank_valid        <= 1'b1;
             blank_rec.count    <= count_q;
             blank_rec.instant  <= send_any;
-            blank_rec.branch   <= send_any ? send_branch_q : '0;
-            blank_rec.position <= send_any ? entry_q[send_branch_q][send_index_q].position : '0;
-            blank_rec.phase    <= send_any ? entry_q[send_branch_q][send_index_q].phase : '0;
-            blank_rec.overflow <= send_last ? overflow_q : '0;
+            blank_rec.branches <= send_any ? entry_q[send_index_q].branches : '0;
+            blank_rec.position <= send_any ? entry_q[send_index_q].position : '0;
+            blank_rec.phase    <= send_any ? entry_q[send_index_q].phase : '0;
+            blank_rec.overflow <= send_last && overflow_q;
             blank_rec.last     <= send_last;
             if (send_last) begin
               state_q <= REC_IDLE;
-            end else if (COUNT_W'(send_index_q) + 1'b1 == used_q[send_branch_q]) begin
-              send_branch_q <= next_branch;
-              send_index_q  <= '0;
             end else begin
               send_index_q <= send_index_q + 1'b1;
             end
@@ -235,38 +209,33 @@ module scv_fft_blank
         blank_valid        <= 1'b1;
         blank_rec          <= '0;
         blank_rec.count    <= lost_count_q;
-        blank_rec.overflow <= '1;
+        blank_rec.overflow <= 1'b1;
         blank_rec.last     <= 1'b1;
       end
 
       // Slot walk
-      if (walk_q) begin
-        for (int b = 0; b < NUM_BRANCHES; b++) begin
-          if (slots_q[b].hit[slot_q] && slot_inside[b]) begin
-            if (used_q[b] == COUNT_W'(REFILL_MAX)) begin
-              overflow_q[b] <= 1'b1;
-            end else begin
-              used_q[b] <= used_q[b] + 1'b1;
-            end
-          end
+      if (walk_q && slot_hits != '0) begin
+        if (used_q == COUNT_W'(REFILL_MAX)) begin
+          overflow_q <= 1'b1;
+        end else begin
+          used_q <= used_q + 1'b1;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (walk_q) begin
-      for (int b = 0; b < NUM_BRANCHES; b++) begin
-        if (slots_q[b].hit[slot_q] && slot_inside[b] && used_q[b] != COUNT_W'(REFILL_MAX)) begin
-          entry_q[b][INDEX_W'(used_q[b])].position <= BLANK_POS_W'(slot_position[b]);
-          entry_q[b][INDEX_W'(used_q[b])].phase    <= slots_q[b].phase[slot_q];
-        end
-      end
+    if (walk_q && slot_hits != '0 && used_q != COUNT_W'(REFILL_MAX)) begin
+      entry_q[INDEX_W'(used_q)] <= '{
+          branches: slot_hits,
+          position: BLANK_POS_W'(slot_position),
+          phase: slot_phase
+      };
     end
   end
 
 `ifndef SYNTHESIS
-  // Stream protocol and list bounds
+  // Stream protocol, list bounds and shared timing
   a_valid_holds :
   assert property (@(posedge clk) disable iff (!rst_n) blank_valid && !blank_ready |=> blank_valid && $stable(
       blank_rec
@@ -274,8 +243,7 @@ module scv_fft_blank
   else $error("scv_fft_blank: record changed before it was taken");
 
   a_used_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (used_q[0] <= COUNT_W'(REFILL_MAX)) && (used_q[NUM_BRANCHES-1] <= COUNT_W'(REFILL_MAX)))
+  assert property (@(posedge clk) disable iff (!rst_n) used_q <= COUNT_W'(REFILL_MAX))
   else $error("scv_fft_blank: list longer than REFILL_MAX");
 
   a_position_inside :
@@ -290,6 +258,16 @@ module scv_fft_blank
   a_walk_done :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid && recording_q |-> !walk_q)
   else $error("scv_fft_blank: sample written before the last one was walked");
+
+  a_shared_frac :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && recording_q |-> wr_instants[0].frac == wr_instants[NUM_BRANCHES-1].frac)
+  else $error("scv_fft_blank: branches written with different Farrow fractions");
+
+  a_shared_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_q && (&slot_hits) |-> slots_q[0].phase[slot_q] == slots_q[NUM_BRANCHES-1].phase[slot_q])
+  else $error("scv_fft_blank: branches blanked at one instant with different phases");
 `endif
 
 endmodule

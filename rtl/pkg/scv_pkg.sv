@@ -58,7 +58,7 @@ package scv_pkg;
   localparam int unsigned SPREAD_W = 12;
 
   // Impulse refill and notch report
-  localparam int unsigned REFILL_MAX = 32;
+  localparam int unsigned REFILL_MAX = 64;
   localparam int unsigned BLANK_FRAC_W = 6;
   localparam int unsigned BLANK_POS_W = MAX_FFT_LOG2 + BLANK_FRAC_W;
   localparam int unsigned NUM_NOTCHES = 3;
@@ -419,10 +419,10 @@ package scv_pkg;
   typedef struct packed {
     logic [SYM_CNT_W-1:0]      count;
     logic                      instant;
-    logic [BRANCH_W-1:0]       branch;
+    logic [NUM_BRANCHES-1:0]   branches;  // branches blanked at the instant
     logic [BLANK_POS_W-1:0]    position;  // from the window start, in 1/64 resampled samples
     logic signed [PHASE_W-1:0] phase;     // total mixing phase at the instant, low IF only
-    logic [NUM_BRANCHES-1:0]   overflow;  // on the last record: branches past REFILL_MAX
+    logic                      overflow;  // on the last record: more than REFILL_MAX instants
     logic                      last;
   } scv_blank_rec_t;
 

@@ -2,9 +2,9 @@
 //
 // A symbol whose window had blanked instants is held in a one-symbol buffer.
 // The first pass decides every cell from both branches and sums, for every
-// instant, the rebuilt time sample of each branch. The second pass adds each
-// sample's share back to every cell. Symbols without instants, or with more
-// than REFILL_MAX on a branch, pass straight through once the buffer is empty.
+// instant, the rebuilt time sample of each branch blanked there. The second pass
+// adds each sample's share back to every cell. Symbols without instants, or with
+// more than REFILL_MAX, pass straight through once the buffer is empty.
 module scv_refill
   import scv_pkg::*;
   import scv_refill_pkg::*;
@@ -20,6 +20,7 @@ module scv_refill
     /* verilator lint_off UNUSEDSIGNAL */
     input  scv_cfg_t         cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             flush,
     input  logic             blank_valid,
     output logic             blank_ready,
     input  blank_rec_t       blank_rec,
@@ -58,8 +59,8 @@ module scv_refill
   } entry_t;
 
   typedef struct packed {
-    logic signed [NUM_BRANCHES-1:0][V_W-1:0] re;
-    logic signed [NUM_BRANCHES-1:0][V_W-1:0] im;
+    v_t [NUM_BRANCHES-1:0] re;
+    v_t [NUM_BRANCHES-1:0] im;
   } v_pair_t;
 
   typedef enum logic [2:0] {
@@ -97,6 +98,7 @@ module scv_refill
   ) u_list (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (flush),
       .push_valid(blank_valid),
       .push_ready(blank_ready),
       .push_rec  (blank_rec),
@@ -111,35 +113,32 @@ module scv_refill
   logic                        head_ours;
   logic                        head_stale;
   logic                        take_instant;
-  logic        [ BRANCH_W-1:0] head_branch;
 
   assign age = SYM_CNT_W'(head.count - tag_q.count);
   assign head_ours = head_valid && (age == '0);
   assign head_stale = head_valid && age[SYM_CNT_W-1];
   assign list_pop = (state == ST_LOOKUP) && (head_stale || head_ours);
-  assign head_branch = head.branch;
   assign take_instant = (state == ST_LOOKUP) && head_ours && head.instant;
 
-  logic  [NUM_BRANCHES-1:0][JOB_W-1:0] instants;
-  logic                                overflow;
-  logic  [       JOB_W-1:0]            jobs;
-  logic  [             1:0]            lane_next;
-  logic  [   NUM_LANES-1:0][ SLOT_W:0] loaded;
-  logic  [   NUM_LANES-1:0]            lane_load;
-  item_t                               load_item;
-  logic                                room;
+  logic                            overflow;
+  logic  [    JOB_W-1:0]           jobs;
+  logic  [          1:0]           lane_next;
+  logic  [NUM_LANES-1:0][SLOT_W:0] loaded;
+  logic  [NUM_LANES-1:0]           lane_load;
+  item_t                           load_item;
+  logic                            room;
 
-  assign room = 32'(instants[head_branch]) < REFILL_MAX;
+  assign room = 32'(jobs) < REFILL_MAX;
 
   // Phase step per carrier: (position + ramp offset) / N in turns
   always_comb begin
     logic [TURN_W-1:0] offset;
-    offset           = TURN_W'({head.position, 4'b0}) + TURN_W'(TAU_W'(tag_q.win_offset) <<< 10);
-    load_item        = '0;
-    load_item.valid  = (state == ST_LOOKUP);
-    load_item.branch = head.branch;
-    load_item.mix    = head.phase;
-    load_item.step   = mode_8k ? (offset << (14 - FFT_LOG2_8K)) : (offset << (14 - FFT_LOG2_2K));
+    offset             = TURN_W'({head.position, 4'b0}) + TURN_W'(TAU_W'(tag_q.win_offset) <<< 10);
+    load_item          = '0;
+    load_item.valid    = (state == ST_LOOKUP);
+    load_item.branches = head.branches;
+    load_item.mix      = head.phase;
+    load_item.step     = mode_8k ? (offset << (14 - FFT_LOG2_8K)) : (offset << (14 - FFT_LOG2_2K));
   end
 
   always_comb begin
@@ -286,20 +285,20 @@ module scv_refill
   );
 
   // Trips of the ring
-  logic        [             SLOT_W-1:0]        slot;
-  logic        [              AGE_W-1:0]        run_age;
-  logic                                         ring_read;
-  logic                                         go;
-  trip_e                                        trip_now;
-  trip_e                                        trip_q;
-  logic        [            COUNT_W-1:0]        trips;
-  logic        [                    1:0]        spread_pending;
-  logic        [            COUNT_W-1:0]        pushed;
-  logic                                         out_push_corr;
-  logic        [$clog2(OUT_DEPTH+1)-1:0]        out_count;
-  logic        [                    1:0]        v_take;
-  v_pair_t                                      v_stage;
-  logic signed [       NUM_BRANCHES-1:0][V_W:0] v_sum;
+  logic    [             SLOT_W-1:0] slot;
+  logic    [              AGE_W-1:0] run_age;
+  logic                              ring_read;
+  logic                              go;
+  trip_e                             trip_now;
+  trip_e                             trip_q;
+  logic    [            COUNT_W-1:0] trips;
+  logic    [                    1:0] spread_pending;
+  logic    [            COUNT_W-1:0] pushed;
+  logic                              out_push_corr;
+  logic    [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic    [                    1:0] v_take;
+  v_pair_t                           v_stage;
+  v_sum_t  [       NUM_BRANCHES-1:0] v_sum;
 
   // The ring turns every cycle in a run. Its reads start once the last loads
   // have landed, and its first trip once the first reads have come back.
@@ -345,24 +344,23 @@ module scv_refill
     if (v_pop) begin
       v_stage <= v_head;
       for (int b = 0; b < NUM_BRANCHES; b++) begin
-        v_sum[b] <= (V_W + 1)'($signed(v_head.re[b])) + (V_W + 1)'($signed(v_head.im[b]));
+        v_sum[b] <= (V_W + 1)'(v_head.re[b]) + (V_W + 1)'(v_head.im[b]);
       end
     end
   end
 
   // Lanes
-  logic        [NUM_LANES-1:0]               term_valid;
-  logic        [NUM_LANES-1:0]               term_first;
-  logic        [NUM_LANES-1:0]               term_last;
-  logic        [NUM_LANES-1:0][BRANCH_W-1:0] term_branch;
-  logic signed [NUM_LANES-1:0][  TERM_W-1:0] term_re;
-  logic signed [NUM_LANES-1:0][  TERM_W-1:0] term_im;
+  logic  [NUM_LANES-1:0]                   term_valid;
+  logic  [NUM_LANES-1:0]                   term_first;
+  logic  [NUM_LANES-1:0]                   term_last;
+  term_t [NUM_LANES-1:0][NUM_BRANCHES-1:0] term_re;
+  term_t [NUM_LANES-1:0][NUM_BRANCHES-1:0] term_im;
 
   // Twiddle tables, filled after every reset
-  logic                                      table_ready;
-  logic                                      table_we;
-  logic        [ TABLE_AW-1:0]               table_waddr;
-  logic        [ 4*SINE_W-1:0]               table_wdata;
+  logic                                    table_ready;
+  logic                                    table_we;
+  logic  [ TABLE_AW-1:0]                   table_waddr;
+  logic  [ 4*SINE_W-1:0]                   table_wdata;
 
   scv_refill_table u_table (
       .clk  (clk),
@@ -396,7 +394,6 @@ module scv_refill
         .term_valid  (term_valid[l]),
         .term_first  (term_first[l]),
         .term_last   (term_last[l]),
-        .term_branch (term_branch[l]),
         .term_re     (term_re[l]),
         .term_im     (term_im[l])
     );
@@ -415,10 +412,8 @@ module scv_refill
       sum_re = '0;
       sum_im = '0;
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (32'(term_branch[l]) == b) begin
-          sum_re += CORR_W'($signed(term_re[l]));
-          sum_im += CORR_W'($signed(term_im[l]));
-        end
+        sum_re += CORR_W'(term_re[l][b]);
+        sum_im += CORR_W'(term_im[l][b]);
       end
       lanes_re[b] <= sum_re;
       lanes_im[b] <= sum_im;
@@ -529,7 +524,6 @@ module scv_refill
       tag_q          <= '0;
       low_if         <= 1'b0;
       mode_8k        <= 1'b0;
-      instants       <= '0;
       overflow       <= 1'b0;
       jobs           <= '0;
       lane_next      <= '0;
@@ -558,9 +552,8 @@ module scv_refill
       end
       if (take_instant) begin
         if (room) begin
-          instants[head_branch] <= instants[head_branch] + 1'b1;
-          jobs                  <= jobs + 1'b1;
-          lane_next             <= (32'(lane_next) == NUM_LANES - 1) ? '0 : lane_next + 1'b1;
+          jobs      <= jobs + 1'b1;
+          lane_next <= (32'(lane_next) == NUM_LANES - 1) ? '0 : lane_next + 1'b1;
         end else begin
           overflow <= 1'b1;
         end
@@ -627,7 +620,6 @@ module scv_refill
             tag_q     <= in_cell.hdr.tag;
             low_if    <= !cfg.input_zif;
             mode_8k   <= (in_cell.hdr.tag.cfg.mode == MODE_8K);
-            instants  <= '0;
             overflow  <= 1'b0;
             jobs      <= '0;
             loaded    <= '0;
@@ -639,7 +631,7 @@ module scv_refill
           if (list_empty || (head_valid && !head_stale && !head_ours)) begin
             state <= ST_THROUGH;
           end else if (head_ours && head.last) begin
-            if (|head.overflow) begin
+            if (head.overflow) begin
               overflow <= 1'b1;
             end
             state <= ST_DECIDE;

@@ -1,39 +1,39 @@
-// One multiplier lane of the refill: a ring of instants, each turned once per carrier
+// One lane of the refill: a ring of instants, each turned once per carrier
 //
-// Every instant visits the lane's complex multiplier once per trip of the ring,
-// and a trip is one carrier. The first pass sums H X times the twiddle, two
-// short trips turn the sum into the rebuilt sample, and the second pass spreads
-// the sample back over the carriers. The ring and the twiddle table sit in
-// register files, and the ring turns every cycle while the unit runs.
+// Every instant visits the lane's two complex multipliers once per trip of the
+// ring, one per branch with the twiddle shared, and a trip is one carrier. The
+// first pass sums H X times the twiddle, two short trips turn the sums into the
+// rebuilt samples, and the second pass spreads them back over the carriers. The
+// ring and the twiddle table sit in register files, and the ring turns every
+// cycle while the unit runs.
 module scv_refill_lane
   import scv_pkg::*;
   import scv_refill_pkg::*;
   import scv_sine_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    table_ready,
-    input  logic                                    table_we,
-    input  logic        [    TABLE_AW-1:0]          table_waddr,
-    input  logic        [    4*SINE_W-1:0]          table_wdata,
-    input  logic                                    load,
-    input  logic        [      SLOT_W-1:0]          load_slot,
-    input  item_t                                   load_item,
-    input  logic                                    ring_read,
-    input  logic        [      SLOT_W-1:0]          slot,
-    input  trip_e                                   trip,
-    input  logic                                    mode_8k,
-    input  logic                                    low_if,
-    input  logic                                    odd_carriers,
-    input  logic signed [NUM_BRANCHES-1:0][V_W-1:0] v_re,
-    input  logic signed [NUM_BRANCHES-1:0][V_W-1:0] v_im,
-    input  logic signed [NUM_BRANCHES-1:0][  V_W:0] v_sum,
-    output logic                                    term_valid,
-    output logic                                    term_first,
-    output logic                                    term_last,
-    output logic        [    BRANCH_W-1:0]          term_branch,
-    output logic signed [      TERM_W-1:0]          term_re,
-    output logic signed [      TERM_W-1:0]          term_im
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      table_ready,
+    input  logic                      table_we,
+    input  logic   [    TABLE_AW-1:0] table_waddr,
+    input  logic   [    4*SINE_W-1:0] table_wdata,
+    input  logic                      load,
+    input  logic   [      SLOT_W-1:0] load_slot,
+    input  item_t                     load_item,
+    input  logic                      ring_read,
+    input  logic   [      SLOT_W-1:0] slot,
+    input  trip_e                     trip,
+    input  logic                      mode_8k,
+    input  logic                      low_if,
+    input  logic                      odd_carriers,
+    input  v_t     [NUM_BRANCHES-1:0] v_re,
+    input  v_t     [NUM_BRANCHES-1:0] v_im,
+    input  v_sum_t [NUM_BRANCHES-1:0] v_sum,
+    output logic                      term_valid,
+    output logic                      term_first,
+    output logic                      term_last,
+    output term_t  [NUM_BRANCHES-1:0] term_re,
+    output term_t  [NUM_BRANCHES-1:0] term_im
 );
 
   localparam int unsigned STAGES = 6;
@@ -141,8 +141,10 @@ module scv_refill_lane
       case (trip)
         TRIP_SUM, TRIP_SPREAD: stage_item[0].phase <= head.phase + head.step;
         TRIP_SCALE: begin
-          stage_item[0].acc_re <= ACC_W'(to_sample(head.acc_re, mode_8k));
-          stage_item[0].acc_im <= ACC_W'(to_sample(head.acc_im, mode_8k));
+          for (int b = 0; b < NUM_BRANCHES; b++) begin
+            stage_item[0].acc_re[b] <= ACC_W'(to_sample(head.acc_re[b], mode_8k));
+            stage_item[0].acc_im[b] <= ACC_W'(to_sample(head.acc_im[b], mode_8k));
+          end
           stage_item[0].phase <= head.phase - (odd_carriers ? head.step : head.step << 1)
               - (TURN_W'(head.mix) << (TURN_W - PHASE_W + 1));
         end
@@ -183,12 +185,15 @@ module scv_refill_lane
   // Stage 3: signed cosine and sine, and the twiddle of the next trip. Every
   // trip but the first pass turns the other way, so its sine is negated here
   // and the mirror trip conjugates the result.
-  logic [2*SINE_W-1:0] table_entry;
-  logic [SINE_W-1:0] table_sin, table_cos;
-  logic signed [TW_W-1:0] cos_turn, sin_turn;
-  logic signed [TW_W-1:0] cos_q, sin_q;
-  logic signed [TW_W:0] cos_sin_q;
-  logic signed [ R_W:0] acc_sum_q;
+  logic        [2*SINE_W-1:0] table_entry;
+  logic        [  SINE_W-1:0] table_sin;
+  logic        [  SINE_W-1:0] table_cos;
+  logic signed [    TW_W-1:0] cos_turn;
+  logic signed [    TW_W-1:0] sin_turn;
+  logic signed [    TW_W-1:0] cos_q;
+  logic signed [    TW_W-1:0] sin_q;
+  logic signed [      TW_W:0] cos_sin_q;
+  logic signed [       R_W:0] acc_sum_q   [NUM_BRANCHES];
 
   assign table_entry = stage_item[1].twiddle.half ? table_word[4*SINE_W-1-:2*SINE_W]
       : table_word[2*SINE_W-1:0];
@@ -227,93 +232,107 @@ module scv_refill_lane
     cos_q <= cos_turn;
     sin_q <= sin_turn;
     cos_sin_q <= (TW_W + 1)'(cos_turn) + (TW_W + 1)'(sin_turn);
-    acc_sum_q <= (R_W + 1)'($signed(
-        stage_item[1].acc_re[R_W-1:0]
-    )) + (R_W + 1)'($signed(
-        stage_item[1].acc_im[R_W-1:0]
-    ));
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      acc_sum_q[b] <= (R_W + 1)'(sample_t'(stage_item[1].acc_re[b])) +
+          (R_W + 1)'(sample_t'(stage_item[1].acc_im[b]));
+    end
   end
 
-  // Stage 4: three products, (a + jb)(c + js) as ac, bs and (a + b)(c + s)
-  logic signed [R_W-1:0] operand_re, operand_im;
-  logic signed [R_W:0] operand_sum;
-  logic signed [PROD_W-1:0] p_ac, p_bs;
-  logic signed [CROSS_W-1:0] p_cross;
+  // Stage 4: three products per branch, (a + jb)(c + js) as ac, bs and
+  // (a + b)(c + s), with the twiddle terms shared by both branches
+  sample_t                   operand_re [NUM_BRANCHES];
+  sample_t                   operand_im [NUM_BRANCHES];
+  logic signed [      R_W:0] operand_sum[NUM_BRANCHES];
+  logic signed [ PROD_W-1:0] p_ac       [NUM_BRANCHES];
+  logic signed [ PROD_W-1:0] p_bs       [NUM_BRANCHES];
+  logic signed [CROSS_W-1:0] p_cross    [NUM_BRANCHES];
 
   always_comb begin
-    if (stage_mark[2].trip == TRIP_SUM) begin
-      operand_re  = R_W'($signed(v_re[stage_item[2].branch]));
-      operand_im  = R_W'($signed(v_im[stage_item[2].branch]));
-      operand_sum = (R_W + 1)'($signed(v_sum[stage_item[2].branch]));
-    end else begin
-      operand_re  = R_W'(stage_item[2].acc_re);
-      operand_im  = R_W'(stage_item[2].acc_im);
-      operand_sum = acc_sum_q;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (stage_mark[2].trip == TRIP_SUM) begin
+        operand_re[b]  = R_W'(v_re[b]);
+        operand_im[b]  = R_W'(v_im[b]);
+        operand_sum[b] = (R_W + 1)'(v_sum[b]);
+      end else begin
+        operand_re[b]  = sample_t'(stage_item[2].acc_re[b]);
+        operand_im[b]  = sample_t'(stage_item[2].acc_im[b]);
+        operand_sum[b] = acc_sum_q[b];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     stage_item[3] <= stage_item[2];
-    p_ac <= operand_re * cos_q;
-    p_bs <= operand_im * sin_q;
-    p_cross <= operand_sum * cos_sin_q;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      p_ac[b]    <= operand_re[b] * cos_q;
+      p_bs[b]    <= operand_im[b] * sin_q;
+      p_cross[b] <= operand_sum[b] * cos_sin_q;
+    end
   end
 
   // Stage 5: combine for the trip and drop the twiddle scale
-  logic signed [TERM_W-1:0] sum_re, sum_im;
+  term_t sum_re[NUM_BRANCHES];
+  term_t sum_im[NUM_BRANCHES];
 
   always_ff @(posedge clk) begin
     logic signed [PROD_W:0] wide_re, wide_im;
     stage_item[4] <= stage_item[3];
-    wide_re = (PROD_W + 1)'(p_ac) - (PROD_W + 1)'(p_bs);
-    if (stage_mark[3].trip == TRIP_SUM || stage_mark[3].trip == TRIP_SPREAD) begin
-      wide_im = (PROD_W + 1)'((CROSS_W + 1)'(p_cross) - (CROSS_W + 1)'(p_ac) - (CROSS_W + 1)'(p_bs));
-    end else begin
-      wide_im = (PROD_W + 1)'((CROSS_W + 1)'(p_ac) + (CROSS_W + 1)'(p_bs) - (CROSS_W + 1)'(p_cross));
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      wide_re = (PROD_W + 1)'(p_ac[b]) - (PROD_W + 1)'(p_bs[b]);
+      if (stage_mark[3].trip == TRIP_SUM || stage_mark[3].trip == TRIP_SPREAD) begin
+        wide_im = (PROD_W + 1)'((CROSS_W + 1)'(p_cross[b]) - (CROSS_W + 1)'(p_ac[b])
+                                - (CROSS_W + 1)'(p_bs[b]));
+      end else begin
+        wide_im = (PROD_W + 1)'((CROSS_W + 1)'(p_ac[b]) + (CROSS_W + 1)'(p_bs[b])
+                                - (CROSS_W + 1)'(p_cross[b]));
+      end
+      sum_re[b] <= TERM_W'(wide_re >>> (TW_W - 1));
+      sum_im[b] <= TERM_W'(wide_im >>> (TW_W - 1));
     end
-    sum_re <= TERM_W'(wide_re >>> (TW_W - 1));
-    sum_im <= TERM_W'(wide_im >>> (TW_W - 1));
   end
 
-  // Stage 6: accumulate, add the mirror or hand the term out
+  // Stage 6: accumulate, add the mirror or hand the terms out
   always_ff @(posedge clk) begin
     stage_item[5] <= stage_item[4];
     if (stage_item[4].valid) begin
-      case (stage_mark[4].trip)
-        TRIP_SUM: begin
-          stage_item[5].acc_re <= stage_item[4].acc_re + ACC_W'(sum_re);
-          stage_item[5].acc_im <= stage_item[4].acc_im + ACC_W'(sum_im);
-        end
-        TRIP_MIRROR: begin
-          if (low_if) begin
-            stage_item[5].acc_re <= ACC_W'(saturate_r(
-                (ACC_W + 1)'(stage_item[4].acc_re) + (ACC_W + 1)'(sum_re)
-            ));
-            stage_item[5].acc_im <= ACC_W'(saturate_r(
-                (ACC_W + 1)'(stage_item[4].acc_im) + (ACC_W + 1)'(sum_im)
-            ));
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        case (stage_mark[4].trip)
+          TRIP_SUM: begin
+            stage_item[5].acc_re[b] <= stage_item[4].acc_re[b] + ACC_W'(sum_re[b]);
+            stage_item[5].acc_im[b] <= stage_item[4].acc_im[b] + ACC_W'(sum_im[b]);
           end
-        end
-        default: ;
-      endcase
+          TRIP_MIRROR: begin
+            if (low_if) begin
+              stage_item[5].acc_re[b] <= ACC_W'(saturate_r(
+                  (ACC_W + 1)'(stage_item[4].acc_re[b]) + (ACC_W + 1)'(sum_re[b])
+              ));
+              stage_item[5].acc_im[b] <= ACC_W'(saturate_r(
+                  (ACC_W + 1)'(stage_item[4].acc_im[b]) + (ACC_W + 1)'(sum_im[b])
+              ));
+            end
+          end
+          default: ;
+        endcase
+      end
     end
   end
 
+  // A branch that was not blanked at the instant adds nothing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      term_valid  <= 1'b0;
-      term_first  <= 1'b0;
-      term_last   <= 1'b0;
-      term_branch <= '0;
-      term_re     <= '0;
-      term_im     <= '0;
+      term_valid <= 1'b0;
+      term_first <= 1'b0;
+      term_last  <= 1'b0;
+      term_re    <= '0;
+      term_im    <= '0;
     end else begin
-      term_valid  <= stage_mark[4].trip == TRIP_SPREAD;
-      term_first  <= stage_mark[4].first;
-      term_last   <= stage_mark[4].last;
-      term_branch <= stage_item[4].branch;
-      term_re     <= stage_item[4].valid ? sum_re : '0;
-      term_im     <= stage_item[4].valid ? sum_im : '0;
+      term_valid <= stage_mark[4].trip == TRIP_SPREAD;
+      term_first <= stage_mark[4].first;
+      term_last  <= stage_mark[4].last;
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        term_re[b] <= (stage_item[4].valid && stage_item[4].branches[b]) ? sum_re[b] : '0;
+        term_im[b] <= (stage_item[4].valid && stage_item[4].branches[b]) ? sum_im[b] : '0;
+      end
     end
   end
 

@@ -9,6 +9,7 @@ module scv_refill_list
 ) (
     input  logic clk,
     input  logic rst_n,
+    input  logic clear,
     input  logic push_valid,
     output logic push_ready,
     input  rec_t push_rec,
@@ -64,14 +65,20 @@ module scv_refill_list
       push_ptr   <= '0;
       write_ptr  <= '0;
     end else begin
-      push_ready <= (held + COUNT_W'(push) < COUNT_W'(DEPTH - 1));
-      we_q       <= push;
-      if (push) begin
-        waddr_q  <= push_ptr[PTR_W-1:0];
-        push_ptr <= push_ptr + 1'b1;
-      end
-      if (we_q) begin
-        write_ptr <= write_ptr + 1'b1;
+      push_ready <= clear || (held + COUNT_W'(push) < COUNT_W'(DEPTH - 1));
+      if (clear) begin
+        we_q      <= 1'b0;
+        push_ptr  <= '0;
+        write_ptr <= '0;
+      end else begin
+        we_q <= push;
+        if (push) begin
+          waddr_q  <= push_ptr[PTR_W-1:0];
+          push_ptr <= push_ptr + 1'b1;
+        end
+        if (we_q) begin
+          write_ptr <= write_ptr + 1'b1;
+        end
       end
     end
   end
@@ -82,13 +89,21 @@ module scv_refill_list
     end
   end
 
-  // Read ahead into a small flop queue
-  assign fetch = (read_ptr != write_ptr) && (32'(ahead_count) + 32'(in_flight) < AHEAD) && !re_q;
+  // Read ahead into a small flop queue. A clear drops the reads in flight
+  // with the rest, and a record pushed in its cycle is dropped too.
+  assign fetch = (read_ptr != write_ptr) && (32'(ahead_count) + 32'(in_flight) < AHEAD) && !re_q
+      && !clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       re_q      <= 1'b0;
       raddr_q   <= '0;
+      read_ptr  <= '0;
+      read_pipe <= '0;
+      in_flight <= '0;
+      held      <= '0;
+    end else if (clear) begin
+      re_q      <= 1'b0;
       read_ptr  <= '0;
       read_pipe <= '0;
       in_flight <= '0;
@@ -111,8 +126,8 @@ module scv_refill_list
   ) u_ahead (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (1'b0),
-      .push     (read_pipe[1]),
+      .clear    (clear),
+      .push     (read_pipe[1] && !clear),
       .push_data(rdata),
       .pop      (pop),
       .head     (head),

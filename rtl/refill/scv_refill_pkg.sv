@@ -3,8 +3,8 @@ package scv_refill_pkg;
   import scv_pkg::*;
 
   localparam int unsigned NUM_LANES = 3;
-  localparam int unsigned SLOTS = (NUM_BRANCHES * REFILL_MAX + NUM_LANES - 1) / NUM_LANES;
-  localparam int unsigned JOB_W = $clog2(NUM_BRANCHES * REFILL_MAX + 1);
+  localparam int unsigned SLOTS = (REFILL_MAX + NUM_LANES - 1) / NUM_LANES;
+  localparam int unsigned JOB_W = $clog2(REFILL_MAX + 1);
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned TURN_W = 24;
   localparam int unsigned V_W = 16;
@@ -14,6 +14,13 @@ package scv_refill_pkg;
   localparam int unsigned TW_W = 16;
   localparam int unsigned TERM_W = R_W + 3;
   localparam int unsigned CORR_W = TERM_W + 2 + SLOT_W + 1;
+
+  // Signed element types, so that packed arrays of them index as signed values
+  typedef logic signed [V_W-1:0] v_t;
+  typedef logic signed [V_W:0] v_sum_t;
+  typedef logic signed [R_W-1:0] sample_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [TERM_W-1:0] term_t;
 
   // Work done by one trip of the ring, one trip per carrier
   typedef enum logic [2:0] {
@@ -50,14 +57,14 @@ package scv_refill_pkg;
     ;
   endfunction
 
-  // An instant in the ring. In the first pass acc holds the running sum, from
-  // the scale trip on it holds the rebuilt sample. The twiddle always follows
-  // the phase.
+  // An instant in the ring, with a sum per branch. In the first pass acc holds
+  // the running sum, from the scale trip on it holds the rebuilt sample. The
+  // twiddle always follows the phase.
   typedef struct packed {
     logic                    valid;
-    logic [BRANCH_W-1:0]     branch;
-    logic signed [ACC_W-1:0] acc_re;
-    logic signed [ACC_W-1:0] acc_im;
+    logic [NUM_BRANCHES-1:0] branches;
+    acc_t [NUM_BRANCHES-1:0] acc_re;
+    acc_t [NUM_BRANCHES-1:0] acc_im;
     logic [TURN_W-1:0]       phase;
     logic [TURN_W-1:0]       step;
     logic [PHASE_W-1:0]      mix;

@@ -400,6 +400,7 @@ module scv_demod
       .clk        (clk),
       .rst_n      (rst_core_n),
       .cfg        (cfg),
+      .flush      (chest_flush),
       .blank_valid(blank_valid),
       .blank_ready(blank_ready),
       .blank_rec  (blank_rec),

@@ -138,7 +138,7 @@ module tb_blank;
   always @(posedge clk) begin
     if (blank_valid && blank_ready) begin
       $fwrite(log, "R %0d %0d %0d %0d %0d %0d %0d\n", blank_rec.count, blank_rec.instant,
-              blank_rec.branch, blank_rec.position, $unsigned(blank_rec.phase), blank_rec.overflow,
+              blank_rec.branches, blank_rec.position, $unsigned(blank_rec.phase), blank_rec.overflow,
               blank_rec.last);
     end
     if (win_done) begin

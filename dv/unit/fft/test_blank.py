@@ -12,7 +12,7 @@ PHASE_W = 16
 RATE_ONE = 1 << 30
 RATE_NOMINAL = 2 * RATE_ONE
 MU_MASK = RATE_ONE - 1
-REFILL_MAX = 32
+REFILL_MAX = 64
 FS_MHZ = 128.0 / 7.0
 # r2c output m is centred on ADC sample m - R2C_DELAY: half of the 87-tap halfband and
 # of the 137-tap channel filter, less one because the halfband keeps the odd samples
@@ -136,16 +136,22 @@ def run_case(args, name, case):
         want = expected[window]
         counts = all(r[0] == window for r in got)
         if window == case.get("stall", -10) + 1:
-            lone = len(got) == 1 and got[0][1] == 0 and got[0][5] == 3
+            lone = len(got) == 1 and got[0][1] == 0 and got[0][5] == 1
             ok &= check(counts and lone, f"{name}: window {window} claimed during a stall leaves as a lone"
-                                         " record with both overflow bits")
+                                         " record with overflow set")
             continue
-        wanted = []
-        overflow = 0
+        # one record per instant, in position order, with the mask of the branches blanked there
+        masks = {}
         for b in range(2):
-            wanted += [(b, p, ph) for p, ph in want["branches"][b][:REFILL_MAX]]
-            if len(want["branches"][b]) > REFILL_MAX:
-                overflow |= 1 << b
+            for p, ph in want["branches"][b]:
+                mask, phase = masks.get(p, (0, ph))
+                if phase != ph:
+                    raise AssertionError(f"{name}: branches disagree on the phase at {p}")
+                masks[p] = (mask | 1 << b, ph)
+        instants = sorted((p, m, ph) for p, (m, ph) in masks.items())
+        wanted = [(m, p, ph) for p, m, ph in instants[:REFILL_MAX]]
+        overflow = int(len(instants) > REFILL_MAX)
+        shared = sum(1 for _, m, _ in instants if m == 3)
         if not wanted:
             lone = len(got) == 1 and got[0][1] == 0 and got[0][6] == 1 and got[0][5] == overflow
             ok &= check(counts and lone, f"{name}: window {window} without instants sends a lone closing record")
@@ -153,12 +159,13 @@ def run_case(args, name, case):
         received = [(r[2], r[3], r[4]) for r in got if r[1]]
         same = received == wanted and all(r[1] for r in got)
         ok &= check(counts and same,
-                    f"{name}: window {window}, {len(received)} instants (branch 0 {len(want['branches'][0])}, "
-                    f"branch 1 {len(want['branches'][1])}) against the sample times")
+                    f"{name}: window {window}, {len(received)} records of {len(instants)} instants (branch 0 "
+                    f"{len(want['branches'][0])}, branch 1 {len(want['branches'][1])}, {shared} on both) against "
+                    f"the sample times")
         if not same:
             for a, e in list(zip(received, wanted))[:6]:
                 print(f"     got {a} expected {e}")
-        ok &= check(got[-1][5] == overflow, f"{name}: window {window} overflow {got[-1][5]:02b}, expected {overflow:02b}")
+        ok &= check(got[-1][5] == overflow, f"{name}: window {window} overflow {got[-1][5]}, expected {overflow}")
         total += len(received)
     print(f"     {name}: {total} instants checked")
     return ok
@@ -180,7 +187,11 @@ CASES = {
                               bursts=[(0, 2000, 3), (1, 6000, 2)]),
     "overflow_2k_g32": dict(seed=5, zif=0, nco=NCO_LOWIF, derot=1000, rate=RATE_NOMINAL - PPM_200,
                             mode=0, guard=0, start=200, windows=3, density=0.002,
-                            bursts=[(0, 1500, 40), (1, 6000, 33)], ready=20),
+                            bursts=[(0, 1500, 50), (1, 1530, 40), (1, 6000, 33)], ready=20),
+    "runs_2k_g4": dict(seed=7, zif=1, nco=3333, derot=-2000, rate=RATE_NOMINAL - PPM_200 // 3, mode=0,
+                       guard=3, start=300, windows=2, density=0.0,
+                       bursts=[(0, 1000, 26), (1, 1002, 24), (0, 3500, 25), (1, 3500, 25), (1, 6200, 30),
+                               (0, 6230, 5)]),
     "stall_2k_g16": dict(seed=6, zif=1, nco=-2222, derot=333, rate=RATE_NOMINAL + PPM_200 // 2,
                          mode=0, guard=1, start=100, windows=3, density=0.003, stall=0),
 }

@@ -9,13 +9,13 @@ SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl
          $(HARNESS) tb_refill.sv
 SEED  ?= 1
 
-.PHONY: test test_mixed test_stall test_reset lint study clean
+.PHONY: test test_mixed test_stall test_reset test_flush lint study clean
 
 $(BUILD)/obj/V$(TB_TOP): $(SRCS)
 	mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS_COMMON) -Mdir $(BUILD)/obj $(SRCS)
 
-test: test_mixed test_stall test_reset
+test: test_mixed test_stall test_reset test_flush
 
 # Mixed symbols at the chest's pace with light backpressure
 test_mixed: $(BUILD)/obj/V$(TB_TOP)
@@ -37,6 +37,13 @@ test_reset: $(BUILD)/obj/V$(TB_TOP)
 	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +stim=$(BUILD)/reset +out=$(BUILD)/reset.out \
 	  +samples=$(BUILD)/reset.got +ready_pct=80 +gap_pct=70 +reset_at=150000
 	$(PYTHON) check_refill.py $(BUILD)/reset $(BUILD)/reset.out $(BUILD)/reset.got
+
+# Queue emptied at a re-synchronization, the later lists sent again
+test_flush: $(BUILD)/obj/V$(TB_TOP)
+	$(PYTHON) gen_refill.py --seed $$(($(SEED) + 2)) --flush-at 109 --out $(BUILD)/flush
+	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +stim=$(BUILD)/flush +out=$(BUILD)/flush.out \
+	  +samples=$(BUILD)/flush.got +ready_pct=80 +gap_pct=70
+	$(PYTHON) check_refill.py $(BUILD)/flush $(BUILD)/flush.out $(BUILD)/flush.got
 
 # One pass against two on the use case 3 impulse case (several minutes, outside CI)
 study:

@@ -73,9 +73,11 @@ def main():
         if errors:
             failures.append(f"symbol {count}: {errors} cells differ from the model, by up to {worst} LSB")
 
-    # rebuilt samples, keyed by symbol, lane and slot
-    expect = {(r[0], r[1], r[2]): r[3:] for r in want_samples if r[0] not in in_flight}
-    seen = {(r[0], r[1], r[2]): r[3:] for r in got_samples if r[0] not in in_flight}
+    # rebuilt samples, keyed by symbol, lane, slot and branch
+    expect = {tuple(r[:4]): r[4:] for r in want_samples if r[0] not in in_flight}
+    seen = {tuple(r[:4]): r[4:] for r in got_samples if r[0] not in in_flight}
+    if len(seen) != sum(1 for r in got_samples if r[0] not in in_flight):
+        failures.append("a rebuilt sample was reported twice")
     if set(expect) != set(seen):
         failures.append(f"{len(seen)} rebuilt samples, {len(expect)} expected, "
                         f"{len(set(expect) ^ set(seen))} keys differ")
@@ -83,7 +85,17 @@ def main():
     if sample_errors:
         failures.append(f"{sample_errors} rebuilt samples differ from the model")
 
+    # the TPS cells of the corrected symbols must include both signs, each against its reference bit
+    tps = markers(stim + ".exp", "tps")
+    if not any(plus and minus and against for _, plus, minus, against in tps):
+        failures.append("no corrected symbol holds TPS cells of both signs against their reference bits")
+
     print(f"check_refill: {cells} cells in {len(by_symbol)} symbols, {len(got_samples)} rebuilt samples")
+    for count, plus, minus, against in tps:
+        print(f"  symbol {count}: TPS cells decided {plus} positive and {minus} negative, "
+              f"{against} against their reference bit")
+    for at, count in markers(sys.argv[2], "flush"):
+        print(f"  queue emptied at cycle {at} ahead of symbol {count}")
     if cut is not None:
         print(f"  reset at cycle {resets[0][0]} while symbol {cut} was sent, "
               f"symbols {sorted(in_flight)} may be cut short")
@@ -93,7 +105,7 @@ def main():
         print(f"  symbol {count} ({kind}): first cell out {first_out - first_in} cycles after the first in, "
               f"last {last_out - first_in}")
     for line in open(stim + ".exp"):
-        if line.startswith("#"):
+        if line.startswith("# "):
             print("  model" + line[1:].rstrip())
     if failures:
         for f in failures:

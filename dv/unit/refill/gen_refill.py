@@ -10,23 +10,27 @@ import refill_model as rm
 CARRIERS = {0: 1705, 1: 6817}
 LOG2N = {0: 11, 1: 13}
 POS_FRAC = 64
-REFILL_MAX = 32
+REFILL_MAX = 64
+RUN_SPAN = 64 * POS_FRAC
 
-# count, mode, constel, alpha field, window offset, zero IF, instants per branch, list kind
+# count, mode, constel, alpha field, window offset, zero IF, runs, list kind
+#   runs: instants of each run as (branch 0 only, branch 1 only, both branches)
 #   list kind: "list" normal, "none" no list sent, "flag" overflow flag on the last record
 PLAN = [
-    (100, 0, 1, 0, 0, 1, (0, 0), "list"),
-    (101, 0, 1, 0, 0, 1, (1, 0), "list"),
-    (102, 0, 1, 0, -3, 1, (32, 32), "list"),
-    (103, 0, 2, 2, 5, 0, (20, 20), "list"),
-    (104, 0, 0, 0, 0, 1, (3, 40), "list"),
-    (105, 0, 1, 0, 0, 1, (5, 0), "flag"),
-    (107, 0, 1, 3, 0, 0, (7, 2), "list"),
-    (108, 0, 1, 0, 0, 1, (4, 4), "none"),
-    (109, 1, 1, 0, 2, 1, (32, 32), "list"),
-    (110, 0, 1, 0, 0, 1, (0, 0), "list"),
-    (111, 1, 2, 0, -7, 0, (12, 3), "list"),
-    (112, 0, 1, 0, 0, 1, (0, 0), "list"),
+    (100, 0, 1, 0, 0, 1, [], "list"),
+    (101, 0, 1, 0, 0, 1, [(1, 0, 0)], "list"),
+    (102, 0, 1, 0, -3, 1, [(0, 0, 64)], "list"),
+    (103, 0, 2, 2, 5, 0, [(6, 4, 22), (3, 5, 20)], "list"),
+    (104, 0, 0, 0, 0, 1, [(3, 10, 25), (0, 5, 22)], "list"),
+    (105, 0, 1, 0, 0, 1, [(2, 0, 3)], "flag"),
+    (107, 0, 1, 3, 0, 0, [(7, 2, 0)], "list"),
+    (108, 0, 1, 0, 0, 1, [(4, 4, 0)], "none"),
+    (109, 1, 1, 0, 2, 1, [(4, 4, 24), (2, 6, 24)], "list"),
+    (110, 0, 1, 0, 0, 1, [], "list"),
+    (111, 1, 2, 0, -7, 0, [(12, 3, 1)], "list"),
+    (112, 0, 1, 0, 0, 1, [], "list"),
+    (113, 0, 1, 0, 1, 1, [(0, 1, 23), (1, 0, 24)], "list"),
+    (114, 0, 1, 0, 0, 1, [(3, 2, 20)], "list"),
 ]
 STALE = 106  # a list whose symbol never reaches the unit
 
@@ -53,7 +57,7 @@ def points(constel, alpha_field, size, rng):
 
 
 def symbol(entry, rng):
-    count, mode, constel, alpha, offset, zero_if, counts, list_kind = entry
+    count, mode, constel, alpha, offset, zero_if, runs, list_kind = entry
     K = CARRIERS[mode]
     N = 1 << LOG2N[mode]
     kind, ref_bit = carrier_map(K, count, rng)
@@ -70,50 +74,55 @@ def symbol(entry, rng):
         H[b] = g[0] + g[1] * np.exp(-2j * np.pi * k * rng.uniform(0, N / 8) / N)
     Hq = np.round(H)
     clean = Hq * X[None, :] + 12 * (rng.standard_normal((2, K)) + 1j * rng.standard_normal((2, K)))
-    instants = []
+    # runs at separate places in the window, positions distinct across the list
+    records = []
+    corners = rng.choice(np.arange(N * POS_FRAC // RUN_SPAN - 1), size=len(runs), replace=False)
+    for corner, (only0, only1, both) in zip(sorted(corners), runs):
+        size = only0 + only1 + both
+        pos = corner * RUN_SPAN + np.sort(rng.choice(RUN_SPAN, size=size, replace=False))
+        masks = rng.permutation([3] * both + [1] * only0 + [2] * only1)
+        phi = rng.integers(0, 1 << 16, size)
+        records += [(int(p), int(f), int(m)) for p, f, m in zip(pos, phi, masks)]
     lost = np.zeros((2, K), dtype=complex)
-    burst = rng.integers(0, N * POS_FRAC - 64 * POS_FRAC)
     for b in range(2):
-        pos = burst + np.sort(rng.choice(64 * POS_FRAC, size=counts[b], replace=False))
-        phi = rng.integers(0, 1 << 16, counts[b])
-        instants.append([(int(p), int(f)) for p, f in zip(pos, phi)])
+        mine = [(p, f) for p, f, m in records if m >> b & 1]
+        if not mine:
+            continue
+        pos = np.array([p for p, _ in mine])
+        phi = np.array([f for _, f in mine])
         # what zeroing these instants takes out of each cell, in the window's own frame
         t = (pos / POS_FRAC)[:, None] + offset
         x = (clean[b][None, :] * np.exp(2j * np.pi * k[None, :] * t / N)).sum(axis=1) / N
         if not zero_if:
             x = x + np.conj(x) * np.exp(-2j * np.pi * 2 * phi / 65536.0)
-        lost[b] = (0.5 * x[:, None] * np.exp(-2j * np.pi * k[None, :] * t / N)).sum(axis=0) if counts[b] else 0
+        lost[b] = (0.5 * x[:, None] * np.exp(-2j * np.pi * k[None, :] * t / N)).sum(axis=0)
     Y = np.round(clean - lost)
     Y = np.clip(Y.real, -2048, 2047) + 1j * np.clip(Y.imag, -2048, 2047)
     return {"entry": entry, "K": K, "kind": kind, "ref_bit": ref_bit, "Y": Y, "H": Hq, "clean": clean,
-            "instants": instants}
+            "records": records}
 
 
-def expected(sym):
-    count, mode, constel, alpha, offset, zero_if, counts, list_kind = sym["entry"]
-    corrected = (list_kind == "list" and 0 < sum(counts) and max(counts) <= REFILL_MAX)
+def expected(sym, flushed=()):
+    count, mode, constel, alpha, offset, zero_if, runs, list_kind = sym["entry"]
+    records = sym["records"]
+    corrected = list_kind == "list" and 0 < len(records) <= REFILL_MAX and count not in flushed
     if not corrected:
         return sym["Y"], None
     # the ramp rolls every instant back by the window offset, carrier order starts at 0
-    out, samples = rm.refill(sym["Y"], sym["H"], sym["kind"], sym["ref_bit"], constel, alpha, LOG2N[mode],
-                             sym["instants"], tau=offset * 1024, zero_if=bool(zero_if))
-    return out, samples
+    return rm.refill(sym["Y"], sym["H"], sym["kind"], sym["ref_bit"], constel, alpha, LOG2N[mode], records,
+                     tau=offset * 1024, zero_if=bool(zero_if))
 
 
-def records(sym):
-    count, _, _, _, _, _, counts, list_kind = sym["entry"]
+def list_rows(sym):
+    count, list_kind = sym["entry"][0], sym["entry"][7]
     if list_kind == "none":
         return []
-    rows = []
-    order = sorted([(p, b, f) for b in range(2) for p, f in sym["instants"][b]])
-    for p, b, f in order:
-        rows.append([count, 1, b, p, f, 0, 0])
+    rows = [[count, 1, m, p, f, 0, 0] for p, f, m in sym["records"]]
     overflow = 1 if list_kind == "flag" else 0
-    if rows:
-        rows[-1][5] = overflow
-        rows[-1][6] = 1
-    else:
-        rows.append([count, 0, 0, 0, 0, overflow, 1])
+    if not rows:
+        rows.append([count, 0, 0, 0, 0, 0, 0])
+    rows[-1][5] = overflow
+    rows[-1][6] = 1
     return rows
 
 
@@ -121,23 +130,33 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--flush-at", type=int, default=None,
+                        help="empty the queue before this symbol, whose list is then lost, and send the later "
+                             "lists again")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     syms = [symbol(entry, rng) for entry in PLAN]
+    flushed = () if args.flush_at is None else (args.flush_at,)
     with open(args.out + ".rec", "w") as f:
         for sym in syms:
             if sym["entry"][0] == 107:
-                f.write(f"rec {STALE} 1 0 1234 0 0 0\nrec {STALE} 0 0 0 0 0 1\n")
-            for row in records(sym):
+                f.write(f"rec {STALE} 1 1 1234 0 0 0\nrec {STALE} 0 0 0 0 0 1\n")
+            for row in list_rows(sym):
                 f.write("rec " + " ".join(str(v) for v in row) + "\n")
+        if args.flush_at is not None:
+            f.write(f"flush {args.flush_at} 0 0 0 0 0 0\n")
+            for sym in syms:
+                if sym["entry"][0] > args.flush_at:
+                    for row in list_rows(sym):
+                        f.write("rec " + " ".join(str(v) for v in row) + "\n")
     with open(args.out + ".cells", "w") as f, open(args.out + ".exp", "w") as e, \
             open(args.out + ".samples", "w") as s_out:
         for sym in syms:
-            count, mode, constel, alpha, offset, zero_if, counts, list_kind = sym["entry"]
+            count, mode, constel, alpha, offset, zero_if, runs, list_kind = sym["entry"]
             K = sym["K"]
             last_data = np.nonzero(sym["kind"] == rm.KIND_DATA)[0][-1]
             f.write(f"sym {count} {mode} {constel} {alpha} {offset} {zero_if} {K}\n")
-            out, samples = expected(sym)
+            out, samples = expected(sym, flushed)
             for k in range(K):
                 head = f"{k} {sym['kind'][k]} {sym['ref_bit'][k]} {int(k % 3 == 0)} {int(k == 0)} {int(k == K - 1)} " \
                        f"{int(k == last_data)}"
@@ -149,18 +168,22 @@ def main():
                 e.write(f"{count} {head} {int(o[0].real)} {int(o[0].imag)} {int(o[1].real)} {int(o[1].imag)} "
                         f"{int(h[0].real)} {int(h[0].imag)} {int(h[1].real)} {int(h[1].imag)}\n")
             if samples is not None:
-                # jobs are given to the lanes in record order
-                order = sorted([(p, b, i) for b in range(2) for i, (p, _) in enumerate(sym["instants"][b])])
-                for job, (_, b, i) in enumerate(order):
-                    value = samples[b][i]
-                    s_out.write(f"{count} {job % 3} {job // 3} {b} {int(value.real)} {int(value.imag)}\n")
+                # records go to the lanes in list order, one slot each
+                for (index, b), value in sorted(samples.items()):
+                    s_out.write(f"{count} {index % 3} {index // 3} {b} {int(value.real)} {int(value.imag)}\n")
+                # TPS cells of a corrected symbol, by decided sign and against their reference bit
+                xr, _ = rm.decide(sym["Y"], sym["H"], sym["kind"], sym["ref_bit"], constel, alpha)
+                tps = sym["kind"] == rm.KIND_TPS
+                plus, minus = int(np.sum(tps & (xr > 0))), int(np.sum(tps & (xr < 0)))
+                against = int(np.sum(tps & ((xr < 0) != (sym["ref_bit"] == 1))))
+                e.write(f"#tps {count} {plus} {minus} {against}\n")
         # reference figures for the report: cell error against the clean cells
         for sym in syms:
-            out, _ = expected(sym)
+            out, _ = expected(sym, flushed)
             before = np.mean(np.abs(sym["Y"] - sym["clean"]) ** 2)
             after = np.mean(np.abs(out - sym["clean"]) ** 2)
-            e.write(f"# symbol {sym['entry'][0]} error before {10 * np.log10(before):.1f} dB "
-                    f"after {10 * np.log10(after):.1f} dB (LSB^2)\n")
+            e.write(f"# symbol {sym['entry'][0]} ({len(sym['records'])} records) error before "
+                    f"{10 * np.log10(before):.1f} dB after {10 * np.log10(after):.1f} dB (LSB^2)\n")
 
 
 if __name__ == "__main__":

@@ -141,28 +141,30 @@ def correct(Yb, rr, ri, step):
     return out_r + 1j * out_i
 
 
-def refill(Y, H, kind, ref_bit, constel, alpha_field, log2n, instants, tau=0, cpe=(0, 0), zero_if=True,
+def refill(Y, H, kind, ref_bit, constel, alpha_field, log2n, records, tau=0, cpe=(0, 0), zero_if=True,
            decisions=None):
-    """One pass over a symbol. instants[b] is a list of (position, phase) records.
+    """One pass over a symbol. records is the window's list of (position, phase, branch mask).
 
-    Returns the corrected cells and, per branch, the reconstructed samples r
-    (in the frame of r0, after the mirror term) for the testbench.
+    Each branch rebuilds the instants whose mask holds it, in list order.
+    Returns the corrected cells and the reconstructed samples r (in the frame
+    of r0, after the mirror term) keyed by (record index, branch).
     """
     B, K = Y.shape
     xr, xi = decide(Y, H, kind, ref_bit, constel, alpha_field) if decisions is None else decisions
     out = Y.copy()
-    samples = []
+    samples = {}
     for b in range(B):
-        if not instants[b]:
-            samples.append(np.zeros(0, dtype=complex))
+        index = [i for i, (_, _, mask) in enumerate(records) if mask >> b & 1]
+        if not index:
             continue
-        pos = np.array([p for p, _ in instants[b]], dtype=np.int64)
-        phi = np.array([f for _, f in instants[b]], dtype=np.int64)
+        pos = np.array([records[i][0] for i in index], dtype=np.int64)
+        phi = np.array([records[i][1] for i in index], dtype=np.int64)
         step = steps(pos, tau, log2n)
         vr, vi = product(H[b], xr, xi)
         rr, ri, _, _ = reconstruct(vr, vi, step, log2n)
         if not zero_if:
             rr, ri = mirror(rr, ri, step, phi, cpe[b], K)
-        samples.append(rr + 1j * ri)
+        for i, value in zip(index, rr + 1j * ri):
+            samples[(i, b)] = value
         out[b] = correct(Y[b], rr, ri, step)
     return out, samples

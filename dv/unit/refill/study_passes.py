@@ -80,11 +80,11 @@ def refilled(receiver, result, genie, passes, stats, limit):
         stats["corrected"] += 1
         kind = kinds(cmap, seg.phase(s))
         ref_bit = (cmap.pilot_value.real < 0).astype(int)
-        instants = [[(p, 0) for p in positions]] * Y.shape[0]
-        fixed, _ = rm.refill(Ys, Hs, kind, ref_bit, seg.constel, seg.alpha, log2n, instants)
+        records = [(p, 0, (1 << Y.shape[0]) - 1) for p in positions]
+        fixed, _ = rm.refill(Ys, Hs, kind, ref_bit, seg.constel, seg.alpha, log2n, records)
         if passes == 2:
             second = rm.decide(fixed, Hs, kind, ref_bit, seg.constel, seg.alpha)
-            fixed, _ = rm.refill(Ys, Hs, kind, ref_bit, seg.constel, seg.alpha, log2n, instants, decisions=second)
+            fixed, _ = rm.refill(Ys, Hs, kind, ref_bit, seg.constel, seg.alpha, log2n, records, decisions=second)
         out[:, s] = fixed / CELL_SCALE
     return out
 
@@ -111,7 +111,7 @@ def main():
     parser.add_argument("--first", type=int, default=1)
     parser.add_argument("--clean-channel", action="store_true",
                         help="take the channel estimates from the run without impulses")
-    parser.add_argument("--max", type=int, default=32, help="instants per branch and symbol (REFILL_MAX)")
+    parser.add_argument("--max", type=int, default=64, help="instants per symbol (REFILL_MAX)")
     args = parser.parse_args()
     case = cases.get("impulse_2k")
     clean_case = copy.deepcopy(case)

@@ -16,6 +16,7 @@ module tb_refill;
   );
 
   scv_cfg_t             cfg;
+  logic                 flush;
   logic                 blank_valid;
   logic                 blank_ready;
   scv_blank_rec_t       blank_rec;
@@ -31,6 +32,7 @@ module tb_refill;
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
+      .flush      (flush),
       .blank_valid(blank_valid),
       .blank_ready(blank_ready),
       .blank_rec  (blank_rec),
@@ -65,26 +67,38 @@ module tb_refill;
     if (out_file == 0 || sample_file == 0) $fatal(1, "cannot write the output files");
   end
 
-  // Records, all of them ahead of the cells, pushed again after a reset
+  // Records, all of them ahead of the cells, pushed again after a reset. The
+  // records after a flush line are held back until that flush.
   int rec_fields[$][7];
   int rec_next;
   int rec_restart;
+  int rec_limit;
+  int flush_index;
+  int flush_count;
   logic abort;
 
   initial begin
     int f;
     int row[7];
     string word;
+    flush_index = -1;
+    flush_count = -1;
     f = $fopen({stim, ".rec"}, "r");
     if (f == 0) $fatal(1, "cannot read %s.rec", stim);
     while ($fscanf(f, "%s %d %d %d %d %d %d %d", word, row[0], row[1], row[2], row[3], row[4], row[5],
                    row[6]) == 8) begin
-      rec_fields.push_back(row);
+      if (word == "flush") begin
+        flush_index = rec_fields.size();
+        flush_count = row[0];
+      end else begin
+        rec_fields.push_back(row);
+      end
     end
     $fclose(f);
+    rec_limit = (flush_index >= 0) ? flush_index : rec_fields.size();
   end
 
-  assign records_done = (rec_next == rec_fields.size());
+  assign records_done = (rec_next == rec_limit);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,14 +109,14 @@ module tb_refill;
       next = (blank_valid && blank_ready) ? rec_next + 1 : rec_next;
       if (blank_valid && blank_ready) rec_next <= next;
       // Back-to-back records as the framer sends them, with random gaps
-      if ((!blank_valid || blank_ready) && next < rec_fields.size() && $urandom_range(99) >= 30) begin
+      if ((!blank_valid || blank_ready) && next < rec_limit && $urandom_range(99) >= 30) begin
         blank_valid        <= 1'b1;
         blank_rec.count    <= SYM_CNT_W'(rec_fields[next][0]);
         blank_rec.instant  <= 1'(rec_fields[next][1]);
-        blank_rec.branch   <= BRANCH_W'(rec_fields[next][2]);
+        blank_rec.branches <= NUM_BRANCHES'(rec_fields[next][2]);
         blank_rec.position <= BLANK_POS_W'(rec_fields[next][3]);
         blank_rec.phase    <= PHASE_W'(rec_fields[next][4]);
-        blank_rec.overflow <= NUM_BRANCHES'((rec_fields[next][5] != 0) ? 2'b11 : 2'b00);
+        blank_rec.overflow <= 1'(rec_fields[next][5]);
         blank_rec.last     <= 1'(rec_fields[next][6]);
       end else if (blank_valid && blank_ready) begin
         blank_valid <= 1'b0;
@@ -124,8 +138,8 @@ module tb_refill;
     if ($value$plusargs("reset_at=%d", reset_at)) begin
       wait (cycle == reset_at);
       abort = 1'b1;
-      rec_restart = rec_fields.size();
-      for (int i = rec_fields.size() - 1; i >= 0; i--) begin
+      rec_restart = rec_limit;
+      for (int i = rec_limit - 1; i >= 0; i--) begin
         if (rec_fields[i][0] > sending) rec_restart = i;
       end
       resetting = 1'b1;
@@ -146,6 +160,7 @@ module tb_refill;
     string word;
     cfg = '0;
     cfg.input_zif = 1'b1;
+    flush = 1'b0;
     in_valid = 1'b0;
     in_cell = '0;
     cells_done = 1'b0;
@@ -166,6 +181,16 @@ module tb_refill;
       tag.cfg.alpha = scv_alpha_e'(alpha);
       tag.flags.deliver = 1'b1;
       while (resetting || !rst_n || !records_done) @(posedge clk);
+      // Re-synchronization: the queue is emptied, then the later lists arrive
+      if (count == flush_count) begin
+        while (blank_valid) @(posedge clk);
+        flush <= 1'b1;
+        @(posedge clk);
+        flush <= 1'b0;
+        $fwrite(out_file, "#flush %0d %0d\n", cycle, count);
+        rec_limit = rec_fields.size();
+        while (!records_done) @(posedge clk);
+      end
       abort = 1'b0;
       sending = count;
       given_up = 1'b0;
@@ -239,7 +264,7 @@ module tb_refill;
 
   initial seen_cells = 0;
 
-  // Rebuilt samples as they leave the mirror trip
+  // Rebuilt samples as they leave the mirror trip, one line per blanked branch
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_snoop
     logic took;
     int   slot_index;
@@ -253,11 +278,15 @@ module tb_refill;
           slot_index <= dut.g_lane[l].u_lane.stage_mark[4].first ? 1 : slot_index + 1;
         end
         if (took && dut.g_lane[l].u_lane.stage_item[5].valid) begin
-          int sample_re, sample_im;
-          sample_re = int'(dut.g_lane[l].u_lane.stage_item[5].acc_re);
-          sample_im = int'(dut.g_lane[l].u_lane.stage_item[5].acc_im);
-          $fwrite(sample_file, "%0d %0d %0d %0d %0d %0d\n", dut.tag_q.count, l, slot_index - 1,
-                  dut.g_lane[l].u_lane.stage_item[5].branch, sample_re, sample_im);
+          for (int b = 0; b < NUM_BRANCHES; b++) begin
+            if (dut.g_lane[l].u_lane.stage_item[5].branches[b]) begin
+              int sample_re, sample_im;
+              sample_re = int'(dut.g_lane[l].u_lane.stage_item[5].acc_re[b]);
+              sample_im = int'(dut.g_lane[l].u_lane.stage_item[5].acc_im[b]);
+              $fwrite(sample_file, "%0d %0d %0d %0d %0d %0d\n", dut.tag_q.count, l, slot_index - 1, b,
+                      sample_re, sample_im);
+            end
+          end
         end
       end
     end
