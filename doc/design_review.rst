@@ -292,7 +292,7 @@ Where the covering test does not exist yet, the row says so.
      - impulse refill unit between chest and eq, with decision-directed
        reconstruction of the blanked samples and a frequency-domain correction
      - ``unit-refill`` (reconstructed samples and corrected cells bit for bit
-       against the integer model, 1 to 32 instants, pass-through order, passes);
+       against the integer model, 1 to 64 instants, pass-through order, passes);
        ``top-bad_impulse_2k`` and ``top-impulse_8k_g32`` (fail, see the README)
    * - N6
      - zero IF with the signal at 0 Hz: the DC loop removes the centre
@@ -390,8 +390,12 @@ Where the covering test does not exist yet, the row says so.
      - ``REFILL_MAX`` = 64 instants per window, one record per instant with a
        branch mask, three lanes of 22 instants with two complex multipliers
        each sharing one twiddle, cycles unchanged
-     - ``unit-refill`` (two runs in a window) and ``top-bad_impulse_2k``. Not in
-       this revision: the framer records 32 instants per branch
+     - ``unit-refill`` (two runs in a window, instants on one and on both
+       branches, 64 records, 65 records and the overflow flag, every cell and
+       rebuilt sample bit for bit) and ``unit-fft`` (blank records merged by
+       position, a window with two runs, more than 64 instants).
+       ``top-bad_impulse_2k`` still fails, because the blanker runs of N13 are
+       not in this revision
    * - N15
      - with the refill, the model's own channel estimates leave 12 times the
        clean figure and clean estimates 2 times, because the blanked instants
@@ -419,19 +423,21 @@ Where the covering test does not exist yet, the row says so.
        if matched by order, and after a re-synchronization that restarted the
        count an old list looks newer and blocks the queue
      - serious
-     - lists keyed by a symbol count that no re-synchronization restarts,
+     - lists keyed by the framer's symbol count, which only a reset restarts,
        older lists discarded, a missing list passes its symbol uncorrected,
-       the queue emptied at a re-synchronization
-     - ``unit-refill`` (a stale and a missing list). The top-level impulse
-       cases across a loss and return and across a mode change are not
-       written yet
+       and the queue emptied by chest's flush at every re-synchronization
+     - ``unit-refill`` (a stale and a missing list, and ``test_flush``, where
+       a list emptied by the flush leaves its symbol uncorrected). The
+       top-level impulse cases across a loss and return and across a mode
+       change are not written yet
    * - N18
      - TPS cells have no known value, so taking them from the map inverts all
        of them on about half the symbols
      - low
      - TPS cells are decided by the sign of the combined cell
-     - ``unit-refill`` (TPS cells decided by sign). A case with TPS cells of
-       both signs in one symbol is not written yet
+     - ``unit-refill`` (every corrected symbol holds TPS cells of both signs,
+       about half of them against their reference bit, and the checker fails
+       a run without such a symbol)
    * - N19
      - a commit of ``BLANK_PRE`` while locked takes effect in mid-window, and a
        delay line whose length follows it shifts the sample stream by a sample

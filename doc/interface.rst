@@ -900,14 +900,22 @@ stream as without the unit.
 
 The framer sends one list of blank records per window, closed by a record with
 ``last`` set. A window without blanked instants sends the closing record alone
-with ``instant`` clear. Each record with ``instant`` set is one ADC-rate sample
-of one branch. Its ``position`` counts 1/64 of a resampled sample from the
+with ``instant`` clear. Each record with ``instant`` set is one ADC-rate sample,
+and ``branches`` says which branches were blanked there. Its ``position`` counts 1/64 of a resampled sample from the
 window start, and ``phase`` is the total mixing phase at that sample (2\
 :sup:`16` is one turn, the mixer multiplies by exp(-j phase)). The list of a
 symbol must reach the unit before the symbol's first cell, which the chest
 delay of three symbols leaves ample time for. The unit queues up to 512
 records and holds ``blank_ready`` low only while 511 are queued, which the
-lists of the symbols in flight (at most 65 records each) never reach.
+lists of the symbols in flight (at most 64 records each) never reach.
+
+The symbol count of a list is the framer's, which only a reset restarts, so a
+list can be matched with its symbol across a re-synchronization. Ctrl's flush
+of chest (``chest_flush``, raised at every return to search and retry) also
+empties the record queue, together with any record taken in that cycle. The
+windows whose lists are lost that way are those that chest skips after the
+flush, except the symbol that chest is still sending, which passes
+uncorrected if its lookup comes after the flush.
 
 When a symbol's first cell arrives, the unit compares the symbol count of the
 oldest queued record with the cell's:
@@ -921,9 +929,9 @@ oldest queued record with the cell's:
      - record discarded (its symbol never reached the unit)
    * - same symbol, no instant
      - symbol passes through
-   * - same symbol, 1 to ``REFILL_MAX`` (32) instants on each branch
+   * - same symbol, 1 to ``REFILL_MAX`` (64) instants
      - symbol corrected
-   * - same symbol, more than 32 instants on a branch, or ``overflow`` set
+   * - same symbol, more than 64 instants, or ``overflow`` set
      - symbol passes through uncorrected, and eq's CSI reduction from the
        blank count is all it gets
    * - newer symbol, or queue empty
@@ -970,8 +978,8 @@ the carrier index of the cell. Products are floored by arithmetic shifts.
        the top 12 bits of the 24-bit phase p (2 quadrant bits, 10 index bits),
        Q1.15
    * - first pass
-     - a = sum over k of floor(V w(k s) / 2\ :sup:`15`), per branch and
-       instant
+     - a = sum over k of floor(V w(k s) / 2\ :sup:`15`), for every instant
+       and every branch in its mask
    * - sample
      - r = round(a / 2\ :sup:`L - 4`), saturated to 18 bits, in 1/128 of a
        cell LSB. This is half the branch's sample at the instant, turned by
@@ -981,8 +989,8 @@ the carrier index of the cell. Products are floored by arithmetic shifts.
        - s - 2\ :sup:`9` phase) mod 2\ :sup:`24`, or with 2s in place of s
        for an even K
    * - second pass
-     - Y = Y + round(sum over instants of floor(r conj(w(k s)) / 2\
-       :sup:`15`) / 128), saturated to 12 bits
+     - Y = Y + round(sum over the instants whose mask holds the branch of
+       floor(r conj(w(k s)) / 2\ :sup:`15`) / 128), saturated to 12 bits
    * - window frame
      - the whole-sample part of postsync's ramp (``win_offset`` of the tag)
        moves every instant, so positions are compared with the cells in
@@ -998,10 +1006,11 @@ travel with the tag.
 Cycle budget and latency
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-The unit has three complex multiplier lanes. Each lane keeps a ring of 22
-instants (3 x 22 covers 2 x ``REFILL_MAX``), and every instant passes its
-lane's multiplier once per carrier, so one carrier of a pass takes 22 cycles
-whatever the number of instants. A corrected symbol takes K trips of the ring
+The unit has three lanes. Each lane keeps a ring of 22 instants (3 x 22
+covers ``REFILL_MAX``) and has two complex multipliers, one per branch, that
+share the lane's twiddle. Every instant passes its lane's multipliers once per
+carrier, so one carrier of a pass takes 22 cycles whatever the number of
+instants, and an instant blanked on one branch costs as much as one on both. A corrected symbol takes K trips of the ring
 for the first pass, two trips for the sample and mirror steps and K trips for
 the second pass, that is 44 (K + 1) cycles. The first pass reads the buffer
 behind the writes, so it runs while chest delivers the symbol. A trip whose
@@ -1081,7 +1090,9 @@ The architecture allows a second decision pass when one pass leaves more than
 symbol period on both branches), blanks as the model does (24 ADC samples a
 burst), takes the model's own channel estimates, applies the refill at the
 unit's widths and position resolution, and counts bit errors from the soft
-values as the checker does. Over 40 seeds (3.87 million bits):
+values as the checker does. The study blanks both branches at the same
+instants, and the limit below is the number of instants up to which a symbol
+is corrected. Over 40 seeds (3.87 million bits):
 
 .. list-table::
    :header-rows: 1
@@ -1095,10 +1106,10 @@ values as the checker does. Over 40 seeds (3.87 million bits):
    * - blanked, no refill
      - 1.09e-3
      - 149
-   * - one pass, ``REFILL_MAX`` 32
+   * - one pass, limit 32
      - 6.09e-4
      - 83
-   * - two passes, ``REFILL_MAX`` 32
+   * - two passes, limit 32
      - 6.08e-4
      - 83
    * - one pass, limit 64
@@ -1110,10 +1121,10 @@ values as the checker does. Over 40 seeds (3.87 million bits):
 
 With the channel estimates of the same case without impulses, limit 64 and 20
 seeds, one pass gives 2.0 and two passes 1.9 times the clean figure. Neither
-count of passes meets the bound, and the second pass gains about 6 %. What
-remains comes from two places. One window in seven holds two bursts (48
-instants), which is past ``REFILL_MAX``. The rest comes mostly from the channel
-estimates, because the blanked pilots reach the temporal and frequency
+count of passes meets the bound, and the second pass gains about 6 %. One
+window in seven holds two bursts (48 instants), which a limit of 32 leaves
+uncorrected, and that is why the unit lists 64 instants per window. What
+remains at 64 comes mostly from the channel estimates, because the blanked pilots reach the temporal and frequency
 interpolation of the hit symbol and its neighbours, and no refill after chest
 can repair that. The unit therefore has one pass.
 
@@ -1721,8 +1732,10 @@ window on a valid/ready stream of ``scv_blank_rec_t`` (ports ``blank_valid``,
 ``scv_demod``, but its contents are fixed here because the refill and its
 tests are written against them.
 
-Each blanked ADC sample is one instant, per branch. We follow it through the
-chain as follows.
+Each blanked ADC sample is one instant. Both branches share the ADC clock,
+the mixer frequency and the resampler's timing, so an ADC sample blanked on
+both branches is one instant with one position and one phase. We follow it
+through the chain as follows.
 
 * Output m of r2c (the 2x stream, one sample per ADC sample) is centred on ADC
   sample m - 110. The delay is half of the 87-tap halfband plus half of the
@@ -1770,9 +1783,9 @@ but has no mirror term to describe.
      - 1
      - the record carries an instant (clear only on the lone closing record
        of a window without instants)
-   * - ``branch``
-     - 1
-     - branch of the instant
+   * - ``branches``
+     - 2
+     - mask of the branches blanked at the instant (bit b for branch b)
    * - ``position``
      - 19
      - P as defined above
@@ -1780,19 +1793,21 @@ but has no mirror term to describe.
      - 16
      - total mixing phase, signed, 2\ :sup:`16` a turn
    * - ``overflow``
-     - 2
-     - on the last record, one bit per branch that had more than
-       ``REFILL_MAX`` instants in the window
+     - 1
+     - on the last record, set when more than ``REFILL_MAX`` instants fell in
+       the window or the window could not be recorded
    * - ``last``
      - 1
      - last record of the window's list
 
 Every window that the framer completes sends exactly one list, after its last
-sample is written. The list holds the instants of branch 0 in increasing
-position, then those of branch 1, and the last record has ``last`` set. Each
-branch lists at most ``REFILL_MAX`` (32) instants, the earliest ones, and sets
-its ``overflow`` bit when more fell in the window. A window without instants
-sends one record with ``instant`` clear and ``last`` set. A window dropped as
+sample is written. The list holds one record per instant in increasing
+position, and the last record has ``last`` set. It holds at most
+``REFILL_MAX`` (64) instants, the earliest ones, and sets ``overflow`` when
+more fell in the window. For example, a burst that blanks ADC samples 10 to 29
+on branch 0 and 12 to 31 on branch 1 gives 22 records: two with mask 01, 18
+with mask 11 and two with mask 10. A window without instants sends one record
+with ``instant`` clear and ``last`` set. A window dropped as
 an overrun or aborted by a gap or a restart sends nothing, so the refill must
 match lists to symbols by ``count``.
 
@@ -1802,7 +1817,7 @@ complete before the symbol's first cell leaves postsync. The list of a window
 is recorded while the window is collected. If the previous list is still
 being sent when a window starts, because ``blank_ready`` was held low, that
 window cannot be recorded and its list is a single record with ``instant``
-clear and both ``overflow`` bits set, sent after the previous list. The refill
+clear and ``overflow`` set, sent after the previous list. The refill
 must not hold ``blank_ready`` low across two window starts (an assertion in
 ``scv_fft_blank`` checks it).
 
