@@ -151,6 +151,8 @@ module scv_refill_list
   ));
   a_held_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(held) <= DEPTH);
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> empty && !head_valid);
 `endif
 
 endmodule
