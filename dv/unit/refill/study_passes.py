@@ -14,6 +14,7 @@ sys.path.insert(0, str(HERE.parents[1] / "model"))
 
 import refill_model as rm  # noqa: E402
 from scv_model import cases, gen, rx, tuner  # noqa: E402
+from scv_model.clean import IMPAIRMENTS  # noqa: E402
 from scv_model import params as P  # noqa: E402
 from scv_model.rx import BLANK_MARGIN  # noqa: E402
 
@@ -115,7 +116,7 @@ def main():
     args = parser.parse_args()
     case = cases.get("impulse_2k")
     clean_case = copy.deepcopy(case)
-    for key in gen.IMPAIRMENTS:
+    for key in IMPAIRMENTS:
         clean_case["channel"].pop(key, None)
     totals = {name: [0.0, 0.0] for name in ("clean", "blanked", "one pass", "two passes")}
     stats = {"clean": 0, "corrected": 0, "uncorrected": 0}
