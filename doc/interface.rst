@@ -1060,22 +1060,22 @@ at the output.
      - mode
      - first cell out (cycles)
      - last cell out (cycles)
-   * - mixed and reset cases
+   * - mixed, reset and flush cases
      - 2K
-     - 37,605 to 37,623
-     - 75,093 to 75,111
-   * - mixed and reset cases
+     - 37,604 to 37,620
+     - 75,092 to 75,108
+   * - mixed, reset and flush cases
      - 8K
-     - 150,066 to 150,087
-     - 300,018 to 300,039
+     - 150,068 to 150,080
+     - 300,020 to 300,032
    * - stall case
      - 2K
-     - 37,610 to 37,624
-     - 75,165 to 75,357
+     - 37,604 to 37,621
+     - 75,154 to 75,346
    * - stall case
      - 8K
-     - 150,071 to 150,073
-     - 300,401 to 300,508
+     - 150,072 to 150,079
+     - 300,439 to 300,582
 
 The unit therefore adds up to 0.8 of a symbol period at guard 1/32 while
 impulses arrive, and a cycle otherwise.
