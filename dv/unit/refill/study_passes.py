@@ -14,6 +14,7 @@ sys.path.insert(0, str(HERE.parents[1] / "model"))
 
 import refill_model as rm  # noqa: E402
 from scv_model import cases, gen, rx, tuner  # noqa: E402
+from scv_model.clean import IMPAIRMENTS  # noqa: E402
 from scv_model import params as P  # noqa: E402
 from scv_model.rx import BLANK_MARGIN  # noqa: E402
 
@@ -80,11 +81,11 @@ def refilled(receiver, result, genie, passes, stats, limit):
         stats["corrected"] += 1
         kind = kinds(cmap, seg.phase(s))
         ref_bit = (cmap.pilot_value.real < 0).astype(int)
-        instants = [[(p, 0) for p in positions]] * Y.shape[0]
-        fixed, _ = rm.refill(Ys, Hs, kind, ref_bit, seg.constel, seg.alpha, log2n, instants)
+        records = [(p, 0, (1 << Y.shape[0]) - 1) for p in positions]
+        fixed, _ = rm.refill(Ys, Hs, kind, ref_bit, seg.constel, seg.alpha, log2n, records)
         if passes == 2:
             second = rm.decide(fixed, Hs, kind, ref_bit, seg.constel, seg.alpha)
-            fixed, _ = rm.refill(Ys, Hs, kind, ref_bit, seg.constel, seg.alpha, log2n, instants, decisions=second)
+            fixed, _ = rm.refill(Ys, Hs, kind, ref_bit, seg.constel, seg.alpha, log2n, records, decisions=second)
         out[:, s] = fixed / CELL_SCALE
     return out
 
@@ -111,11 +112,11 @@ def main():
     parser.add_argument("--first", type=int, default=1)
     parser.add_argument("--clean-channel", action="store_true",
                         help="take the channel estimates from the run without impulses")
-    parser.add_argument("--max", type=int, default=32, help="instants per branch and symbol (REFILL_MAX)")
+    parser.add_argument("--max", type=int, default=64, help="instants per symbol (REFILL_MAX)")
     args = parser.parse_args()
     case = cases.get("impulse_2k")
     clean_case = copy.deepcopy(case)
-    for key in gen.IMPAIRMENTS:
+    for key in IMPAIRMENTS:
         clean_case["channel"].pop(key, None)
     totals = {name: [0.0, 0.0] for name in ("clean", "blanked", "one pass", "two passes")}
     stats = {"clean": 0, "corrected": 0, "uncorrected": 0}
