@@ -44,6 +44,7 @@ module tb_ch_fi;
       .out_ready      (1'b1),
       .out_cell       (out_cell),
       .flush          (1'b0),
+      .frame_count    ('0),
       .plateau_lead   ('0),
       .plateau_trail  ('0),
       .cir_start_valid(cir_start_valid),
