@@ -3,7 +3,8 @@
 // frequency interpolator, and every estimate is multiplied by it afterwards,
 // so eq sees the channel times the notches. Both factors come from the notch
 // state taken at the symbol's start and wait in queues that run ahead of the
-// reads, which are held back while their factor is missing.
+// reads, which are held back while their factor is missing. A symbol without
+// a locked notch passes straight through.
 module scv_ch_notch
   import scv_pkg::*;
 #(
@@ -56,6 +57,25 @@ module scv_ch_notch
     return CHAN_W'(rounded);
   endfunction
 
+  // Without a locked notch the factors are one, so a symbol passes straight
+  // through with the timing it would have without this unit
+  logic bypass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass <= 1'b1;
+    end else if (start) begin
+      bypass <= 1'b1;
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        for (int n = 0; n < NUM_NOTCHES; n++) begin
+          if (notch_rep[b][n].locked) begin
+            bypass <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Pilot grid
   // ---------------------------------------------------------------------------
@@ -81,8 +101,8 @@ module scv_ch_notch
   );
 
   // Reads in flight each own one queued factor
-  assign grid_pop   = grid_valid;
-  assign grid_ready = (grid_count > grid_open);
+  assign grid_pop   = grid_valid && !bypass;
+  assign grid_ready = bypass || (grid_count > grid_open);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,7 +110,8 @@ module scv_ch_notch
     end else if (start) begin
       grid_open <= '0;
     end else begin
-      grid_open <= grid_open + $bits(grid_open)'(grid_read) - $bits(grid_open)'(grid_valid);
+      grid_open <= grid_open + $bits(grid_open)'(grid_read && !bypass) -
+          $bits(grid_open)'(grid_pop);
     end
   end
 
@@ -104,7 +125,7 @@ module scv_ch_notch
     if (!rst_n) begin
       grid_pipe <= '0;
     end else begin
-      grid_pipe <= {grid_pipe[GRID_LAT-2:0], grid_valid};
+      grid_pipe <= {grid_pipe[GRID_LAT-2:0], grid_pop};
     end
   end
 
@@ -132,11 +153,14 @@ module scv_ch_notch
     end
   end
 
+  scv_chan_val_t [NUM_BRANCHES-1:0] grid_fixed_q;
+
   always_ff @(posedge clk) begin
-    grid_out_h <= grid_fixed;
+    grid_fixed_q <= grid_fixed;
   end
 
-  assign grid_out_valid = grid_pipe[GRID_LAT-1];
+  assign grid_out_valid = bypass ? grid_valid : grid_pipe[GRID_LAT-1];
+  assign grid_out_h     = bypass ? grid_h : grid_fixed_q;
 
   // ---------------------------------------------------------------------------
   // Estimates
@@ -162,8 +186,8 @@ module scv_ch_notch
       .head_factor(cell_factor)
   );
 
-  assign cell_pop   = cell_valid;
-  assign cell_ready = (cell_count > cell_open);
+  assign cell_pop   = cell_valid && !bypass;
+  assign cell_ready = bypass || (cell_count > cell_open);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,23 +195,26 @@ module scv_ch_notch
     end else if (start) begin
       cell_open <= '0;
     end else begin
-      cell_open <= cell_open + $bits(cell_open)'(cell_read) - $bits(cell_open)'(cell_valid);
+      cell_open <= cell_open + $bits(cell_open)'(cell_read && !bypass) -
+          $bits(cell_open)'(cell_pop);
     end
   end
 
   logic        [             1:0]                    cell_pipe;
+  logic                                              cell_fixed_valid;
+  chcell_t                                           cell_fixed;
   chcell_t                                           cell_q;
   chcell_t                                           cell_p;
   logic signed [NUM_BRANCHES-1:0][1:0][FACTOR_W-1:0] cell_factor_q;
-  logic signed [      PROD_W-1:0]                    cell_prod     [NUM_BRANCHES][4];
+  logic signed [      PROD_W-1:0]                    cell_prod        [NUM_BRANCHES][4];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cell_pipe      <= '0;
-      cell_out_valid <= 1'b0;
+      cell_pipe        <= '0;
+      cell_fixed_valid <= 1'b0;
     end else begin
-      cell_pipe      <= {cell_pipe[0], cell_valid};
-      cell_out_valid <= cell_pipe[1];
+      cell_pipe        <= {cell_pipe[0], cell_pop};
+      cell_fixed_valid <= cell_pipe[1];
     end
   end
 
@@ -204,23 +231,30 @@ module scv_ch_notch
   end
 
   always_ff @(posedge clk) begin
-    cell_out <= cell_p;
+    cell_fixed <= cell_p;
     for (int b = 0; b < NUM_BRANCHES; b++) begin
-      cell_out.h[b].re <= round_saturate(
+      cell_fixed.h[b].re <= round_saturate(
           (PROD_W + 1)'(cell_prod[b][0]) - (PROD_W + 1)'(cell_prod[b][1]), CELL_FRAC
       );
-      cell_out.h[b].im <= round_saturate(
+      cell_fixed.h[b].im <= round_saturate(
           (PROD_W + 1)'(cell_prod[b][2]) + (PROD_W + 1)'(cell_prod[b][3]), CELL_FRAC
       );
     end
   end
 
+  assign cell_out_valid = bypass ? cell_valid : cell_fixed_valid;
+  assign cell_out       = bypass ? cell_in : cell_fixed;
+
 `ifndef SYNTHESIS
   a_grid_factor :
-  assert property (@(posedge clk) disable iff (!rst_n) grid_valid |-> (grid_count != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) grid_pop |-> (grid_count != '0));
 
   a_cell_factor :
-  assert property (@(posedge clk) disable iff (!rst_n) cell_valid |-> (cell_count != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) cell_pop |-> (cell_count != '0));
+
+  a_bypass_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bypass |-> ((grid_pipe == '0) && (cell_pipe == '0) && !cell_fixed_valid));
 
   a_grid_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) grid_valid |=> !grid_valid [* GRID_LAT - 1]);

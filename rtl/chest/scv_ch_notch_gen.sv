@@ -206,6 +206,7 @@ module scv_ch_notch_gen
   end
 
   slot_tag_t                             u_tag;
+  slot_tag_t                             u_tag_m;
   slot_tag_t                             u_tag_q;
   logic      [NUM_BRANCHES-1:0][U_W-1:0] u_value;
 
@@ -262,11 +263,21 @@ module scv_ch_notch_gen
       end
     end
 
+    logic signed [U_W-1:0] magnitude_q;
+    logic                  magnitude_neg;
+    logic                  magnitude_locked;
+
     always_ff @(posedge clk) begin
-      if (!product_locked) begin
+      magnitude_q      <= magnitude;
+      magnitude_neg    <= product_neg;
+      magnitude_locked <= product_locked;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!magnitude_locked) begin
         u_value[b] <= '0;
       end else begin
-        u_value[b] <= product_neg ? -magnitude : magnitude;
+        u_value[b] <= magnitude_neg ? -magnitude_q : magnitude_q;
       end
     end
   end
@@ -274,12 +285,15 @@ module scv_ch_notch_gen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u_tag   <= '0;
+      u_tag_m <= '0;
       u_tag_q <= '0;
     end else begin
       u_tag.valid   <= recip_tag[RECIP_LAT-1].valid && !start;
       u_tag.slot    <= recip_tag[RECIP_LAT-1].slot;
-      u_tag_q.valid <= u_tag.valid && !start;
-      u_tag_q.slot  <= u_tag.slot;
+      u_tag_m.valid <= u_tag.valid && !start;
+      u_tag_m.slot  <= u_tag.slot;
+      u_tag_q.valid <= u_tag_m.valid && !start;
+      u_tag_q.slot  <= u_tag_m.slot;
     end
   end
 
@@ -290,10 +304,8 @@ module scv_ch_notch_gen
   entry_t head;
 
   if (!RESPONSE) begin : g_grid
-    logic signed [NUM_BRANCHES-1:0][NUM_NOTCHES-1:0][U_W-1:0] u_clamped;
-    logic                                                     collect;
-    logic                                                     pair_valid;
-    logic                                                     final_valid;
+    logic signed [U_W-1:0] u_clamped   [NUM_BRANCHES][NUM_NOTCHES];
+    logic        [    4:0] stage_valid;
 
     // Collect the three notches, each clamped to the grid limit
     always_ff @(posedge clk) begin
@@ -306,32 +318,27 @@ module scv_ch_notch_gen
       end
     end
 
+    // Stage 0 holds the collected notches of a carrier, stage 4 its factor
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        collect     <= 1'b0;
-        pair_valid  <= 1'b0;
-        final_valid <= 1'b0;
+        stage_valid <= '0;
       end else begin
-        collect     <= u_tag_q.valid && (u_tag_q.slot == SLOT_W'(NUM_NOTCHES - 1)) && !start;
-        pair_valid  <= collect && !start;
-        final_valid <= pair_valid && !start;
+        stage_valid <= {stage_valid[3:0], u_tag_q.valid && (u_tag_q.slot == SLOT_W'(NUM_NOTCHES - 1))}
+                     & {5{!start}};
       end
     end
 
-    // (1 + j u0)(1 + j u1), then times (1 + j u2)
-    logic signed [PAIR_W-1:0] pair_re[NUM_BRANCHES];
-    logic signed [PAIR_W-1:0] pair_im[NUM_BRANCHES];
-    logic signed [   U_W-1:0] third  [NUM_BRANCHES];
-
-    always_ff @(posedge clk) begin
-      for (int b = 0; b < NUM_BRANCHES; b++) begin
-        logic signed [2*U_W-1:0] pair_product;
-        pair_product = $signed(u_clamped[b][0]) * $signed(u_clamped[b][1]);
-        pair_re[b] <= PAIR_W'(ONE_R) - PAIR_W'(pair_product >>> U_FRAC);
-        pair_im[b] <= PAIR_W'($signed(u_clamped[b][0])) + PAIR_W'($signed(u_clamped[b][1]));
-        third[b]   <= u_clamped[b][2];
-      end
-    end
+    // (1 + j u0)(1 + j u1), then times (1 + j u2), a multiply stage and a sum stage each
+    logic signed [     2*U_W-1:0] pair_product[NUM_BRANCHES];
+    logic signed [    PAIR_W-1:0] pair_sum    [NUM_BRANCHES];
+    logic signed [    PAIR_W-1:0] pair_re     [NUM_BRANCHES];
+    logic signed [    PAIR_W-1:0] pair_im     [NUM_BRANCHES];
+    logic signed [       U_W-1:0] third       [NUM_BRANCHES];
+    logic signed [       U_W-1:0] third_q     [NUM_BRANCHES];
+    logic signed [PAIR_W+U_W-1:0] im_third    [NUM_BRANCHES];
+    logic signed [PAIR_W+U_W-1:0] re_third    [NUM_BRANCHES];
+    logic signed [    PAIR_W-1:0] pair_re_q   [NUM_BRANCHES];
+    logic signed [    PAIR_W-1:0] pair_im_q   [NUM_BRANCHES];
 
     // Two notches close together can take the factor past its range
     function automatic factor_t saturate(logic signed [PAIR_W+U_W:0] value);
@@ -345,40 +352,51 @@ module scv_ch_notch_gen
 
     always_ff @(posedge clk) begin
       for (int b = 0; b < NUM_BRANCHES; b++) begin
-        logic signed [PAIR_W+U_W-1:0] im_third;
-        logic signed [PAIR_W+U_W-1:0] re_third;
-        im_third = pair_im[b] * $signed(third[b]);
-        re_third = pair_re[b] * $signed(third[b]);
+        pair_product[b] <= u_clamped[b][0] * u_clamped[b][1];
+        pair_sum[b] <= PAIR_W'(u_clamped[b][0]) + PAIR_W'(u_clamped[b][1]);
+        third[b] <= u_clamped[b][2];
+
+        pair_re[b] <= PAIR_W'(ONE_R) - PAIR_W'(pair_product[b] >>> U_FRAC);
+        pair_im[b] <= pair_sum[b];
+        third_q[b] <= third[b];
+
+        im_third[b] <= pair_im[b] * third_q[b];
+        re_third[b] <= pair_re[b] * third_q[b];
+        pair_re_q[b] <= pair_re[b];
+        pair_im_q[b] <= pair_im[b];
+
         push_entry[b][0] <= saturate(
-            (PAIR_W + U_W + 1)'(pair_re[b]) - (PAIR_W + U_W + 1)'(im_third >>> U_FRAC)
+            (PAIR_W + U_W + 1)'(pair_re_q[b]) - (PAIR_W + U_W + 1)'(im_third[b] >>> U_FRAC)
         );
         push_entry[b][1] <= saturate(
-            (PAIR_W + U_W + 1)'(pair_im[b]) + (PAIR_W + U_W + 1)'(re_third >>> U_FRAC)
+            (PAIR_W + U_W + 1)'(pair_im_q[b]) + (PAIR_W + U_W + 1)'(re_third[b] >>> U_FRAC)
         );
       end
     end
 
-    assign push = final_valid;
+    assign push = stage_valid[4];
 
   end else begin : g_response
     // 1 / (1 + u^2) on a second reciprocal, one notch per cycle
-    logic signed [NUM_BRANCHES-1:0][ U_W-1:0] u_square_in;
-    logic        [NUM_BRANCHES-1:0][SQ_W-1:0] square;
-    slot_tag_t                                square_tag;
-    slot_tag_t                                second_tag  [  RECIP_LAT];
-    logic signed [NUM_BRANCHES-1:0][ U_W-1:0] u_pipe      [RECIP_LAT+1];
+    logic signed [2*U_W-1:0] square_product[NUM_BRANCHES];
+    logic        [ SQ_W-1:0] square        [NUM_BRANCHES];
+    slot_tag_t               square_tag    [           2];
+    slot_tag_t               second_tag    [   RECIP_LAT];
+    logic signed [  U_W-1:0] u_pipe        [ RECIP_LAT+2] [NUM_BRANCHES];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        square_tag <= '0;
+        square_tag <= '{default: '0};
         for (int i = 0; i < RECIP_LAT; i++) begin
           second_tag[i] <= '0;
         end
       end else begin
-        square_tag.valid    <= u_tag_q.valid && !start;
-        square_tag.slot     <= u_tag_q.slot;
-        second_tag[0].valid <= square_tag.valid && !start;
-        second_tag[0].slot  <= square_tag.slot;
+        square_tag[0].valid <= u_tag_q.valid && !start;
+        square_tag[0].slot  <= u_tag_q.slot;
+        square_tag[1].valid <= square_tag[0].valid && !start;
+        square_tag[1].slot  <= square_tag[0].slot;
+        second_tag[0].valid <= square_tag[1].valid && !start;
+        second_tag[0].slot  <= square_tag[1].slot;
         for (int i = 1; i < RECIP_LAT; i++) begin
           second_tag[i].valid <= second_tag[i-1].valid && !start;
           second_tag[i].slot  <= second_tag[i-1].slot;
@@ -386,24 +404,24 @@ module scv_ch_notch_gen
       end
     end
 
-    assign u_square_in = u_value;
-
     always_ff @(posedge clk) begin
       for (int b = 0; b < NUM_BRANCHES; b++) begin
-        logic signed [2*U_W-1:0] u_squared;
-        u_squared = $signed(u_square_in[b]) * $signed(u_square_in[b]);
-        square[b] <= SQ_W'(u_squared >>> U_FRAC) + SQ_W'(1 << U_FRAC);
+        square_product[b] <= $signed(u_value[b]) * $signed(u_value[b]);
+        square[b]         <= SQ_W'(square_product[b] >>> U_FRAC) + SQ_W'(1 << U_FRAC);
+        u_pipe[0][b]      <= $signed(u_value[b]);
       end
-      u_pipe[0] <= u_value;
-      for (int i = 1; i <= RECIP_LAT; i++) begin
+      for (int i = 1; i < RECIP_LAT + 2; i++) begin
         u_pipe[i] <= u_pipe[i-1];
       end
     end
 
-    factor_t               single [NUM_BRANCHES] [NUM_NOTCHES][2];
-    factor_t               q_value[NUM_BRANCHES];
-    slot_tag_t             q_tag;
-    logic signed [U_W-1:0] q_u    [NUM_BRANCHES];
+    factor_t                        q_value[NUM_BRANCHES];
+    logic signed [         U_W-1:0] q_u    [NUM_BRANCHES];
+    slot_tag_t                      q_tag;
+    factor_t                        q_keep [NUM_BRANCHES];
+    logic signed [FACTOR_W+U_W-1:0] uq     [NUM_BRANCHES];
+    slot_tag_t                      uq_tag;
+    factor_t                        single [NUM_BRANCHES] [NUM_NOTCHES][2];
 
     for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_second
       logic               zero;
@@ -423,79 +441,82 @@ module scv_ch_notch_gen
       // 1 + u^2 >= 1 keeps lz at 14 or less, so q = recip / 2^(15 - lz) <= 1
       always_ff @(posedge clk) begin
         q_value[b] <= zero ? FACTOR_W'(ONE_R) : FACTOR_W'(recip >> (5'd15 - 5'(lz)));
-        q_u[b]     <= u_pipe[RECIP_LAT][b];
+        q_u[b]     <= u_pipe[RECIP_LAT+1][b];
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        q_tag <= '0;
+        q_tag  <= '0;
+        uq_tag <= '0;
       end else begin
-        q_tag.valid <= second_tag[RECIP_LAT-1].valid && !start;
-        q_tag.slot  <= second_tag[RECIP_LAT-1].slot;
+        q_tag.valid  <= second_tag[RECIP_LAT-1].valid && !start;
+        q_tag.slot   <= second_tag[RECIP_LAT-1].slot;
+        uq_tag.valid <= q_tag.valid && !start;
+        uq_tag.slot  <= q_tag.slot;
       end
     end
 
     // 1 / (1 + j u) = q - j u q
     always_ff @(posedge clk) begin
-      if (q_tag.valid) begin
-        for (int b = 0; b < NUM_BRANCHES; b++) begin
-          logic signed [FACTOR_W+U_W-1:0] uq;
-          uq = q_value[b] * $signed(q_u[b]);
-          single[b][q_tag.slot][0] <= q_value[b];
-          single[b][q_tag.slot][1] <= -FACTOR_W'(uq >>> U_FRAC);
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        uq[b]     <= q_value[b] * q_u[b];
+        q_keep[b] <= q_value[b];
+        if (uq_tag.valid) begin
+          single[b][uq_tag.slot][0] <= q_keep[b];
+          single[b][uq_tag.slot][1] <= -FACTOR_W'(uq[b] >>> U_FRAC);
         end
       end
     end
 
-    logic collect;
-    logic pair_valid;
-    logic final_valid;
+    // Product of the three responses, each at most 1 in magnitude, with a
+    // multiply stage and a sum stage per complex product
+    logic [4:0] stage_valid;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        collect     <= 1'b0;
-        pair_valid  <= 1'b0;
-        final_valid <= 1'b0;
+        stage_valid <= '0;
       end else begin
-        collect     <= q_tag.valid && (q_tag.slot == SLOT_W'(NUM_NOTCHES - 1)) && !start;
-        pair_valid  <= collect && !start;
-        final_valid <= pair_valid && !start;
+        stage_valid <= {stage_valid[3:0], uq_tag.valid && (uq_tag.slot == SLOT_W'(NUM_NOTCHES - 1))}
+                     & {5{!start}};
       end
     end
 
-    // Product of the three responses, each at most 1 in magnitude
-    function automatic factor_t product_part(factor_t a, factor_t b, factor_t c, factor_t d);
-      logic signed [2*FACTOR_W-1:0] ab;
-      logic signed [2*FACTOR_W-1:0] cd;
-      ab = a * b;
-      cd = c * d;
-      return FACTOR_W'((ab - cd + (2 * FACTOR_W)'(ONE_R / 2)) >>> FACTOR_FRAC);
+    typedef logic signed [2*FACTOR_W-1:0] wide_t;
+
+    function automatic factor_t round_difference(wide_t a, wide_t b);
+      return FACTOR_W'((a - b + (wide_t'(1) <<< (FACTOR_FRAC - 1))) >>> FACTOR_FRAC);
     endfunction
 
-    factor_t pair [NUM_BRANCHES][2];
-    factor_t third[NUM_BRANCHES][2];
+    wide_t   pair_part [NUM_BRANCHES][4];
+    factor_t pair      [NUM_BRANCHES][2];
+    factor_t third     [NUM_BRANCHES][2];
+    factor_t third_q   [NUM_BRANCHES][2];
+    wide_t   final_part[NUM_BRANCHES][4];
 
     always_ff @(posedge clk) begin
       for (int b = 0; b < NUM_BRANCHES; b++) begin
-        pair[b][0] <= product_part(
-            single[b][0][0], single[b][1][0], single[b][0][1], single[b][1][1]
-        );
-        pair[b][1] <= product_part(
-            single[b][0][0], single[b][1][1], -single[b][0][1], single[b][1][0]
-        );
-        third[b] <= single[b][2];
+        pair_part[b][0]  <= single[b][0][0] * single[b][1][0];
+        pair_part[b][1]  <= single[b][0][1] * single[b][1][1];
+        pair_part[b][2]  <= single[b][0][0] * single[b][1][1];
+        pair_part[b][3]  <= single[b][0][1] * single[b][1][0];
+        third[b]         <= single[b][2];
+
+        pair[b][0]       <= round_difference(pair_part[b][0], pair_part[b][1]);
+        pair[b][1]       <= round_difference(pair_part[b][2], -pair_part[b][3]);
+        third_q[b]       <= third[b];
+
+        final_part[b][0] <= pair[b][0] * third_q[b][0];
+        final_part[b][1] <= pair[b][1] * third_q[b][1];
+        final_part[b][2] <= pair[b][0] * third_q[b][1];
+        final_part[b][3] <= pair[b][1] * third_q[b][0];
+
+        push_entry[b][0] <= round_difference(final_part[b][0], final_part[b][1]);
+        push_entry[b][1] <= round_difference(final_part[b][2], -final_part[b][3]);
       end
     end
 
-    always_ff @(posedge clk) begin
-      for (int b = 0; b < NUM_BRANCHES; b++) begin
-        push_entry[b][0] <= product_part(pair[b][0], third[b][0], pair[b][1], third[b][1]);
-        push_entry[b][1] <= product_part(pair[b][0], third[b][1], -pair[b][1], third[b][0]);
-      end
-    end
-
-    assign push = final_valid;
+    assign push = stage_valid[4];
   end
 
   // ---------------------------------------------------------------------------
