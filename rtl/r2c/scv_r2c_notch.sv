@@ -1,11 +1,13 @@
 // Three cascaded adaptive complex notches for narrowband co-channel carriers, on one datapath.
 //
 // Notch k computes e[n] = x[n] - a (x[n-1] - rho e[n-1]) with a = exp(j theta), and theta
-// steps along the sign of Im(conj(e) x). A notch locks when it removes a share of its
-// input level set by register (1/16 after reset), and only a locked notch passes e on.
-// Every input sample starts the same schedule: the three errors in the first three
-// cycles, then on two shared multipliers the gradients, the fine angle corrections and
-// the products a u that the next sample needs.
+// steps along the sign of Im(conj(e) x). A notch that removes a share of its input level
+// set by register (1/16 after reset) slows its step and must keep removing more than the
+// release share for LOCK_HOLD samples before it locks; it releases only after RELEASE_HOLD
+// samples below that share. Only a locked notch passes e on. Every input sample starts
+// the same schedule: the three errors in the first three cycles, then on two shared
+// multipliers the gradients, the fine angle corrections and the products a u that the
+// next sample needs.
 module scv_r2c_notch
   import scv_pkg::*;
   import scv_sine_pkg::SINE_ADDR_W;
@@ -16,6 +18,8 @@ module scv_r2c_notch
     parameter  int unsigned STEP_ACQUIRE = 1 << 12,
     parameter  int unsigned STEP_TRACK   = 1 << 4,
     parameter  int unsigned LEVEL_SHIFT  = 8,
+    parameter  int unsigned LOCK_HOLD    = 1 << 11,
+    parameter  int unsigned RELEASE_HOLD = 1 << 12,
     localparam int unsigned NOTCHES      = 3
 ) (
     input  logic                               clk,
@@ -44,6 +48,7 @@ module scv_r2c_notch
   localparam int unsigned LEVEL_W = MAG_W + LEVEL_SHIFT;
   localparam logic signed [ACC_W-1:0] ROUND = ACC_W'(1) << (SINE_W - 2);
   localparam int unsigned SETTLE_W = LEVEL_SHIFT + 2;
+  localparam int unsigned HOLD_W = $clog2(LOCK_HOLD > RELEASE_HOLD ? LOCK_HOLD : RELEASE_HOLD);
 
   // Schedule after each input sample, notch k at the given tick plus k (or 2k)
   localparam int unsigned T_ERROR = 0;
@@ -115,6 +120,8 @@ module scv_r2c_notch
   logic        [LEVEL_W-1:0] level_in     [NOTCHES];
   logic        [LEVEL_W-1:0] level_out    [NOTCHES];
   logic        [ SETTLE_W:0] settle_count [NOTCHES];
+  logic        [NOTCHES-1:0] pending;
+  logic        [ HOLD_W-1:0] hold_count   [NOTCHES];
 
   // Per-notch values of the current sample
   diff_t                     u            [NOTCHES];
@@ -360,19 +367,18 @@ module scv_r2c_notch
   logic [LEVEL_W-1:0] level_out_held;
   logic [LEVEL_W+1:0] lock_high;
   logic [LEVEL_W+1:0] lock_low;
-  logic               locked_next;
+  logic               above_lock;
+  logic               above_release;
   logic [  NCO_W-1:0] theta_step_sel;
   logic [  NCO_W-1:0] theta_next;
-  logic               step_locked;
-  logic               compare_locked;
+  logic               step_slow;
   logic               compare_settled;
 
   always_comb begin
     level_in_sel    = '0;
     level_out_sel   = '0;
     theta_step_sel  = '0;
-    step_locked     = 1'b0;
-    compare_locked  = 1'b0;
+    step_slow       = 1'b0;
     compare_settled = 1'b0;
     for (int k = 0; k < NOTCHES; k++) begin
       if (at_level[k]) begin
@@ -380,12 +386,11 @@ module scv_r2c_notch
         level_out_sel = level_out[k];
       end
       if (at_compare[k]) begin
-        compare_locked  = locked[k];
         compare_settled = settle_count[k][SETTLE_W];
       end
       if (at_update[k]) begin
         theta_step_sel = theta[k];
-        step_locked    = locked[k];
+        step_slow      = locked[k] || pending[k];
       end
     end
   end
@@ -394,14 +399,12 @@ module scv_r2c_notch
   assign level_in_next = level_in_sel + LEVEL_W'(mag_in) - (level_in_sel >> LEVEL_SHIFT);
   assign level_out_next = level_out_sel + LEVEL_W'(mag_out) - (level_out_sel >> LEVEL_SHIFT);
 
-  // Lock when the notch removes 2^-lock_shift of its input level, release below 2^-release_shift
+  // Shares of the input level that the notch removes
   assign lock_high = (LEVEL_W + 2)'(level_out_held) + (LEVEL_W + 2)'(level_out_held >> lock_shift);
   assign lock_low = (LEVEL_W + 2)'(level_out_held) + (LEVEL_W + 2)'(level_out_held >> release_shift);
-  assign locked_next = compare_settled && (compare_locked ? ((LEVEL_W + 2)'(level_in_held) > lock_low)
-                                                          : ((LEVEL_W + 2)'(level_in_held) > lock_high));
 
-  assign theta_next = grad_negative ? theta_step_sel + NCO_W'(step_locked ? STEP_TRACK : STEP_ACQUIRE)
-                                    : theta_step_sel - NCO_W'(step_locked ? STEP_TRACK : STEP_ACQUIRE);
+  assign theta_next = grad_negative ? theta_step_sel + NCO_W'(step_slow ? STEP_TRACK : STEP_ACQUIRE)
+                                    : theta_step_sel - NCO_W'(step_slow ? STEP_TRACK : STEP_ACQUIRE);
 
   always_ff @(posedge clk) begin
     if (at_grad != '0) begin
@@ -415,6 +418,8 @@ module scv_r2c_notch
     if (at_compare != '0) begin
       grad_negative <= product_a < product_b;
       grad_zero     <= product_a == product_b;
+      above_lock    <= compare_settled && ((LEVEL_W + 2)'(level_in_held) > lock_high);
+      above_release <= compare_settled && ((LEVEL_W + 2)'(level_in_held) > lock_low);
     end
   end
 
@@ -426,6 +431,8 @@ module scv_r2c_notch
       level_out    <= '{default: '0};
       settle_count <= '{default: '0};
       locked       <= '0;
+      pending      <= '0;
+      hold_count   <= '{default: '0};
     end else if (!enable) begin
       rotated      <= '{default: '0};
       theta        <= '{default: '0};
@@ -433,6 +440,8 @@ module scv_r2c_notch
       level_out    <= '{default: '0};
       settle_count <= '{default: '0};
       locked       <= '0;
+      pending      <= '0;
+      hold_count   <= '{default: '0};
     end else begin
       for (int k = 0; k < NOTCHES; k++) begin
         if (at_rotated[k]) begin
@@ -451,9 +460,40 @@ module scv_r2c_notch
             settle_count[k] <= settle_count[k] + 1'b1;
           end
         end
-        // Both levels start from zero, so no lock until they have run four time constants
-        if (at_compare[k]) begin
-          locked[k] <= locked_next && (k == 0 || locked[k-1]);
+        // A wide acquisition step carries theta off the carrier within one level time
+        // constant, so a first crossing of the lock share may come from a carrier already
+        // left behind. The notch then holds its step small and waits for the share to
+        // stay above the release share. Both levels start from zero, so no share counts
+        // until they have run four time constants.
+        if (at_update[k]) begin
+          if (k > 0 && !locked[k-1]) begin
+            locked[k]     <= 1'b0;
+            pending[k]    <= 1'b0;
+            hold_count[k] <= '0;
+          end else if (locked[k]) begin
+            if (above_release) begin
+              hold_count[k] <= '0;
+            end else if (32'(hold_count[k]) == RELEASE_HOLD - 1) begin
+              locked[k]     <= 1'b0;
+              hold_count[k] <= '0;
+            end else begin
+              hold_count[k] <= hold_count[k] + 1'b1;
+            end
+          end else if (pending[k]) begin
+            if (!above_release) begin
+              pending[k]    <= 1'b0;
+              hold_count[k] <= '0;
+            end else if (32'(hold_count[k]) == LOCK_HOLD - 1) begin
+              locked[k]     <= 1'b1;
+              pending[k]    <= 1'b0;
+              hold_count[k] <= '0;
+            end else begin
+              hold_count[k] <= hold_count[k] + 1'b1;
+            end
+          end else if (above_lock) begin
+            pending[k]    <= 1'b1;
+            hold_count[k] <= '0;
+          end
         end
         if (at_update[k] && !grad_zero) begin
           theta[k] <= theta_next;
@@ -492,6 +532,19 @@ module scv_r2c_notch
   a_one_sample :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tick))
   else $error("scv_r2c_notch: two samples in the schedule");
+
+  // A notch is searching, pending or locked
+  a_pending_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending & locked) == '0)
+  else $error("scv_r2c_notch: notch pending and locked at once");
+
+  // A later notch drops out at its first update after the one before it unlocks
+  for (genvar k = 1; k < NOTCHES; k++) begin : g_cascade
+    a_cascade :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (locked[k] || pending[k]) |-> (locked[k-1] || at_update[k]))
+    else $error("scv_r2c_notch: notch %0d active behind an unlocked one", k);
+  end
 `endif
 
 endmodule

@@ -441,6 +441,39 @@ def test_weak_cw(args):
     return ok
 
 
+def test_cw_hold(args):
+    """A CW 6 dB below the signal for 22 ms, then gone: one lock near the CW, held, and one release."""
+    rng = np.random.default_rng(23)
+    on = 400000
+    count = on + 60000
+    sigma = 1000.0
+    cw_freq = 1.234
+    n = np.arange(count)
+    cw = np.sqrt(0.25 * 2) * sigma * np.exp(2j * np.pi * cw_freq / FS * n + 0.3j)
+    data = band_noise(count, sigma, rng) + np.where(n < on, cw, 0)
+    re = np.round(data.real).astype(int)
+    im = np.round(data.imag).astype(int)
+    run = Run(args, "cw_hold")
+    out, locked = run.simulate(re, im, np.zeros(count, dtype=int), spacing(count, rng), notch=1)
+    changes = [(at, value & 1) for at, value in run.lock_changes]
+    changes = [change for k, change in enumerate(changes) if k == 0 or change[1] != changes[k - 1][1]]
+    ok = check(len(changes) == 2 and changes[0][1] == 1 and changes[1][1] == 0,
+               f"notch 0 lock changes {changes}, expected one lock and one release")
+    if changes:
+        first = changes[0][0]
+        ok &= check(first < 40000, f"notch 0 locks after {first} samples < 40000")
+        last = changes[1][0] if len(changes) > 1 else count
+        theta = out["T"][first:min(last, on), 0].astype(np.int64)
+        wrapped = (theta + 2 ** (model.NCO_W - 1)) % 2 ** model.NCO_W - 2 ** (model.NCO_W - 1)
+        error_hz = np.max(np.abs(wrapped / 2 ** model.NCO_W * FS - cw_freq)) * 1e6
+        ok &= check(error_hz < 5000, f"notch 0 angle within {error_hz:.0f} Hz of the CW while locked < 5 kHz")
+        if len(changes) > 1:
+            ok &= check(on < changes[1][0] < on + 40000,
+                        f"notch 0 releases {changes[1][0] - on} samples after the CW ends, within 40000")
+    ok &= check(locked == 0, f"notch_locked = {locked:03b} at the end, expected 000")
+    return ok
+
+
 def test_adjacent(args):
     """Zero IF, an adjacent channel 30 dB above the wanted one at +8 MHz.
 
@@ -512,6 +545,7 @@ TESTS = {
     "restart": test_restart,
     "two_notches": test_two_notches,
     "weak_cw": test_weak_cw,
+    "cw_hold": test_cw_hold,
     "adjacent": test_adjacent,
 }
 
