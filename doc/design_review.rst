@@ -360,18 +360,12 @@ Where the covering test does not exist yet, the row says so.
        estimate does not contain the notch, the neighbours equalize about 6 dB
        low and 60 degrees turned, and their CSI falls to 0
      - serious
-     - r2c reports each locked notch's frequency and pole radius. Chest takes
-       the reports and ``derot_freq`` when a symbol starts to leave, divides
-       the notch response out of the pilot grid and multiplies it back on
-       every estimate (``scv_ch_notch``)
-     - ``unit-r2c`` (notch report within 377 Hz of the CW) and the notch
-       scenario of ``unit-chest`` (every estimate within 6 LSB of the channel
-       times the exact response, 4 LSB measured, 298 LSB without the
-       correction) pass. ``top-cw_8k_g32`` (457 errors, 449 without the
-       correction) and ``top-bad_cw_2k`` (809.5 errors, 466 without it) still
-       fail. Their notches do not stay locked, and with set 3 the
-       interpolator already follows most of the notch response there (see
-       the known issues)
+     - r2c reports each locked notch's frequency and pole radius, and chest
+       divides the notch response out of the pilots and multiplies it back
+       near the notch
+     - ``unit-r2c`` (notch report within 377 Hz of the CW, passes). The chest
+       side is not in this revision, and ``top-bad_cw_2k`` and
+       ``top-cw_8k_g32`` fail
    * - N13
      - use case 3 impulses at 2K zero IF: the blanker flags 13 to 20 of a
        burst's 20 samples, because a noise burst 20 dB above the signal has

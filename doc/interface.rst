@@ -886,74 +886,6 @@ The estimate of carrier k needs the grid up to carrier 3(floor(k/3) + 8) of
 the symbol coming in, so the first cell leaves only after the first 46 cells of
 that symbol have entered, and the same-slot FIFO holds them meanwhile.
 
-Notch response
-~~~~~~~~~~~~~~
-
-A locked notch of r2c (see "Notch report") turns and lowers the carriers next
-to it over a few tens of carriers, which the pilot grid cannot follow. Chest
-therefore divides the notch response out of the grid before the frequency
-interpolator and multiplies it back on every estimate, so eq gets the channel
-times the notch response on every carrier. A carrier next to a notch gets a
-small estimate, and its CSI falls with it.
-
-When a symbol starts to leave the delay, chest takes ``notch_rep`` of both
-branches and ``derot_freq``, and holds them for every carrier of that symbol.
-For carrier k (0 to K - 1) of a symbol with N = 2\ :sup:`L`, a locked notch
-with frequency F and radius R sits at the distance
-
-  D = F - ``derot_freq`` - 2\ :sup:`24 - L` (k - (K - 1)/2), wrapped into
-  -2\ :sup:`24` to 2\ :sup:`24`,
-
-and gives u = A / D with A = (2\ :sup:`16` - R) 2\ :sup:`8` / pi (20,861 for
-R = 65280). A notch that is not locked gives u = 0. We use 1 + j u as the
-inverse of the notch's response H(f). It differs from 1/H(f) by less than
-1 - r (-48 dB) on every carrier, because 1/H(f) = 1 - (1 - r)/2 + j ((1 - r)/2)
-cot(d/2) exactly, and the constant part cancels between the two steps.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - step
-     - rule
-   * - grid
-     - every grid value of a branch after temporal interpolation is multiplied
-       by the product of 1 + j u over the branch's three notches, with each u
-       clamped to +-64, and is rounded and saturated to 12 bits
-   * - estimate
-     - every estimate is multiplied by the product of 1 / (1 + j u), with each
-       u clamped to +-(128 - 2\ :sup:`-12`), and is rounded and saturated to
-       12 bits
-   * - impulse response
-     - the window placement reads the grid without the correction
-
-An estimate must lie within 6 LSB per component of the estimate that chest
-gives for the same cells without the notches, times the exact H(f) of every
-notch of its branch. ``make -C dv/unit/chest test`` checks this in its notch
-scenario: a 2K echo channel with a notch on carrier 1000.4 of branch 0 and on
-carriers 300.7 and 1400.25 of branch 1, ``derot_freq`` = 12345, and the
-notches applied to signal and noise alike.
-
-The response lowers the CSI of a carrier by 1 + u\ :sup:`2`. For example, a
-notch on carrier 1000 in 8K (F = 2,048,000 with ``derot_freq`` = 0) gives
-u = -10.19 on carrier 1001, so its estimate is 20.2 dB down and its CSI reads
-0 or 1 against a mean of 64, and carrier 1010 gets u = -1.02 and 3.1 dB. The
-clamp keeps every estimate at -42 dB or more of the channel, so a carrier on
-the notch itself has CSI 0 and is never divided by zero in eq. A grid carrier
-closer than A/64 to a notch (0.16 carrier spacing in 8K, 0.04 in 2K) keeps
-the clamped correction, so its pilot reads low.
-
-The pilot store holds pilots of several symbols and the grid is corrected with
-the notch state of the leaving symbol, so a notch that locks or releases
-leaves the estimates of the three symbols on either side of the change with
-part of the old response. The factors are computed ahead in carrier order,
-one carrier every four cycles for the grid and for the estimates, with the
-three notches of a branch taking turns on each reciprocal. The first grid
-read of a symbol waits about 20 cycles for its factor, estimates leave 3
-cycles later than without the step, and the cycle use of chest is unchanged.
-A symbol that starts to leave while no notch of either branch is locked skips
-the step and keeps the timing and values it would have without it.
-
 Impulse refill
 ~~~~~~~~~~~~~~
 

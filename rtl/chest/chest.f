@@ -6,9 +6,6 @@ rtl/chest/scv_ch_fi.sv
 rtl/chest/scv_ch_rotate.sv
 rtl/chest/scv_ch_pdp.sv
 rtl/chest/scv_ch_cir.sv
-rtl/chest/scv_ch_recip.sv
-rtl/chest/scv_ch_notch_gen.sv
-rtl/chest/scv_ch_notch.sv
 rtl/chest/scv_ch_delay.sv
 rtl/chest/scv_ch_out.sv
 rtl/chest/scv_chest.sv

@@ -4,11 +4,10 @@
 // interpolated in time from that store, centred on the measured channel delay
 // and interpolated across carriers by a polyphase FIR. The data cells of m
 // wait in a short FIFO until the read side has passed their address in the
-// slot that m and m-3 share. The grid and the estimates of m-3 carry the
-// response of r2c's locked notches (scv_ch_notch). A flush discards the held
-// symbols, the rest of the one coming in and every window that the framer had
-// started before it, but the symbol already leaving finishes from the pilots in
-// the store, so no unit downstream ever sees a symbol without its last cell.
+// slot that m and m-3 share. A flush discards the held symbols, the rest of the
+// one coming in and every window that the framer had started before it, but the
+// symbol already leaving finishes from the pilots in the store, so no unit
+// downstream ever sees a symbol without its last cell.
 module scv_chest
   import scv_pkg::*;
   import scv_fi_coeff_pkg::*;
@@ -34,10 +33,6 @@ module scv_chest
     input  logic    flush,
     // Count of the newest window that the framer has started
     input  logic    [SYM_CNT_W-1:0] frame_count,
-
-    // Benches of the other units leave the notch state at its default, no notch locked
-    input scv_notch_rep_t [NUM_BRANCHES-1:0][NUM_NOTCHES-1:0] notch_rep = '0,
-    input logic signed    [       NCO_W-1:0]                  derot_freq = '0,
 
     input  logic              [RSI_W-1:0] plateau_lead,
     input  logic              [RSI_W-1:0] plateau_trail,
@@ -65,7 +60,7 @@ module scv_chest
   // The first cell leaves once 16 grid carriers (46 cells) of the symbol
   // coming in have reached the store, and those cells wait here meanwhile
   localparam int unsigned SSF_DEPTH = 56;
-  localparam int unsigned OUT_DEPTH = 10;
+  localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned GRID_DEPTH = 8;
   localparam int unsigned ROT_LAT = 4;
   localparam int unsigned READ_LAT = 3;
@@ -362,41 +357,6 @@ module scv_chest
   );
 
   // ---------------------------------------------------------------------------
-  // Notch response of the leaving symbol
-  // ---------------------------------------------------------------------------
-  logic    notch_grid_ready;
-  logic    notch_grid_valid;
-  grid_t   notch_grid_h;
-  logic    notch_cell_ready;
-  logic    notch_cell_valid;
-  chcell_t notch_cell;
-  logic    cell_push;
-  chcell_t cell_out;
-
-  scv_ch_notch #(
-      .chcell_t(chcell_t)
-  ) u_notch (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (out_starts),
-      .mode          (slot_tag[start_slot].cfg.mode),
-      .notch_rep     (notch_rep),
-      .derot_freq    (derot_freq),
-      .grid_read     (store_read),
-      .grid_ready    (notch_grid_ready),
-      .grid_valid    (grid_valid),
-      .grid_h        (grid_h),
-      .grid_out_valid(notch_grid_valid),
-      .grid_out_h    (notch_grid_h),
-      .cell_read     (delay_read),
-      .cell_ready    (notch_cell_ready),
-      .cell_valid    (cell_push),
-      .cell_in       (cell_out),
-      .cell_out_valid(notch_cell_valid),
-      .cell_out      (notch_cell)
-  );
-
-  // ---------------------------------------------------------------------------
   // Grid stream of m-3 and the tap line
   // ---------------------------------------------------------------------------
   logic                             grid_push;
@@ -418,8 +378,8 @@ module scv_chest
 
   scv_ch_rotate u_rotate (
       .clk  (clk),
-      .phase(notch_grid_valid ? grid_phase[TURN_BITS-1-:12] : rotate_back_phase),
-      .in_h (notch_grid_valid ? notch_grid_h : rotate_back_h),
+      .phase(grid_valid ? grid_phase[TURN_BITS-1-:12] : rotate_back_phase),
+      .in_h (grid_valid ? grid_h : rotate_back_h),
       .out_h(rotate_out)
   );
 
@@ -429,7 +389,7 @@ module scv_chest
     if (!rst_n) begin
       centre_pipe <= '0;
     end else begin
-      centre_pipe <= {centre_pipe[ROT_LAT-2:0], notch_grid_valid};
+      centre_pipe <= {centre_pipe[ROT_LAT-2:0], grid_valid};
     end
   end
 
@@ -437,7 +397,7 @@ module scv_chest
 
   assign store_read = out_active && (phase == 2'd0) && (grid_requested != out_grid)
                     && ((grid_requested < grid_written) || input_settled || out_finish)
-                    && (32'(grid_count) + 32'(grid_inflight) < GRID_DEPTH) && notch_grid_ready;
+                    && (32'(grid_count) + 32'(grid_inflight) < GRID_DEPTH);
 
   scv_fifo #(
       .data_t(grid_t),
@@ -482,7 +442,7 @@ module scv_chest
   assign delay_read = out_active && (phase == 2'd0) && (32'(fill_step) == FILL_STEPS)
                     && (out_index != out_cells)
                     && (32'(out_count) + 32'(cells_inflight) < OUT_DEPTH)
-                    && ((grid_consumed == out_grid) || !grid_empty) && notch_cell_ready;
+                    && ((grid_consumed == out_grid) || !grid_empty);
 
   always_ff @(posedge clk) begin
     if (fill_shift || cell_shift) begin
@@ -500,6 +460,7 @@ module scv_chest
   // ---------------------------------------------------------------------------
   // Output sequencing
   // ---------------------------------------------------------------------------
+  logic                        cell_push;
   logic        [          1:0] auto_set;
   logic signed [WIN_OFS_W-1:0] cir_centre;
   logic                        out_done;
@@ -547,7 +508,7 @@ module scv_chest
       end
       grid_inflight <= grid_inflight + 3'(store_read) - 3'(grid_push);
       step_grid     <= step_cell + (step_cell << 1);
-      if (notch_grid_valid) begin
+      if (grid_valid) begin
         grid_phase <= grid_phase + step_grid;
       end
 
@@ -596,6 +557,8 @@ module scv_chest
   end
 
   // Frequency interpolation and the centring turned back
+  chcell_t cell_out;
+
   assign cell_row       = cell_shift ? row_next - ROW_W'(FI_PHASES) : row_next;
 
   assign cell_first     = (read_index_q[READ_LAT-1] == '0);
@@ -633,7 +596,7 @@ module scv_chest
     if (!rst_n) begin
       cells_inflight <= '0;
     end else begin
-      cells_inflight <= cells_inflight + 4'(delay_read) - 4'(notch_cell_valid);
+      cells_inflight <= cells_inflight + 4'(delay_read) - 4'(cell_push);
     end
   end
 
@@ -643,8 +606,8 @@ module scv_chest
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (notch_cell_valid),
-      .push_cell(notch_cell),
+      .push     (cell_push),
+      .push_cell(cell_out),
       .count    (out_count),
       .out_valid(out_valid),
       .out_ready(out_ready),
@@ -722,7 +685,7 @@ module scv_chest
   assert property (@(posedge clk) disable iff (!rst_n) out_active |-> (32'(out_set) < FI_SETS));
 
   a_rotator_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !(notch_grid_valid && rotate_back_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(grid_valid && rotate_back_valid));
 
   a_flush_whole :
   assert property (@(posedge clk) disable iff (!rst_n) (flush && out_active && !out_done) |=> out_active);

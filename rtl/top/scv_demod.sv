@@ -376,8 +376,6 @@ module scv_demod
       .out_cell       (ch_cell),
       .flush          (chest_flush),
       .frame_count    (boundary_tag.count),
-      .notch_rep      (notch_rep),
-      .derot_freq     (derot_freq),
       .plateau_lead   (presync_result.plateau_edge),
       .plateau_trail  (presync_result.plateau_trail),
       .cir_start_valid(cir_start_valid),

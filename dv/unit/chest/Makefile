@@ -11,11 +11,7 @@ LINT_CFG  = $(ROOT)/dv/unit/postsync/lint.vlt
 
 .PHONY: test fi lint clean
 
-SCENARIOS = echo preecho long notch
-# The notch scenario compares with the channel times the exact notch response,
-# where the first-order notch model and the rounding of the notched pilots add
-# up to a few LSB
-NOTCH_H_TOL = 6
+SCENARIOS = echo preecho long
 
 test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/obj_small/V$(TB_TOP) $(BUILD)/obj_cir/Vtb_ch_cir \
       $(BUILD)/obj_window/Vtb_ctrl_window $(foreach s,$(SCENARIOS) small,$(DATA)_$(s)/cells_in.txt)
@@ -24,8 +20,7 @@ test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/obj_small/V$(TB_TOP) $(BUILD)/obj_cir/Vtb
 	$(BUILD)/obj_cir/Vtb_ch_cir $(SIM_ARGS_COMMON) +done_delay=21 +edge_shift=300
 	set -e; for s in $(SCENARIOS); do \
 	  echo "chest scenario $$s"; \
-	  tol=""; if [ $$s = notch ]; then tol="+h_tol=$(NOTCH_H_TOL)"; fi; \
-	  $(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +data=$(DATA)_$$s $$tol; \
+	  $(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +data=$(DATA)_$$s; \
 	done; \
 	echo "chest scenario small"; \
 	$(BUILD)/obj_small/V$(TB_TOP) $(SIM_ARGS_COMMON) +data=$(DATA)_small +aux_latency=1

@@ -30,12 +30,7 @@ SCENARIOS = {
     # Echo beyond a 1/32 guard: it reads as a late path, so the spread and
     # the centring are checked, and the window only has to hold the main path
     "long": dict(delays=[0, 110], gains=([1.0, 0.5], [0.8, -0.4j]), fi_set=None, guard=0),
-    # The echo channel seen through r2c's notches: one on branch 0 and two on
-    # branch 1 at carriers of the 2K map, each between two carriers
-    "notch": dict(delays=[0, 40], gains=([1.0, 0.6j], [0.7, -0.5]), fi_set=1, moved=100,
-                  notches=([1000.4], [300.7, 1400.25]), derot=12345),
 }
-NOTCH_RADIUS = 65280
 GUARD_1_4 = 3
 
 
@@ -87,23 +82,6 @@ class Store:
         return np.zeros((2, 2))
 
 
-def notch_response(carriers, notches, derot, log2):
-    """Response of one branch's locked notches at each carrier, from the notch report."""
-    response = np.ones(carriers, dtype=complex)
-    step = 1 << (24 - log2)
-    f = step * (np.arange(carriers) - (carriers - 1) // 2)
-    r = NOTCH_RADIUS / 65536
-    for freq in notches:
-        d = np.pi * (freq - derot - f) / (1 << 24)
-        response *= (1 - np.exp(1j * d)) / (1 - r * np.exp(1j * d))
-    return response
-
-
-def notch_freq(carrier, carriers, derot, log2):
-    """Reported notch frequency for a notch on a (fractional) carrier."""
-    return int(round((carrier - (carriers - 1) // 2) * (1 << (24 - log2)) + derot))
-
-
 def rotate(value, turns):
     """Rotate (branch, re/im) values by a phase in turns, rounded to integers."""
     z = (value[:, 0] + 1j * value[:, 1]) * np.exp(2j * np.pi * turns)
@@ -132,15 +110,6 @@ def frequency_interp(cells, grid_values, coeffs, fi_set, centre, fft_size):
         acc = np.tensordot(c, taps, axes=(0, 0))
         h = sat(np.floor((acc + (1 << (FRAC - 1))) / (1 << FRAC)))
         out.append(rotate(h, -cell["carrier"] * centre / fft_size))
-    return out
-
-
-def shape(h, responses, carrier):
-    """Multiply the (branch, re/im) estimate of one carrier by each branch's notch response."""
-    out = np.zeros_like(h)
-    for b in range(2):
-        z = (h[b, 0] + 1j * h[b, 1]) * responses[b][carrier]
-        out[b] = sat(np.floor(np.array([z.real, z.imag]) + 0.5))
     return out
 
 
@@ -174,10 +143,6 @@ def main():
     else:
         shifts = [0, -1, 1]
     guard_code = scenario.get("guard", GUARD_1_4)
-    derot = scenario.get("derot", 0)
-    notch_freqs = [[notch_freq(c, kc, derot, cm.log2) for c in branch]
-                   for branch in scenario.get("notches", ([], []))]
-    responses = [notch_response(kc, f, derot, cm.log2) for f in notch_freqs]
 
     # Symbol plan: flush before symbol 7, which restarts the store
     num_symbols = 13
@@ -188,8 +153,6 @@ def main():
                          win_offset=(scenario.get("moved", 0) if m >= 7 else 0)))
 
     store = Store(grid_count)
-    # The impulse response reads the pilots as they arrive, notches included
-    store_raw = Store(grid_count)
     held = []            # symbols in the delay, oldest first
     inputs, outputs, grids = [], [], []
     tps_state = np.ones(len(cm.tps_list))
@@ -201,20 +164,16 @@ def main():
         tx = symbol_cells(cm, sp_phase, tps_state, rng)
         drift += 0.05
         y = np.zeros((kc, 2, 2))
-        y_clean = np.zeros((kc, 2, 2))
         for b in range(2):
             v = 500.0 * tx * channels[b] * np.exp(1j * drift * (b + 1))
             v += rng.normal(0, 8, kc) + 1j * rng.normal(0, 8, kc)
-            y_clean[:, b, 0] = sat(np.round(v.real))
-            y_clean[:, b, 1] = sat(np.round(v.imag))
-            v *= responses[b]
             y[:, b, 0] = sat(np.round(v.real))
             y[:, b, 1] = sat(np.round(v.imag))
         cells = []
         for k in range(kc):
             cells.append(dict(carrier=k, kind=cm.kind(k, sp_phase), ref=int(cm.ref_bit[k]),
                               grid=int(cm.grid[k]), first=int(k == 0), last=int(k == kc - 1),
-                              y=y[k], y_clean=y_clean[k]))
+                              y=y[k]))
         inputs.append((p, sp_phase, cells))
 
         # Pilot store update by this symbol, then the output of the symbol 3 back
@@ -222,18 +181,15 @@ def main():
         for cell in cells:
             if cell["grid"]:
                 pilot = cell["kind"] == 1 and not p["transient"]
-                h = pilot_to_h(cell["y_clean"], cell["ref"])
-                store.update(grid_index[cell["carrier"]], pilot, restart, p["count"] % 256, h)
                 h = pilot_to_h(cell["y"], cell["ref"])
-                store_raw.update(grid_index[cell["carrier"]], pilot, restart, p["count"] % 256, h)
+                store.update(grid_index[cell["carrier"]], pilot, restart, p["count"] % 256, h)
         if restart:
             held = []
         if len(held) == 3:
             old_p, old_cells = held.pop(0)
             values = [store.interp(g, old_p["count"] % 256) for g in range(grid_count)]
             branch = old_p["count"] % 2
-            raw = [store_raw.interp(g, old_p["count"] % 256) for g in range(grid_count)]
-            grids.append((old_p["count"], [v[branch] for v in raw]))
+            grids.append((old_p["count"], [v[branch] for v in values]))
             fi_set = auto_set if old_p["fi_auto"] else old_p["fi_set"]
             # Until the first impulse response after a reset or a flush is
             # measured the channel is not centred and the automatic set is
@@ -249,11 +205,6 @@ def main():
                                      cm.fft_size)
             centred = [frequency_interp(old_cells, values, coeffs, fi_set, centre + shift,
                                         cm.fft_size) for shift in shifts]
-            # The estimate of the channel without the notches, times their response
-            if "notches" in scenario:
-                plain = [shape(h, responses, cell["carrier"]) for cell, h in zip(old_cells, plain)]
-                centred = [[shape(h, responses, cell["carrier"]) for cell, h in zip(old_cells, variant)]
-                           for variant in centred]
             for index, (cell, h) in enumerate(zip(old_cells, plain)):
                 outputs.append((old_p["count"], m, cell, h, [v[index] for v in centred]))
         held.append((p, cells))
@@ -276,12 +227,6 @@ def main():
             f.write(f"{count} {200 + during} {c['carrier']} {c['kind']} {c['first']} {c['last']} "
                     + " ".join(str(int(v)) for v in np.concatenate([x.ravel() for x in values]))
                     + "\n")
-    if "notches" in scenario:
-        with open(os.path.join(args.out, "notch.txt"), "w") as f:
-            f.write(f"{derot}\n")
-            for branch in notch_freqs:
-                for n in range(3):
-                    f.write(f"1 {branch[n]} {NOTCH_RADIUS}\n" if n < len(branch) else "0 0 0\n")
     # Impulse-response input: the temporal grid of one branch, 32 times larger
     with open(os.path.join(args.out, "exp_grid.txt"), "w") as f:
         f.write(f"{len(grids)} {grid_count}\n")

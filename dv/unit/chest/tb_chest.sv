@@ -4,32 +4,30 @@ interface ch_if
 (
     input logic clk
 );
-  logic                                                  rst_n;
-  scv_cfg_t                                              cfg;
-  logic                                                  in_valid;
-  logic                                                  in_ready;
-  scv_cell_t                                             in_cell;
-  logic                                                  out_valid;
-  logic                                                  out_ready;
-  scv_chcell_t                                           out_cell;
-  logic                                                  flush;
-  logic              [   SYM_CNT_W-1:0]                  frame_count;
-  logic              [       RSI_W-1:0]                  plateau_lead;
-  logic              [       RSI_W-1:0]                  plateau_trail;
-  logic                                                  cir_start_valid;
-  logic                                                  cir_start_ready;
-  scv_cir_start_t                                        cir_start;
-  logic                                                  aux_req_valid;
-  logic                                                  aux_req_ready;
-  scv_aux_req_t                                          aux_req;
-  logic                                                  aux_rsp_valid;
-  scv_aux_rsp_t                                          aux_rsp;
-  logic                                                  cir_done;
-  logic              [       EXP_W-1:0]                  cir_exponent;
-  scv_chest_result_t                                     result;
-  logic              [             1:0]                  busy_modes;
-  scv_notch_rep_t    [NUM_BRANCHES-1:0][NUM_NOTCHES-1:0] notch_rep;
-  logic signed       [       NCO_W-1:0]                  derot_freq;
+  logic                              rst_n;
+  scv_cfg_t                          cfg;
+  logic                              in_valid;
+  logic                              in_ready;
+  scv_cell_t                         in_cell;
+  logic                              out_valid;
+  logic                              out_ready;
+  scv_chcell_t                       out_cell;
+  logic                              flush;
+  logic              [SYM_CNT_W-1:0] frame_count;
+  logic              [    RSI_W-1:0] plateau_lead;
+  logic              [    RSI_W-1:0] plateau_trail;
+  logic                              cir_start_valid;
+  logic                              cir_start_ready;
+  scv_cir_start_t                    cir_start;
+  logic                              aux_req_valid;
+  logic                              aux_req_ready;
+  scv_aux_req_t                      aux_req;
+  logic                              aux_rsp_valid;
+  scv_aux_rsp_t                      aux_rsp;
+  logic                              cir_done;
+  logic              [    EXP_W-1:0] cir_exponent;
+  scv_chest_result_t                 result;
+  logic              [          1:0] busy_modes;
 endinterface
 
 package tb_chest_pkg;
@@ -201,7 +199,6 @@ package tb_chest_pkg;
     int expected;
     int received;
     int max_error;
-    int h_tol;
     int centred_symbols;
     int left_during_queue[$];
 
@@ -210,7 +207,6 @@ package tb_chest_pkg;
       this.sb = sb;
       this.dir = dir;
       rng = new(32'h0c0f_fee5);
-      if (!$value$plusargs("h_tol=%d", h_tol)) h_tol = H_TOL;
     endfunction
 
     function int distance(int a, int b);
@@ -342,8 +338,8 @@ package tb_chest_pkg;
           for (int v = 1; v < variants; v++) begin
             if (variant_error[v] < centred_error) centred_error = variant_error[v];
           end
-          plain_ok   = (plain_error <= h_tol);
-          centred_ok = (centred_error <= h_tol);
+          plain_ok   = (plain_error <= H_TOL);
+          centred_ok = (centred_error <= H_TOL);
           if (last != 0) begin
             sb.check(plain_ok || centred_ok, $sformatf(
                      "h of symbol %0d: largest error %0d plain, %0d centred",
@@ -533,8 +529,6 @@ module tb_chest;
       .out_cell       (vif.out_cell),
       .flush          (vif.flush),
       .frame_count    (vif.frame_count),
-      .notch_rep      (vif.notch_rep),
-      .derot_freq     (vif.derot_freq),
       .plateau_lead   (vif.plateau_lead),
       .plateau_trail  (vif.plateau_trail),
       .cir_start_valid(vif.cir_start_valid),
@@ -623,29 +617,6 @@ module tb_chest;
     end
   end
 
-  // Notch reports held for the whole run, none locked without notch.txt
-  task automatic load_notches();
-    int fd;
-    int derot;
-    vif.notch_rep = '0;
-    vif.derot_freq = '0;
-    fd = $fopen({dir, "/notch.txt"}, "r");
-    if (fd == 0) return;
-    void'($fscanf(fd, "%d", derot));
-    vif.derot_freq = NCO_W'(derot);
-    for (int b = 0; b < NUM_BRANCHES; b++) begin
-      for (int n = 0; n < NUM_NOTCHES; n++) begin
-        int locked, freq, radius;
-        if ($fscanf(fd, "%d %d %d", locked, freq, radius) != 3) $fatal(1, "notch.txt: short");
-        vif.notch_rep[b][n].locked = locked[0];
-        vif.notch_rep[b][n].freq   = NCO_W'(freq);
-        vif.notch_rep[b][n].radius = NOTCH_RADIUS_W'(radius);
-        if (locked != 0) $display("branch %0d notch %0d at %0d, radius %0d", b, n, freq, radius);
-      end
-    end
-    $fclose(fd);
-  endtask
-
   initial begin
     int fd;
     if (!$value$plusargs("data=%s", dir)) dir = "data";
@@ -673,7 +644,6 @@ module tb_chest;
     vif.out_ready = 1'b0;
     vif.flush = 1'b0;
     vif.frame_count = '0;
-    load_notches();
     // The tags carry window start 0, so a plateau there marks the paths
     vif.plateau_lead = '0;
     vif.plateau_trail = '0;
