@@ -1660,13 +1660,21 @@ at 1 while it is disabled. A return to search, a resynchronization and the AGC
 settling leave it running.
 
 Each of the three notches of a branch compares the mean L1 magnitude of its
-input with that of its output, both averaged over about 256 samples. A notch
-locks when the input level exceeds the output level by more than
-2\ :sup:`-NOTCH_LOCK` of the output level, and releases when the excess falls
-to 2\ :sup:`-NOTCH_RELEASE` or below. With the reset values a notch locks when
-it removes about 1/16 of its input level and releases below 1/32. A larger
-shift makes locking easier. ``NOTCH_RELEASE`` should be larger than
-``NOTCH_LOCK``, or a notch can lock and release again at once.
+input with that of its output, both averaged over about 256 samples, once per
+sample of the 2x stream. We call the input level's excess over the output
+level, as a share of the output level, the notch's excess. A searching notch
+whose excess rises above 2\ :sup:`-NOTCH_LOCK` becomes pending. A pending
+notch tracks with the small angle step but still passes its input unchanged.
+It locks once its excess has stayed above 2\ :sup:`-NOTCH_RELEASE` for 2048
+samples in a row, and it goes back to searching as soon as the excess falls to
+that share or below. A locked notch releases only after 4096 samples in a row
+with the excess at 2\ :sup:`-NOTCH_RELEASE` or below, so a short dip does not
+release it. With the reset values a notch becomes pending when it removes
+about 1/16 of its input level and releases below 1/32. A larger shift makes
+locking easier. ``NOTCH_RELEASE`` should be larger than ``NOTCH_LOCK``, or a
+pending notch can fall back at once. A notch after the first one of its branch
+drops out (searching, with its levels cleared) while the notch before it is
+not locked.
 
 The front removes a DC offset from each ADC component with a first-order loop
 whose gain starts at 2\ :sup:`-12` when the receiver is enabled and halves each
