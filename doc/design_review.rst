@@ -360,10 +360,12 @@ Where the covering test does not exist yet, the row says so.
        estimate does not contain the notch, the neighbours equalize about 6 dB
        low and 60 degrees turned, and their CSI falls to 0
      - serious
-     - r2c reports each locked notch's frequency and pole radius, and chest
-       divides the notch response out of the pilots and multiplies it back
-       near the notch
-     - ``unit-r2c`` (notch report within 377 Hz of the CW, passes). The chest
+     - r2c reports each locked notch's frequency and pole radius, and holds a
+       lock (confirmed over 2048 samples, released after 4096) so that the
+       response stays steady across symbols. Chest divides the notch response
+       out of the pilots and multiplies it back near the notch
+     - ``unit-r2c`` (notch report within 377 Hz of the CW, and in ``cw_hold``
+       one lock held for 400,000 samples and one release, passes). The chest
        side is not in this revision, and ``top-bad_cw_2k`` and
        ``top-cw_8k_g32`` fail
    * - N13
