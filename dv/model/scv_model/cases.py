@@ -28,6 +28,8 @@ CONFIG_DEFAULTS = {
     "iq_enable": 0,
     "blank_enable": 0,
     "blank_factor": 8,
+    "blank_pre": 5,
+    "blank_post": 5,
     "notch_enable": 0,
     "agc_target": 0x40,
     "agc_shift": 6,
