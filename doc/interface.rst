@@ -2105,7 +2105,7 @@ same branch (the data or TPS carrier just below them, or 0 after a reset).
 The deciding branch is the one whose cell is the more reliable by the states
 on the carrier. With p and f taken from P\ :sub:`b` =
 abs(H\ :sub:`b`)\ :sup:`2` as for levels below, the score of branch b is
-128 p + T(f) - max(N\ :sub:`b`, floor(K\ :sub:`b` / 256) - 512), with
+128 p + T(f) - max(N\ :sub:`b`, floor(K\ :sub:`b` / 8192) - 512), with
 K\ :sub:`b` the state level held for the symbol (see below). c is branch 1 when
 its score is the higher one, otherwise branch 0. A branch with
 P\ :sub:`b` = 0 is taken only when the other has P = 0 as well, and a branch
@@ -2149,37 +2149,41 @@ states afresh (N = l) when its own tag or the tag of the symbol before it has
 the restart flag, after a reset, and after a symbol that started afresh was cut
 short. The symbol with the restart flag is the first stored symbol of a fill,
 which leaves chest before an impulse response from a complete pilot grid
-exists. Its residuals can lie well above the noise, so the states and means it
-leaves are discarded and the next symbol starts them again. Note that the first
+exists. Its residuals can lie well above the noise, so the states it leaves
+are discarded and the next symbol starts them again. Its means give only the
+offsets of the next symbol's first cells. Note that the first
 cell of a symbol is taken only after every state of the previous symbol has
 been written, about 22 cycles.
 
-Each branch keeps a mean level M\ :sub:`b` in 1/256 of a state unit. The
-first measured cell of a symbol that starts afresh sets M = 256 l and a count
-n = 1. Every later measured cell moves the mean by M = M + floor((256 l - M) /
-2\ :sup:`k`), where k is the bit length of n before the cell, at most 8, and
-n then counts up to 255. The mean is therefore close to a plain average over
-the first cells of the symbol and settles to a 2\ :sup:`-8` average after 128
-cells.
+Each branch keeps a mean level M\ :sub:`b` in 1/8192 of a state unit over
+the measured cells of every symbol. The first measured cell of each symbol sets
+M = 8192 l and a count n = 1. Every later measured cell of the symbol moves the
+mean by M = M + floor((8192 l - M) / 2\ :sup:`k`), where k is the bit length
+of n before the cell, at most 13, and n then counts up to 8191. The mean is
+therefore close to a plain average over the whole symbol. We restart it with
+every symbol because a mean carried across the boundary leans on the last few
+hundred carriers. In a frequency-selective channel their level differs from the
+symbol's, and the offsets taken from it would move the CSI scale of the whole
+next symbol.
 
 Each branch also keeps a state level K\ :sub:`b`, the mean of the new states
 of the measured cells, restarted and stepped like M\ :sub:`b` (with
-256 N in place of 256 l). The states follow a change of the noise only by their
+8192 N in place of 8192 l). The states follow a change of the noise only by their
 share per symbol, and so does K\ :sub:`b`, so a branch whose noise has just
 fallen does not look risen on every carrier.
 
 The weights follow each branch's noise level, and each carrier's own state
 where it stands apart from the other branch's. When a symbol's first cell
-enters, the branch levels L\ :sub:`b` = floor(M\ :sub:`b` / 256) are held for
-the symbol, with L the lower of them, and each branch's offset is
+enters, the means cover the whole symbol before it, and the branch levels
+L\ :sub:`b` = floor(M\ :sub:`b` / 8192) are held for the symbol, with L the
+lower of them, and each branch's offset is
 o\ :sub:`b` = max(L\ :sub:`b` - L - 32, 0). The 32 (0.75 dB) keeps the
-scatter of the means between symbols, about 0.35 dB, out of the CSI scale, and
-costs the combining at most 0.03 dB. The state levels are held with them. On a
-carrier, the rise of branch b is u\ :sub:`b` = max(N\ :sub:`b` - floor(K\ :sub:`b`
-/ 256), 0), how far its state stands above its own state level, and
-q\ :sub:`b` = u\ :sub:`b` - u\ :sub:`c` is its
-rise over the other branch c. The excess of branch b is the largest of three
-terms, clamped to 4095:
+scatter of the means between symbols out of the CSI scale, and costs the
+combining at most 0.03 dB. The state levels are held with them. On a carrier,
+the rise of branch b is u\ :sub:`b` = max(N\ :sub:`b` - floor(K\ :sub:`b` /
+8192), 0), how far its state stands above its own state level, and
+q\ :sub:`b` = u\ :sub:`b` - u\ :sub:`c` is its rise over the other branch c.
+The excess of branch b is the largest of three terms, clamped to 4095:
 
     r\ :sub:`b` = max(N\ :sub:`b` - L - 512, o\ :sub:`b` + q\ :sub:`b` - D,
     E\ :sub:`b`),
@@ -2233,7 +2237,7 @@ branch 0 weighs 2\ :sup:`-8.6` on carrier k once D is 176.
 
 A symbol that starts afresh has no states and is weighed by the branch offsets
 alone, r\ :sub:`b` = o\ :sub:`b`. Its first cells take the offsets held from
-the symbol before. Once 32 measured cells have restarted the means, each cell
+the symbol before. Once 32 of its measured cells have entered the means, each cell
 takes the offsets of the means as they stand when it enters. These include
 branch 0 of every measured cell of the symbol accepted 13 or more cycles before
 it and branch 1 of those accepted 14 or more cycles before it, and the count of

@@ -72,19 +72,20 @@ module scv_eq_noise
   localparam int unsigned COMPARE_W = NUM_W + SCALE_W + 1;
   localparam int unsigned ITEM_STAGES = 10;
   localparam int signed STATE_MAX = (1 << STATE_W) - 1;
-  // The branch mean settles to a 2^-8 average per measured cell. A state is
-  // not taken below its branch mean plus FLOOR_MARGIN (12 dB), so the scatter
-  // of single measurements in plain noise does not reach the weights or CSI.
-  localparam int unsigned MEAN_SHIFT = 8;
+  // The branch means restart with every symbol and average over all of its
+  // measured cells, with steps down to 2^-MEAN_SHIFT. A state is not taken
+  // below its branch mean plus FLOOR_MARGIN (12 dB), so the scatter of single
+  // measurements in plain noise does not reach the weights or CSI.
+  localparam int unsigned MEAN_SHIFT = 13;
   localparam int unsigned MEAN_W = STATE_W + MEAN_SHIFT;
-  localparam int unsigned MEAN_COUNT_W = 8;
+  localparam int unsigned MEAN_COUNT_W = 13;
   localparam int unsigned FLOOR_MARGIN = 4 << NOISE_FRAC;
   // Branch levels closer than LEVEL_DEAD (0.75 dB) weigh alike. The means
-  // scatter by about 0.35 dB between symbols, and following that would move
-  // every symbol's CSI scale by a few percent for no gain in combining.
+  // scatter a little between symbols, and following that would move every
+  // symbol's CSI scale by a few percent for no gain in combining.
   localparam int unsigned LEVEL_DEAD = 32;
   // A symbol that starts afresh keeps the levels held from the symbol before
-  // until LIVE_CELLS measured cells have restarted the means, because the
+  // until LIVE_CELLS of its measured cells have entered the means, because the
   // first few cells of a plain average scatter by several dB.
   localparam int unsigned LIVE_CELLS = 32;
   // Rises of one branch over the other within the dead zone are taken as
@@ -535,12 +536,12 @@ module scv_eq_noise
     end
   end
 
-  // Mean level of each branch over the measured cells, restarted by the first
-  // measured cell of a symbol that starts afresh
+  // Mean level of each branch over the measured cells of the symbol
   // The step is 2^-k, with k the bit length of the cells counted since the
-  // restart and at most 8. That is close to a plain average over the first
-  // cells, so the means are usable a few dozen cells into a symbol that weighs
-  // its cells by them.
+  // first measured cell of the symbol. That is close to a plain average over
+  // the whole symbol, so the levels held for the next symbol do not lean on
+  // the last carriers of this one, and a symbol that starts afresh can weigh
+  // its cells by its own means a few dozen cells in.
   logic        [NUM_BRANCHES-1:0][MEAN_W-1:0] mean_acc;
   logic                                       mean_fresh;
   logic                                       mean_restart;
@@ -554,7 +555,7 @@ module scv_eq_noise
   logic signed [        MEAN_W:0]             mean_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mean_restart = mean_fresh || (item_q[8].first && item_q[8].init);
+  assign mean_restart = mean_fresh || item_q[8].first;
   assign mean_old     = $signed({1'b0, mean_acc[branch_8]});
   assign mean_delta   = $signed({1'b0, MEAN_W'(level_8) << MEAN_SHIFT}) - mean_old;
   assign mean_next    = mean_old + (mean_delta >>> mean_step);
@@ -580,7 +581,7 @@ module scv_eq_noise
       end
       if (item_valid_q[8]) begin
         if (pilot_8) begin
-          if (item_q[8].first && item_q[8].init) begin
+          if (item_q[8].first) begin
             mean_fresh <= 1'b1;
           end
         end else begin

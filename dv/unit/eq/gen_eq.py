@@ -14,8 +14,8 @@ ALPHA_VALUE = {0: 1, 1: 1, 2: 2, 3: 4}
 GAIN_FRAC = 8
 NOISE_FRAC = 7
 STATE_MAX = 4095
-MEAN_SHIFT = 8
-MEAN_COUNT_MAX = 255
+MEAN_SHIFT = 13
+MEAN_COUNT_MAX = 8191
 FLOOR_MARGIN = 4 << NOISE_FRAC
 LEVEL_DEAD = 32
 LIVE_CELLS = 32
@@ -195,8 +195,8 @@ def moved(value, target, shift):
 
 
 class BranchMeans:
-    """Mean level of each branch, restarted by a symbol that starts afresh, with the step 2^-k for
-    k the bit length of the cells counted since the restart, at most 8."""
+    """Mean level of each branch over the measured cells of a symbol, with the step 2^-k for k the
+    bit length of the cells counted since the symbol's first measured cell, at most 13."""
 
     def __init__(self):
         self.acc = [0, 0]
@@ -344,7 +344,7 @@ def reference(rows, noise_shift, fire, small=False):
                 new.append(moved(st[b], level, state_shift))
         pilot = r["kind"] in (KIND_SP, KIND_CP)
         for b in range(2):
-            means.add(accepted + LIVE_LAG[b], b, pilot, bool(r["first"] and init), levels_now[b], new[b])
+            means.add(accepted + LIVE_LAG[b], b, pilot, bool(r["first"]), levels_now[b], new[b])
         state[r["carrier"]] = new
         if r["last"]:
             ready = True
