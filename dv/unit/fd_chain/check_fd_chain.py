@@ -86,8 +86,7 @@ class Reference:
             H[b] = frequency_interpolate(grids[b], K, N, centres, FI_SET)
         # Noise tracking and noise-weighted combining by the model's own rule
         segment = SimpleNamespace(constel=int(expect["constel"]), alpha=0)
-        tracker = SimpleNamespace(noise_shift=NOISE_SHIFT, restarted_means=Receiver.restarted_means,
-                                  running_means=Receiver.running_means, offsets=Receiver.offsets,
+        tracker = SimpleNamespace(noise_shift=NOISE_SHIFT, restarted_means=Receiver.restarted_means, offsets=Receiver.offsets,
                                   rise_dead_zone=Receiver.rise_dead_zone, excess=Receiver.excess)
         self.x, self.combined, _ = Receiver.track_noise(tracker, segment, cmap, Y, H, data_mask, restarts)
         self.restarts = restarts
