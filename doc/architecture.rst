@@ -67,8 +67,9 @@ Time domain
 
 ``scv_front`` removes DC, corrects I/Q imbalance for zero-IF input, measures
 the level for the digital AGC that drives the tuner gain word, counts clips and
-blanks impulses. The blanker tracks the signal envelope and zeroes any sample
-above a multiple of it, and the blank flag travels with the sample down to the
+blanks impulses. The blanker tracks the signal envelope and zeroes a run of
+samples around every sample that stands above a multiple of it and is
+confirmed by another one close behind, and the blank flag travels with the sample down to the
 framer, which counts blanked samples per symbol into the tag. Each blanked
 ADC-rate instant also keeps its position on the resampled grid (the
 half-sample plus the Farrow fraction, in 1/64 of a sample) and, at low IF,

@@ -221,8 +221,8 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - a lock under which no symbol is delivered for 16 symbol periods ends as
        a loss and the search restarts
-     - ``unit-ctrl`` (``quiet_lock``). No top-level case reaches it, because
-       the testbench watchdog stops a run after 8 periods
+     - ``unit-ctrl`` (``quiet_lock``), ``top-sync_quiet_lock_2k`` (every
+       seventh window without signal, watchdog bound raised for the case)
    * - L5
      - one antenna dead: the first compared pilot pair has no branch weights
        yet, the dead branch's noise at full AGC level turns the pair slope
@@ -383,11 +383,10 @@ Where the covering test does not exist yet, the row says so.
        ``doc/interface.rst``)
      - ``unit-front`` (cases blank and blankif: every burst sample flagged at
        both input formats and the run edges exact; case quiet: false runs of
-       a clean low-IF signal). ``top-bad_impulse_2k`` (419 errors, model 404)
-       and ``top-impulse_lowif_2k`` (681.5 errors, model 620.5) still fail
-       against twice the clean figure, with ``REFILL_MAX`` = 32 (N14) and N15
-       open and the model still blanking a fixed 2 samples either side of
-       each burst
+       a clean low-IF signal). With the 64-instant refill of N14,
+       ``top-bad_impulse_2k`` (65.5 errors, limit 14) and
+       ``top-impulse_lowif_2k`` (317 errors, limit 14) still fail against
+       twice the clean figure, with N15 open
    * - N14
      - bursts at one per symbol period and random positions put two into one
        window in seven (48 instants with the run), past ``REFILL_MAX`` = 32, so
@@ -401,8 +400,7 @@ Where the covering test does not exist yet, the row says so.
        branches, 64 records, 65 records and the overflow flag, every cell and
        rebuilt sample bit for bit) and ``unit-fft`` (blank records merged by
        position, a window with two runs, more than 64 instants).
-       ``top-bad_impulse_2k`` still fails, because the blanker runs of N13 are
-       not in this revision
+       ``top-bad_impulse_2k`` still fails with the runs of N13 (see there)
    * - N15
      - with the refill, the model's own channel estimates leave 12 times the
        clean figure and clean estimates 2 times, because the blanked instants
@@ -434,9 +432,11 @@ Where the covering test does not exist yet, the row says so.
        older lists discarded, a missing list passes its symbol uncorrected,
        and the queue emptied by chest's flush at every re-synchronization
      - ``unit-refill`` (a stale and a missing list, and ``test_flush``, where
-       a list emptied by the flush leaves its symbol uncorrected). The
-       top-level impulse cases across a loss and return and across a mode
-       change are not written yet
+       a list emptied by the flush leaves its symbol uncorrected),
+       ``top-bad_impulse_loss_g4_g32`` and ``top-bad_impulse_mode_2k_8k``
+       (the refill corrects the first delivered symbols after a loss and
+       return and after a change from 2K to 8K, told apart by the refill's
+       latency at the HP port)
    * - N18
      - TPS cells have no known value, so taking them from the map inverts all
        of them on about half the symbols

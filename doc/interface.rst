@@ -1626,7 +1626,8 @@ each component settles 3 dB below it. ``BLANK_FACTOR`` sets the blanker
 threshold at ``BLANK_FACTOR``/2 times the tracked envelope, with a floor of 4
 ADC LSB. The tracked envelope is the running mean of the sample's L1 magnitude
 (weight 2\ :sup:`-10` per sample, a sample above the threshold counted at the
-threshold), so at low IF a clean signal crosses it too (about 1.6 % of its
+threshold). It is preset to ``AGC_TARGET`` while the receiver is disabled and
+on the first sample after an enable. At low IF a clean signal crosses it too (about 1.6 % of its
 samples at 6, 0.14 % at 8).
 
 The AGC measures the mean of I\ :sup:`2` + Q\ :sup:`2` (I\ :sup:`2` alone at
@@ -2357,7 +2358,7 @@ both branches 2\ :sup:`-o_1/128` from the first symbol on, and once D has
 fallen below about 430 the second term weighs branch 0 down by the rest of its
 rise. A CW interferer 30 dB above the noise on carrier k of branch 0, with both
 branches at one level, raises that state by about 1276, so r is 1276 - D and
-branch 0 weighs 2\ :sup:`-8.6` on carrier k once D is 176.
+branch 0 weighs 2\ :sup:`-8.6` on carrier k once D has settled (180 at S = 3).
 
 A symbol that starts afresh has no states and is weighed by the branch offsets
 alone, r\ :sub:`b` = o\ :sub:`b`. Its first cells take the offsets held from
