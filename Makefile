@@ -9,7 +9,7 @@ SHIPPED_F := rtl/scv_demod.f
 SMALL_F   := rtl/scv_demod_small.f
 UNITS     := front r2c resamp presync fft postsync chest eq demap deint ctrl regs
 
-.PHONY: all lint lint-verilator lint-slang test test-seeds test-units test-top test-model elab coverage formal mutants synth pnr gl clean
+.PHONY: all lint lint-verilator lint-slang test test-seeds test-units test-top test-model elab coverage formal mutants synth pnr gl gl-top clean
 
 all: lint test elab
 
@@ -54,7 +54,8 @@ formal:
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --known README.rst
 
-# Synthesis and timing before placement: the whole block, or one unit (make synth-scv_regs)
+# Synthesis and timing before placement: the whole block, one unit (make
+# synth-scv_regs) or a unit laid out in blocks (make synth-scv_refill_rest)
 synth:
 	$(MAKE) -C syn synth
 
@@ -64,9 +65,13 @@ synth-%:
 pnr:
 	$(MAKE) -C syn pnr
 
-# Gate-level checks of the synthesized scv_regs, scv_ctrl and scv_deint
+# Gate-level checks: each of the five synthesized units in its own testbench
+# and the reset check, then one top-level case with those netlists in the block
 gl:
 	$(MAKE) -C syn gl
+
+gl-top:
+	$(MAKE) -f dv/tb/Makefile gl-top
 
 clean:
 	rm -rf $(BUILD)

@@ -34,17 +34,54 @@ synth-%:
 	$(ORFS) DESIGN_NAME=$* SYNTH_HIERARCHICAL=1 run RUN_SCRIPT=$(CURDIR)/synth_timing.tcl \
 	  RUN_LOG_NAME_STEM=synth_timing | tee $(WORK_HOME)/synth_timing_$*.txt
 	python3 unit_table.py $(WORK_HOME)/reports/asap7/$*/base/synth_stat.txt $*
+	$(call synth_checks,$*)
+
+# Verdict of a synthesis run from its memory list and timing report
+define synth_checks
 	@status=0; \
-	python3 ram_limit.py $(WORK_HOME)/results/asap7/$*/base/mem.json || status=1; \
+	python3 ram_limit.py $(WORK_HOME)/results/asap7/$(1)/base/mem.json || status=1; \
 	slack=$$(sed -n 's/^worst setup slack at WC: \(-\?[0-9.]*\) ps$$/\1/p' \
-	  $(WORK_HOME)/synth_timing_$*.txt); \
-	if [ -z "$$slack" ]; then echo "$*: no slack line in the timing report"; status=1; \
+	  $(WORK_HOME)/synth_timing_$(1).txt); \
+	if [ -z "$$slack" ]; then echo "$(1): no slack line in the timing report"; status=1; \
 	elif awk -v s=$$slack 'BEGIN {exit !(s < 0)}'; then \
-	  echo "$*: setup slack $$slack ps, timing not met before placement"; status=1; \
-	else echo "$*: setup slack $$slack ps, timing met before placement"; fi; \
-	if ! grep -q '^constraint check: passed$$' $(WORK_HOME)/synth_timing_$*.txt; then \
-	  echo "$*: unconstrained endpoints or ports, or no constraint check"; status=1; fi; \
+	  echo "$(1): setup slack $$slack ps, timing not met before placement"; status=1; \
+	else echo "$(1): setup slack $$slack ps, timing met before placement"; fi; \
+	if ! grep -q '^constraint check: passed$$' $(WORK_HOME)/synth_timing_$(1).txt; then \
+	  echo "$(1): unconstrained endpoints or ports, or no constraint check"; status=1; fi; \
 	exit $$status
+endef
+
+# Units in blocks, before placement. synth-<unit>_rest takes each module of
+# blocks.mk through synth-<module> and into timing models of both corners,
+# then synthesizes the unit around them as black boxes and times it in
+# OpenSTA, because the flow's database needs the macros' LEF, which only
+# their layout gives.
+include blocks.mk
+MODELS = $(WORK_HOME)/models
+flow_value = $$($(ORFS) DESIGN_NAME=$(1) SCV_BLOCK=rest print-$(2) | sed -n 's/^$(2): //p')
+models     = $(foreach module,$(SPLIT_$(1)),$(MODELS)/$(module)_$(2).lib)
+block_env  = WC_LIBS="$(call flow_value,$(1),WC_LIB_FILES) $(call models,$(1),WC)" \
+             BC_LIBS="$(call flow_value,$(1),BC_LIB_FILES) $(call models,$(1),BC)" SDC=$(CURDIR)/constraint.sdc
+STA        = sta -no_init -no_splash -exit
+
+block-model-%: synth-%
+	mkdir -p $(MODELS)
+	$(call block_env,$*) NETLIST=$(WORK_HOME)/results/asap7/$*/base/1_2_yosys.v TOP=$* MODEL=$(MODELS)/$* \
+	  $(STA) $(CURDIR)/block_model.tcl
+
+# A listed module is synthesized with its own defaults, so an instance that
+# sets a parameter is refused, to avoid a macro that differs from the RTL.
+$(addprefix synth-,$(addsuffix _rest,$(SPLIT_UNITS))): synth-%_rest:
+	@for module in $(SPLIT_$*); do \
+	  if grep -q "^ *$$module #(" $(PROJECT)/rtl/*/*.sv; then \
+	    echo "$*: $$module is instanced with parameters, which its own synthesis would not apply"; \
+	    exit 1; fi; done
+	for module in $(SPLIT_$*); do $(MAKE) --no-print-directory block-model-$$module || exit 1; done
+	$(ORFS) DESIGN_NAME=$* SCV_BLOCK=rest $(WORK_HOME)/results/asap7/$*_rest/base/1_2_yosys.v
+	$(call block_env,$*) NETLIST=$(WORK_HOME)/results/asap7/$*_rest/base/1_2_yosys.v TOP=$* \
+	  BLOCKS="$(SPLIT_$*)" $(STA) $(CURDIR)/block_timing.tcl | tee $(WORK_HOME)/synth_timing_$*_rest.txt
+	python3 unit_table.py $(WORK_HOME)/reports/asap7/$*_rest/base/synth_stat.txt $*
+	$(call synth_checks,$*_rest)
 
 # Every unit through the full flow and its checks, then the table of all
 pnr: $(addprefix pnr-,$(FULL_UNITS))
@@ -72,20 +109,23 @@ GL_VAR_front    = RTL_SRCS
 GL_PAYLOAD_demap = out_cell:out_valid
 GL_PAYLOAD_front = out_sample:out_valid
 
-# The PDK's sequential cells are replaced by dv/gl/scv_gl_cells.v, because
-# its set/reset flop races in Verilator at zero delay.
-GL_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GL_CELLS = $(wildcard $(addprefix $(GL_CELL_DIR)/*_,$(addsuffix _RVT_*.v,AO OA INVBUF SIMPLE))) \
-           $(GL_CELL_DIR)/empty.v $(PROJECT)/dv/gl/scv_gl_cells.v
+GL_WORK := $(WORK_HOME)
+include $(PROJECT)/dv/gl/gl.mk
 GL_SRCS  = $(PROJECT)/rtl/pkg/scv_pkg.sv $(PROJECT)/rtl/regs/scv_regs_pkg.sv \
-           $(wildcard $(PROJECT)/rtl/wrap/*.sv) $(GL_CELLS) $(PROJECT)/dv/gl/scv_gl_macros.v
-GL_NETLIST = $(WORK_HOME)/results/asap7/scv_$*/base/1_2_yosys.v
+           $(wildcard $(PROJECT)/rtl/wrap/*.sv) $(GL_CELLS) $(GL_MACROS)
+GL_NETLIST = $(call gl_netlist,$*)
 GL_BENCH   = $(if $(GL_VAR_$*),,$(PROJECT)/dv/unit/common/scv_tb_harness.sv $(PROJECT)/dv/unit/$*/tb_$*.sv)
 
 gl: $(addprefix gl-,$(GL_UNITS))
 
-$(addprefix gl-,$(GL_UNITS)): gl-%:
+# Flat netlist of one unit. A netlist left by synth-<unit> keeps the hierarchy
+# and is newer than the RTL, so the flow would not redo it, and it is refused.
+gl-netlist-%:
 	$(ORFS) DESIGN_NAME=scv_$* synth
+	@modules=$$(grep -c '^module ' $(GL_NETLIST)); if [ "$$modules" != 1 ]; then \
+	  echo "gl: $(GL_NETLIST) holds $$modules modules, not one flat scv_$*"; exit 1; fi
+
+$(addprefix gl-,$(GL_UNITS)): gl-%: gl-netlist-%
 	$(MAKE) -C $(PROJECT)/dv/unit/$* $(GL_TARGET_$*) BUILD_ROOT=$(PROJECT)/build/gl \
 	  SIM_DEFINES="+define+SCV_GATE_LEVEL -Wno-PINNOTFOUND" \
 	  $(or $(GL_VAR_$*),SRCS)="$(GL_SRCS) $(GL_NETLIST) $(GL_BENCH)"

@@ -5,6 +5,16 @@ PROJECT_DIR := $(abspath $(SYN_DIR)/..)
 export DESIGN_NAME ?= scv_demod
 export PLATFORM     = asap7
 
+# SCV_BLOCK=rest builds a unit of blocks.mk with its listed modules as black
+# boxes, to be placed as hard macros
+include $(SYN_DIR)/blocks.mk
+SCV_BLOCK ?= whole
+ifeq ($(SCV_BLOCK),rest)
+export DESIGN_NICKNAME  = $(DESIGN_NAME)_rest
+export SYNTH_BLACKBOXES = $(SPLIT_$(DESIGN_NAME))
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/block_params.tcl
+endif
+
 # SCV_SIZE=small builds the reduced sizes of the proof build (64-point FFT,
 # 16-carrier maps) for layout trials
 SCV_SIZE ?= full

@@ -155,3 +155,40 @@ LONG_TIMEOUT ?= 7200
 long-%:
 	@$(MAKE) --no-print-directory -f $(THIS) LENGTH=long TRIAL_ALL=1 SIM_TIMEOUT=$(LONG_TIMEOUT) \
 	  GEN_TIMEOUT=$(LONG_TIMEOUT) test-$*
+
+# Mixed-level run of one top-level case: the flat netlists of GL_TOP_UNITS
+# from the flow's synthesis step take the place of their RTL, and every other
+# unit stays in RTL. The build skips the profile and link-time optimization,
+# because the netlists make the C++ several times larger.
+include $(TB_DIR)/../gl/gl.mk
+GL_TOP_UNITS ?= regs ctrl front demap deint
+GL_TOP_CASE  ?= awgn_2k_g32_64qam
+GL_TOP_DIR   := $(TOP_BUILD)/obj_gl
+GL_TOP_RUNS  := $(TOP_BUILD)/gl
+GL_TIMEOUT   ?= 3600
+GL_NETLISTS   = $(foreach unit,$(GL_TOP_UNITS),$(call gl_netlist,$(unit)))
+GL_RTL        = $(filter-out $(foreach unit,$(GL_TOP_UNITS),$(ROOT)/rtl/$(unit)/scv_$(unit).sv), \
+                $(shell cd $(ROOT) && syn/expand_filelist.sh rtl/scv_demod.f))
+
+.PHONY: gl-top gl-top-build
+
+$(GL_TOP_DIR)/built: $(GL_NETLISTS) $(GL_CELLS) $(GL_MACROS) $(TB_SOURCES) $(TB_INCLUDES) $(TB_DIR)/fw.c \
+                     $(ROOT)/sw/scv_regs.h $(DUT_DEPS) $(THIS) $(TB_DIR)/../common.mk
+	@mkdir -p $(GL_TOP_DIR)
+	@rm -f $@ $(GL_TOP_DIR)/V$(TB_TOP)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) $(TOP_COVER) -Wno-PINNOTFOUND --timescale 1ps/1ps \
+	  -Mdir $(GL_TOP_DIR) -CFLAGS -I$(ROOT)/sw -I$(TB_DIR) $(GL_RTL) $(GL_CELLS) $(GL_MACROS) \
+	  $(GL_NETLISTS) $(TB_SOURCES) $(TB_DIR)/fw.c
+	@touch $@
+
+gl-top-build:
+	$(MAKE) --no-print-directory -C $(ROOT)/syn $(addprefix gl-netlist-,$(GL_TOP_UNITS))
+	@mkdir -p $(GL_TOP_DIR)
+	$(MAKE) --no-print-directory -f $(THIS) $(GL_TOP_DIR)/built > $(TOP_BUILD)/build_gl.log 2>&1 \
+	  || { echo "gate-level testbench build failed, see $(TOP_BUILD)/build_gl.log"; exit 1; }
+
+gl-top: gl-top-build
+	@$(MAKE) --no-print-directory -f $(THIS) DUT=gl RUNS=$(GL_TOP_RUNS) SIM_TIMEOUT=$(GL_TIMEOUT) \
+	  result-$(GL_TOP_CASE)
+	@cat $(GL_TOP_RUNS)/results_gl/$(GL_TOP_CASE)
+	@grep -q ' PASS ' $(GL_TOP_RUNS)/results_gl/$(GL_TOP_CASE)

@@ -1,0 +1,9 @@
+# Units laid out in blocks
+# A unit above 60,000 cells is laid out as blocks. Each module listed for it
+# is laid out once as a hard macro and placed at every instance, and the unit
+# with those macros and its own logic is the last block (<unit>_rest).
+SPLIT_UNITS        = scv_refill scv_chest scv_eq scv_postsync
+SPLIT_scv_refill   = scv_refill_lane
+SPLIT_scv_chest    = scv_ch_cir scv_ch_fi scv_ch_rotate
+SPLIT_scv_eq       = scv_eq_noise scv_eq_recip
+SPLIT_scv_postsync = scv_ps_datapath scv_ps_vector
