@@ -408,3 +408,92 @@ Memories
 
 Every array over 4,096 bits maps onto ASAP7 fakeram macros through
 ``scv_ram_sp`` when ``SCV_ASAP7`` is defined. Smaller arrays stay as flops.
+
+Implementation
+--------------
+
+Every unit is synthesized and laid out through the OpenROAD flow on ASAP7
+from the one configuration and SDC in ``syn/``, and the RAM wrappers map
+onto the PDK's fakeram and fakeregfile macros under ``SCV_ASAP7``.
+
+Units in blocks
+~~~~~~~~~~~~~~~
+
+A unit above 60,000 cells is laid out in blocks. Each module listed for the
+unit in ``syn/blocks.mk`` is laid out once and placed as a hard macro at
+every one of its instances. The unit itself, with those macros and its own
+logic, is the last block (``<unit>_rest``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - hard blocks (module, instances)
+     - last block
+   * - refill
+     - ``scv_refill_lane``, the three ``g_lane[*].u_lane``
+     - ``scv_refill_rest``: list, decision, symbol buffer, twiddle table,
+       FIFOs and the sum over the lanes
+   * - chest
+     - ``scv_ch_cir`` (``u_cir``), ``scv_ch_fi`` (``u_fi``), ``scv_ch_rotate``
+       (``u_rotate``)
+     - ``scv_chest_rest``
+   * - eq
+     - ``scv_eq_noise`` (``u_noise``), ``scv_eq_recip`` (``u_recip``)
+     - ``scv_eq_rest``
+   * - postsync
+     - ``scv_ps_datapath`` (``u_datapath``), ``scv_ps_vector`` (``u_vector``)
+     - ``scv_postsync_rest``
+
+The refill's lanes are identical, so the refill takes two layouts. The
+modules listed for chest, eq and postsync are siblings in their unit, so
+each is a macro of its own. Making them one block would need a module in
+the unit's RTL that holds them.
+
+Before placement, ``make synth-<unit>_rest`` takes every listed module
+through ``make synth-<module>`` (the module on its own, with the SDC's port
+budgets) and writes an OpenSTA timing model of its netlist for each corner.
+It then synthesizes the unit with those modules as black boxes and times it
+through the models against the same SDC, so the paths between the unit's
+logic and its macros are checked with the delays inside the macros. This
+run reads the netlist into OpenSTA directly, because the flow's database
+needs a LEF of each macro, which only the macro's layout gives. The models
+carry no wire delay. For the layout of the last block they are to be
+replaced by the abstracts that the flow writes from each macro's layout.
+
+A listed module is synthesized with its own parameter defaults, and the
+parameters of its black-box instances are dropped from the unit's netlist,
+because the Verilog reader of OpenSTA and OpenROAD does not take them on a
+macro. ``make synth-<unit>_rest`` therefore refuses a unit that sets a
+parameter on a listed module. The refill lanes set none. Chest, eq and
+postsync each set parameters on listed modules (``TURN_BITS`` of ``u_fi``, the
+request types of ``u_cir``, the widths of ``u_noise``, ``u_recip``,
+``u_datapath`` and ``u_vector``), so those three units cannot be built in
+blocks yet. Their blocks need the instance values, as top parameters of the
+flow for widths and through a wrapper module for types.
+
+Gate level
+~~~~~~~~~~
+
+``make gl`` synthesizes ``scv_regs``, ``scv_ctrl``, ``scv_front``,
+``scv_demap`` and ``scv_deint`` flat (``make -C syn gl-netlist-<unit>``), runs
+each unit testbench on its netlist in Verilator, and runs the netlist from
+unknown flops through reset in Icarus.
+
+``make gl-top`` is a mixed-level run of the top-level testbench. The flat
+netlists of those five units replace their RTL, and every other unit (r2c,
+resamp, presync, fft, postsync, chest, refill and eq) stays in RTL with the
+behavioural RAM models. It runs ``awgn_2k_g32_64qam`` (2K, guard 1/32,
+64-QAM, AWGN, both branches) with every check of the case. That case passes
+through each netlist: front captures the ADC words and drives the tuner gain
+word, ctrl acquires and tracks, regs takes the configuration and tables over
+APB and reports the MER and TPS, demap produces the soft bits and the MER,
+and deint reorders the bits onto the HP stream. ``GL_TOP_UNITS`` and
+``GL_TOP_CASE`` select other units and another case.
+
+The netlists simulate with the ASAP7 combinational cell models, the flop
+models of ``dv/gl/scv_gl_cells.v`` and the macro models of
+``dv/gl/scv_gl_macros.v``. The PDK's own flop with asynchronous set and reset
+loses a pipeline stage in Verilator at zero delay, so it is not used there.
+The top-level build skips the profile and link-time optimization of the RTL
+build, because the netlists make the generated C++ several times larger.
