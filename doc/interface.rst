@@ -2633,9 +2633,9 @@ length.
      - 13.7 (model count)
    * - ``sync_8k_200ppm``
      - 20
-     - 32, at least 12 delivered
+     - 28, at least 8 delivered
      - 40, at least 20 delivered
-     - 9.1 (model count)
+     - 5.9 (model count)
    * - ``mobile_8k_g4``, ``mobile_8k_g4_seed2``
      - 28
      - 30, 12 after the first delivered
@@ -2648,8 +2648,8 @@ length.
      - HP below 0.1 (6.5 in the long run)
    * - ``sync_blind_2k``
      - 15
-     - 17 (16, stops once decided)
-     - 17 (all 16)
+     - 17 (seeds 1 to 4, stops at the first miss)
+     - 17 (all 16, at least 15 within the limit)
      - not a bound row
    * - ``sync_blind_2k_etsi``
      - 15

@@ -74,13 +74,15 @@ def blind_set(first_seed, continual_2k="drawn", trials=16, need=15):
 SYNC_CASES = {
     # use case 2: the signal is on air at enable, so the stream starts at a
     # random point of the first symbol; each trial ends a few symbols after
-    # the limit, which leaves two or three delivered symbols to check
+    # the limit, which leaves two or three delivered symbols to check. CI runs
+    # the first four seeds and needs every one within the limit, and the long
+    # run has all 16 with the 15 of the requirement.
     "sync_blind_2k": timed(
         case([segment("2k", "g16", QAM16, 17)], {"snr_db": 15.0}, config={"blind": 1}, min_symbols=1,
              lead=0, tail=0,
              draw={"guard": 1, "freq_offset": 64.0, "sco_ppm": 100.0, "delay": -2560.0}),
-        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15, "locked": 1, "acq_register": 1,
-         "symbol_errors": 1}),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": length(4, 16), "need": length(4, 15), "locked": 1,
+         "acq_register": 1, "symbol_errors": 1}),
 
     # use case 2 on a second set of seeds, with QPSK or 16-QAM drawn per trial
     "sync_blind_2k_set2": blind_set(17),
@@ -153,10 +155,10 @@ SYNC_CASES = {
 
     # 8K timing range: tracking at the resampler limit, and review R6. The
     # +150 ppm preload of the first retry delivers from about 20 periods, so
-    # the run leaves room for 20 more symbols (12 in CI).
+    # the run leaves room for 20 more symbols (8 in CI).
     "sync_8k_200ppm": timed(
-        case([segment("8k", "g32", QAM16, length(32, 40))], {"freq_offset": 3.3, "sco_ppm": 200.0},
-             min_symbols=length(12, 20)),
+        case([segment("8k", "g32", QAM16, length(28, 40))], {"freq_offset": 3.3, "sco_ppm": 200.0},
+             min_symbols=length(8, 20)),
         {"rows": SOFT_ROWS, "no_slip": 1, "locked": 1}),
 
     # review R3 at -200 ppm: a -10 dB path 300 samples ahead of the main one,
