@@ -183,10 +183,11 @@ BUILD_FAILURE = re.compile(r'%Error: Exiting due to|^%Error-[A-Z]|^%Error: Can\'
                            re.M)
 
 
-# A failed check as the test itself reports it: a FAIL verdict line, or an
-# assertion, $error or $fatal of a running simulation, which Verilator stamps
-# with the simulation time (compile errors carry no time)
-TEST_FAILURE = re.compile(r'^[ \t]*(\S+:?[ \t]+)?FAIL(ED)?\b|^\[\d+\] %(Error|Fatal)\b', re.M)
+# A failed check as the test itself reports it: a FAIL verdict line, a result
+# line that ends in a FAIL verdict, or an assertion, $error or $fatal of a
+# running simulation, which Verilator stamps with the simulation time (compile
+# errors carry no time)
+TEST_FAILURE = re.compile(r'^[ \t]*(\S+:?[ \t]+)?FAIL(ED)?\b|[ \t:]FAIL[ \t]*$|^\[\d+\] %(Error|Fatal)\b', re.M)
 
 
 def group_cpu(group):
@@ -206,20 +207,31 @@ def group_cpu(group):
     return total / ticks
 
 
+def quoted(whole, failure):
+    """The whole output line on which a failure was found."""
+    output = whole.decode(errors='replace')
+    start = output.rfind('\n', 0, failure.start()) + 1
+    return output[start:].split('\n', 1)[0].strip()
+
+
 def run_to_failure(command, cwd, timeout, log_path):
     """Run a test and stop it at the first failed check it reports, because the
     checks after it cannot turn the failure into a pass. Returns the exit status
     (None after a wall-clock time-out), the CPU seconds and the failure line that
     stopped the test, if one did."""
+    # A simulation writing into a file buffers its output in blocks, so a
+    # failure would be seen only several checks later. Line buffering (stdbuf
+    # for the C library, PYTHONUNBUFFERED for Python) shows it at once.
+    if shutil.which('stdbuf'):
+        command = 'stdbuf -oL -eL ' + command
+    environment = dict(os.environ, PYTHONUNBUFFERED='1')
     with open(log_path, 'w') as log:
         process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, env=environment)
         deadline = time.monotonic() + timeout
         seen = 0
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
-            if pid:
-                return os.waitstatus_to_exitcode(status), usage.ru_utime + usage.ru_stime, None
             with open(log_path, 'rb') as handle:
                 handle.seek(seen)
                 text = handle.read()
@@ -227,13 +239,22 @@ def run_to_failure(command, cwd, timeout, log_path):
             whole = text[:text.rfind(b'\n') + 1]
             seen += len(whole)
             failure = TEST_FAILURE.search(whole.decode(errors='replace'))
+            if pid:
+                # The test ended by itself. A failure line of its last output is
+                # quoted only when the test failed and was built.
+                line = None
+                code = os.waitstatus_to_exitcode(status)
+                with open(log_path, errors='replace') as handle:
+                    built = not BUILD_FAILURE.search(handle.read())
+                if failure and code != 0 and built:
+                    line = quoted(whole, failure)
+                return code, usage.ru_utime + usage.ru_stime, line
             if failure or time.monotonic() > deadline:
                 cpu = group_cpu(process.pid)
                 os.killpg(process.pid, signal.SIGKILL)
                 os.wait4(process.pid, 0)
                 if failure:
-                    line = whole.decode(errors='replace')[failure.start():].split('\n', 1)[0].strip()
-                    return 1, cpu, line
+                    return 1, cpu, quoted(whole, failure)
                 return None, cpu, None
             time.sleep(0.2)
 
@@ -294,7 +315,7 @@ def run_row(row, tests):
     if lint != 0:
         return 'unbuilt', (f"{row['id']} {row['unit']:9s} {where} does not build, "
                            f"so the row must leave the table"), cpu
-    timeout, command = tests[row['test']]
+    timeout, command = test_command(row['test'], tests)
     log_path = os.path.join(copy, 'build', 'mutant.log')
     status, test_cpu, failure = run_to_failure(command, copy, timeout, log_path)
     cpu += test_cpu
@@ -318,6 +339,19 @@ def run_row(row, tests):
                      f"({time.monotonic() - started:.0f} s, {cpu:.0f} CPU s)"), cpu
 
 
+def test_command(entry, tests):
+    """A test of dv/tests.txt, with any make variables that the table adds to
+    it (unit-ctrl TESTS=reset_values runs one scenario of unit-ctrl)."""
+    name, *variables = entry.split()
+    timeout, command = tests[name]
+    return timeout, ' '.join([command, *variables])
+
+
+def skipped(row):
+    """Rows that are not run: at most two waived, and those proved equivalent."""
+    return row['status'].startswith(('waived', 'equivalent'))
+
+
 def test_seconds():
     """CPU seconds of each test in an earlier run, to start the costliest units first."""
     seconds = {}
@@ -338,12 +372,12 @@ def run(args):
         for line in handle:
             fields = line.split('#', 1)[0].split(None, 2)
             if len(fields) == 3:
-                tests[fields[0]] = (int(fields[1]), fields[2])
+                tests[fields[0]] = (int(fields[1]), fields[2].strip())
     waived = [row['id'] for row in rows if row['status'].startswith('waived')]
     if len(waived) > 2:
         print(f'at most two rows may be waived, the table waives {len(waived)}')
         return 1
-    missing = sorted({row['test'] for row in rows} - set(tests))
+    missing = sorted({row['test'].split()[0] for row in rows} - set(tests))
     if missing:
         print(f'tests named in the table but not in dv/tests.txt: {" ".join(missing)}')
         return 1
@@ -356,10 +390,10 @@ def run(args):
     os.environ.setdefault('OPENBLAS_NUM_THREADS', '1')
     units = {}
     for row in selected:
-        if not row['status'].startswith('waived'):
+        if not skipped(row):
             units.setdefault(row['unit'], []).append(row)
     seconds = test_seconds()
-    order = sorted(units.values(), key=lambda group: -len(group) * seconds.get(group[0]['test'], 60.0))
+    order = sorted(units.values(), key=lambda group: -len(group) * seconds.get(group[0]['test'].split()[0], 60.0))
 
     def run_unit(group):
         return {row['id']: run_row(row, tests) for row in group}
@@ -370,8 +404,16 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {group[0]['unit']: pool.submit(run_unit, group) for group in order}
         for row in selected:
-            if row['status'].startswith('waived'):
-                print(f"{row['id']} {row['unit']:9s} {row['status']}", flush=True)
+            if skipped(row):
+                # An equivalent mutant cannot be killed, so its run would only
+                # cost time. Its line is still looked up, because a row whose
+                # line is gone must leave the table.
+                if locate(row, ROOT) is None:
+                    gone.append(row['id'])
+                    print(f"{row['id']} {row['unit']:9s} line gone: {row['file']}:{row['line']} "
+                          f"no longer holds '{row['old']}'", flush=True)
+                else:
+                    print(f"{row['id']} {row['unit']:9s} not run, {row['status']}", flush=True)
                 continue
             outcome, message, cpu = futures[row['unit']].result()[row['id']]
             total_cpu += cpu
