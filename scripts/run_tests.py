@@ -234,12 +234,17 @@ def main():
         write_seconds(args.seconds, results)
 
     # CPU time is steadier than wall time on a shared machine, so it gives the
-    # estimate for a run on this many otherwise idle cores
+    # estimate for a run on this many otherwise idle cores. The jobs cannot
+    # finish before the testbench build and the longest top-level test after
+    # it, nor before the longest test of all.
     build_cpu = top_state['seconds'][1]
     test_cpu = sum(result[3] for result in results)
+    longest_top = max([result[3] for result, test in zip(results, tests) if uses_top_binary(test[2])] or [0.0])
+    longest = max([result[3] for result in results] or [0.0])
+    estimate = max((build_cpu + test_cpu) / jobs, build_cpu + longest_top, longest)
     print(f'\ntotal wall time {time.monotonic() - started:.1f} s with {jobs} jobs')
     print(f'CPU time {build_cpu + test_cpu:.0f} s ({build_cpu:.0f} s testbench build, {test_cpu:.0f} s tests), '
-          f'about {(build_cpu + test_cpu) / jobs / 60:.1f} min on {jobs} idle cores')
+          f'longest test {longest:.0f} s, about {estimate / 60:.1f} min on {jobs} idle cores')
     return 1 if failed else 0
 
 
