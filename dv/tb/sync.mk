@@ -35,12 +35,12 @@ result-sync_%:
 result-bad_%:
 	$(timed_result)
 
-# Every trial run and printed, for the README figures
+# Every trial run and printed at the long length, for the README figures
 .PHONY: full
 full:
 	@status=0; for name in $(FULL_CASES); do \
-	  $(MAKE) --no-print-directory -f $(THIS) TRIAL_ALL=1 test-$$name || status=1; \
+	  $(MAKE) --no-print-directory -f $(THIS) long-$$name || status=1; \
 	done; exit $$status
 
 full-%:
-	@$(MAKE) --no-print-directory -f $(THIS) TRIAL_ALL=1 test-$*
+	@$(MAKE) --no-print-directory -f $(THIS) long-$*
