@@ -195,4 +195,44 @@ class scv_chan_hooks;
     env.forget_order();
     env.start_acquisition();
   endtask
+
+  // Re-synchronization a share of a symbol period after the sequencer first
+  // enters a state. The state is polled every 64 cycles, so the write lands up
+  // to 64 cycles late. resync.txt gets the sample and cycle of the write, the
+  // cycle the state was seen and the state read just before the write.
+  static task resync_in_state(scv_env env, int unsigned state, int unsigned delay_pct);
+    localparam int unsigned CTRL_ENABLE_RESYNC = 32'h5;
+    localparam int unsigned POLL_CYCLES        = 64;
+    int unsigned status;
+    int unsigned period;
+    longint      seen_at;
+    int          fd;
+
+    period = symbol_cycles(env.format.mode, env.format.guard);
+    status = 0;
+    while (fw_field("STATUS.STATE", status) != state && !env.adc.done) begin
+      #(POLL_CYCLES * CLK_PERIOD);
+      env.apb.read("STATUS", status);
+    end
+    if (env.adc.done) begin
+      fail("chan", $sformatf("sequencer never in state %0d, so no re-synchronization", state));
+      return;
+    end
+    seen_at = env.now();
+
+    #((longint'(period) * delay_pct / 100) * CLK_PERIOD);
+    env.apb.read("STATUS", status);
+    env.apb.write("CTRL", CTRL_ENABLE_RESYNC);
+    fd = $fopen({env.dir, "/resync.txt"}, "w");
+    if (fd == 0) fail("chan", $sformatf("cannot write %s/resync.txt", env.dir));
+    $fdisplay(fd, "sample %0d", env.adc.index);
+    $fdisplay(fd, "cycle %0d", env.now());
+    $fdisplay(fd, "seen %0d", seen_at);
+    $fdisplay(fd, "state %0d", fw_field("STATUS.STATE", status));
+    $fclose(fd);
+    $display("%0t CTRL.RESYNC written at ADC sample %0d, %0d cycles after state %0d was seen, state %0d",
+             $time, env.adc.index, env.now() - seen_at, state, fw_field("STATUS.STATE", status));
+    env.forget_order();
+    env.start_acquisition();
+  endtask
 endclass

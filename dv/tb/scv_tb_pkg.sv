@@ -1415,6 +1415,8 @@ package scv_tb_pkg;
           scv_chan_hooks::hold_fec_into_mode(this, run_info.get("hold_from"), formats[$].mode,
                                              run_info.get("hold_new_symbols"));
         if (run_info.get_or("resync_after_first", 0) != 0) scv_chan_hooks::resync_after_first(this);
+        if (run_info.get_or("resync_state", -1) >= 0)
+          scv_chan_hooks::resync_in_state(this, run_info.get("resync_state"), run_info.get("resync_delay_pct"));
       join
 
       adc.wait_done();

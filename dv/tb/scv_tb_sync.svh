@@ -53,13 +53,21 @@ task scv_env::run_sync_case();
       scv_timed_listener timed;
       int unsigned       status;
       int unsigned       irq_status;
+      int unsigned       rate;
       int unsigned       last_status = 32'hFFFF_FFFF;
       int unsigned       last_irq    = 32'hFFFF_FFFF;
+      int unsigned       last_rate   = 32'hFFFF_FFFF;
+      bit                rate_log    = run_file.get_or("rate_log", 0) != 0;
+      int                rate_fd     = 0;
       while (hp_mon == null) #(CLK_PERIOD);
       timed = new(hp_check, {dir, "/hp_times.txt"});
       hp_mon.listener = timed;
       while (!adc.playing) #(CLK_PERIOD);
       $fdisplay(trace_fd, "first_sample %0d", now());
+      if (rate_log) begin
+        rate_fd = $fopen({dir, "/rate.txt"}, "w");
+        if (rate_fd == 0) fail("timed", $sformatf("cannot write %s/rate.txt", dir));
+      end
       forever begin
         #(1024 * CLK_PERIOD);
         if (!poll_enable) continue;
@@ -72,6 +80,16 @@ task scv_env::run_sync_case();
           $fflush(trace_fd);
           last_status = status;
           last_irq    = irq_status;
+        end
+
+        // RATE as cycle and raw word whenever it changes
+        if (rate_fd != 0) begin
+          apb.read("RATE", rate);
+          if (rate != last_rate) begin
+            $fdisplay(rate_fd, "%0d %0d", now(), rate);
+            $fflush(rate_fd);
+            last_rate = rate;
+          end
         end
       end
     end

@@ -265,7 +265,95 @@ class Trial:
             self.check_first_fill(delivered)
         if self.checks.get("settled"):
             self.check_settled(delivered)
+        if "resync" in self.checks:
+            self.check_resync(delivered)
         return not self.problems
+
+    def resync_info(self):
+        path = os.path.join(self.folder, "resync.txt")
+        return fileio.read_pairs(path) if os.path.isfile(path) else None
+
+    def check_resync(self, delivered):
+        """CTRL.RESYNC written in a given sequencer state, at zero clock offset.
+
+        The write must have landed in that state. From the first sample until
+        the last judged symbol after the write has left, RATE must stay within
+        the entry bound of the slope in ppm, because no clock offset is sent.
+        RATE is the resampler's step less 2 in 2^-30 of a sample of the 2x
+        stream, so 1 ppm is 2^31 / 10^6 LSB. The judged symbols are the first
+        valid ones after the write, and none of their soft values may have the
+        wrong sign. The first must leave within the relock bound of the write.
+        """
+        spec = self.checks["resync"]
+        info = self.resync_info()
+        if info is None:
+            return self.problem("resync.txt missing, so CTRL.RESYNC was never written")
+        period = self.period(0)
+        cycle = info["cycle"]
+        state = self.model.run["resync_state"]
+        self.notes.append(f"CTRL.RESYNC written at {(cycle - self.first_sample) / period:.2f} periods, "
+                          f"{(cycle - info['seen']) / period:.2f} period after state {state} was seen, "
+                          f"in state {info['state']}")
+        if info["state"] != state:
+            self.problem(f"CTRL.RESYNC written in state {info['state']}, not in state {state}")
+
+        # relock from the write
+        valid = [d for d in delivered if d[1] is not None and d[2] > cycle]
+        window = self.model.config.get("loss", 4)
+        bound = 2 * cases_sync.ACQ_LIMIT + window
+        if not valid:
+            self.problem("no valid symbol after the re-synchronization")
+        else:
+            took = (valid[0][2] - cycle) / period
+            self.notes.append(f"first valid symbol {took:.2f} periods after CTRL.RESYNC (relock bound {bound})")
+            if took > bound:
+                self.problem(f"first valid symbol {took:.2f} periods after CTRL.RESYNC, relock bound {bound}")
+
+        # decisions of the first symbols after the write
+        judged = valid[:spec["symbols"]]
+        if len(judged) < spec["symbols"]:
+            self.problem(f"{len(judged)} valid symbols after CTRL.RESYNC, {spec['symbols']} needed")
+        closed = {int(times[1]): occ for occ, times in
+                  zip([occ for occ in occurrences(self.checker.hp, 0, 2) if occ[-1, 2] == 1], self.times)}
+        texts = []
+        wrong_total = 0
+        for count, tx, first, _ in judged:
+            occ = closed[first]
+            odd = self.checker.odd(count)
+            values = occ[:, 3:5].reshape(-1)
+            sent = self.model.bits(tx, odd)[0]
+            expect = self.checker.model_soft(tx, odd)[0]
+            wrong = int(np.sum((values != 0) & ((values < 0) != (sent == 1))))
+            wrong_total += wrong
+            texts.append(f"{count}:{tx} {wrong} wrong, {int(np.sum(values == 0))} zero "
+                         f"(model {int(np.sum(expect == 0))}) of {len(sent)}")
+        self.notes.append("decisions after CTRL.RESYNC (count:transmitted symbol): " + "; ".join(texts))
+        if wrong_total:
+            self.problem(f"{wrong_total} wrong decisions in the first {len(judged)} valid symbols after "
+                         f"CTRL.RESYNC")
+
+        # RATE through the fill
+        path = os.path.join(self.folder, "rate.txt")
+        if not os.path.isfile(path):
+            return self.problem("rate.txt missing")
+        rows = fileio.read_table(path, 2)
+        if len(rows) == 0:
+            return self.problem("rate.txt holds no RATE reading")
+        firsts = {first for _, _, first, _ in judged}
+        ends = [int(last) for _, first, last, _ in self.times if int(first) in firsts]
+        end = max(ends) if ends else int(rows[-1, 0])
+        words = np.array([int(v) - (1 << 32) if int(v) >= 1 << 31 else int(v) for v in rows[:, 1]])
+        ppm = words / float(1 << 31) * 1e6
+        inside = rows[:, 0] <= end
+        worst = int(np.argmax(np.abs(ppm) * inside))
+        limit = spec["rate_ppm"]
+        self.notes.append(f"RATE up to {(end - self.first_sample) / period:.2f} periods: largest "
+                          f"{ppm[worst]:+.1f} ppm (0x{int(rows[worst, 1]):08X}) at "
+                          f"{(rows[worst, 0] - self.first_sample) / period:.2f} periods, limit {limit} ppm; "
+                          f"last reading {ppm[-1]:+.1f} ppm")
+        if abs(ppm[worst]) > limit:
+            self.problem(f"RATE reads {ppm[worst]:+.1f} ppm (0x{int(rows[worst, 1]):08X}) at "
+                         f"{(rows[worst, 0] - self.first_sample) / period:.2f} periods, limit {limit} ppm")
 
     def check_settled(self, delivered):
         """Bit errors of the delivered symbols against a settled model receiver.
@@ -347,6 +435,9 @@ class Trial:
             if name in ("search", "agc") and (previous in ("fill", "track", "tuner") or locked):
                 starts.append(cycle - TRACE_POLL)
             previous, locked = name, bool(status & LOCKED)
+        info = self.resync_info()
+        if info is not None:
+            starts = sorted(starts + [info["cycle"]])
         return starts
 
     def check_acq_register(self, delivered):
@@ -827,9 +918,17 @@ def generate(name, folder, seed):
     """
     original = cases.CASES[name]
     checks = original.get("checks", {})
-    if "constellations" not in checks and "arrival" not in checks:
+    if not {"constellations", "arrival", "fraction", "dead"} & set(checks):
         return gen.generate(name, folder, seed)
     case = copy.deepcopy(original)
+    if "fraction" in checks:
+        # integer part from -3 to +3, then the fraction
+        rng = np.random.default_rng(np.random.SeedSequence([seed, 0xF7A]))
+        low, high = checks["fraction"]
+        case["channel"]["freq_offset"] = round(int(rng.integers(-3, 4)) + float(rng.uniform(low, high)), 3)
+    if "dead" in checks:
+        dead = checks["dead"] if checks["dead"] is not None else seed % 2
+        case["channel"]["branch_gain_db"] = [-300.0 if b == dead else 0.0 for b in range(2)]
     if "constellations" in checks:
         rng = np.random.default_rng(np.random.SeedSequence([seed, 0xC57]))
         choices = checks["constellations"]
@@ -940,7 +1039,7 @@ def main(argv=None):
     with concurrent.futures.ProcessPoolExecutor(max_workers=workers) as pool:
         running = set()
         while True:
-            while waiting and len(running) < workers and (args.all or not decided()):
+            while waiting and len(running) < workers and (args.all or checks.get("all_trials") or not decided()):
                 running.add(pool.submit(run_one, args.case, waiting.pop(0), args.out, args.sim, sim_args,
                                         args.timeout))
             if not running:

@@ -71,6 +71,20 @@ def blind_set(first_seed, continual_2k="drawn", trials=16, need=15):
          "constellations": (QPSK, QAM16), "locked": 1, "acq_register": 1, "symbol_errors": 1})
 
 
+def dead_antenna(first_seed, dead=None, trials=16, need=15, all_trials=0):
+    """2K guard 1/32 QPSK at 30 dB with known mode and one antenna carrying only its own noise.
+
+    The dead branch is given, or drawn by the seed's parity (odd seeds branch
+    1). The offset's integer part and its fraction of 0.25 to 0.75 carrier are
+    drawn per seed, and the stream starts at a drawn point of the first symbol.
+    """
+    return timed(
+        case([segment("2k", "g32", QPSK, 18)], {"snr_db": 30.0}, min_symbols=1),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": trials, "need": need, "first_seed": first_seed,
+         "arrival": float(P.symbol_len(0, 0)), "fraction": (0.25, 0.75), "dead": dead, "all_trials": all_trials,
+         "locked": 1, "acq_register": 1, "symbol_errors": 1})
+
+
 SYNC_CASES = {
     # use case 2: the signal is on air at enable, so the stream starts at a
     # random point of the first symbol; each trial ends a few symbols after
@@ -257,6 +271,26 @@ SYNC_CASES = {
              {"cw": {"freq_hz": 1.234e6, "level_db": -6.0}},
              config={"blind": 1, "notch_enable": 1}, min_symbols=2),
         {"rows": ("files", "tuner", "HP whole symbols", "HP order", "LP idle"), "loss": 1, "locked": 1}),
+
+    # One antenna dead during acquisition, on each branch, held to the blind
+    # limit. The screen alternates the dead branch and runs all four trials.
+    "sync_dead_b1_2k_g32": dead_antenna(1, dead=1),
+    "sync_dead_b0_2k_g32": dead_antenna(17, dead=0),
+    "sync_dead_2k_g32": dead_antenna(201, trials=4, need=3, all_trials=1),
+
+    # CTRL.RESYNC 0.4 period after the sequencer enters state 5 of the first
+    # acquisition, at zero clock offset. The first window after the write has
+    # no valid predecessor, so RATE must stay within the entry bound's 15 ppm
+    # until the first three delivered symbols have left, and at 32 dB every
+    # decision of those symbols must be right. Whether a pairing across the
+    # write moves the rate depends on where the two acquisitions put their
+    # windows, so four trials draw the offset and the stream start.
+    "sync_resync_int_2k": timed(
+        case([segment("2k", "g32", QAM64, 34)], {"snr_db": 32.0}, min_symbols=3),
+        {"rows": SOFT_ROWS, "resync": {"symbols": 3, "rate_ppm": 15.0}, "trials": 4, "first_seed": 301,
+         "arrival": float(P.symbol_len(0, 0)), "fraction": (0.25, 0.75), "all_trials": 1, "locked": 1,
+         "acq_register": 1, "symbol_errors": 1},
+        resync_state=5, resync_delay_pct=40, rate_log=1),
 
     # ADC domain held in reset past the starvation timeout in mid-traffic
     "sync_adc_held_2k": timed(
