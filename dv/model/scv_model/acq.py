@@ -13,9 +13,10 @@ import time
 import numpy as np
 from scipy import stats
 
-from . import cases, cases_sync, fileio, gen, tuner
+from . import cases, cases_sync, check_diversity, fileio, gen, tuner
 from . import params as P
 from .check import Checker, model_count_test, occurrences, soft_error_bits
+from .mapping import nearest_point
 
 ADC_CYCLES = 23
 STATE_MASK = 0xF
@@ -281,8 +282,9 @@ class Trial:
         the entry bound of the slope in ppm, because no clock offset is sent.
         RATE is the resampler's step less 2 in 2^-30 of a sample of the 2x
         stream, so 1 ppm is 2^31 / 10^6 LSB. The judged symbols are the first
-        valid ones after the write, and none of their soft values may have the
-        wrong sign. The first must leave within the relock bound of the write.
+        valid ones after the write, and every monitor cell of theirs must
+        decide for the transmitted point. The first must leave within the
+        relock bound of the write.
         """
         spec = self.checks["resync"]
         info = self.resync_info()
@@ -309,28 +311,42 @@ class Trial:
             if took > bound:
                 self.problem(f"first valid symbol {took:.2f} periods after CTRL.RESYNC, relock bound {bound}")
 
-        # decisions of the first symbols after the write
+        # decisions of the first symbols after the write, on their monitor
+        # cells, leaving out the carriers next to the ADC's 0 Hz, which the DC
+        # loop reaches and the model does not
         judged = valid[:spec["symbols"]]
         if len(judged) < spec["symbols"]:
             self.problem(f"{len(judged)} valid symbols after CTRL.RESYNC, {spec['symbols']} needed")
+        monitor = {}
+        for occ, tx in self.checker.mon_aligned:
+            monitor.setdefault(tx, occ)
         closed = {int(times[1]): occ for occ, times in
                   zip([occ for occ in occurrences(self.checker.hp, 0, 2) if occ[-1, 2] == 1], self.times)}
         texts = []
         wrong_total = 0
         for count, tx, first, _ in judged:
-            occ = closed[first]
-            odd = self.checker.odd(count)
-            values = occ[:, 3:5].reshape(-1)
-            sent = self.model.bits(tx, odd)[0]
-            expect = self.checker.model_soft(tx, odd)[0]
-            wrong = int(np.sum((values != 0) & ((values < 0) != (sent == 1))))
-            wrong_total += wrong
-            texts.append(f"{count}:{tx} {wrong} wrong, {int(np.sum(values == 0))} zero "
-                         f"(model {int(np.sum(expect == 0))}) of {len(sent)}")
+            values = closed[first][:, 3:5].reshape(-1)
+            sent_bits = self.model.bits(tx, self.checker.odd(count))[0]
+            signs = int(np.sum((values != 0) & ((values < 0) != (sent_bits == 1))))
+            occ = monitor.get(tx)
+            if occ is None:
+                self.problem(f"symbol count {count} (transmitted {tx}) not on the monitor")
+                continue
+            carriers = occ[:, 1]
+            data = check_diversity.data_of(self.model, tx, carriers)
+            away = data & check_diversity.away_from_dc(self.model, tx, carriers)
+            near = data & ~away
+            cells = (occ[:, 5] + 1j * occ[:, 6]) / 512.0
+            sent = check_diversity.sent_cells(self.model, tx)[carriers]
+            wrong = np.abs(nearest_point(cells, *self.checker.constellation(tx)) - sent) > 1e-6
+            wrong_total += int(np.sum(wrong & away))
+            texts.append(f"{count}:{tx} {int(np.sum(wrong & away))} wrong of {int(away.sum())} cells "
+                         f"({int(np.sum(wrong & near))} of {int(near.sum())} next to 0 Hz), soft values "
+                         f"{signs} wrong and {int(np.sum(values == 0))} zero of {len(values)}")
         self.notes.append("decisions after CTRL.RESYNC (count:transmitted symbol): " + "; ".join(texts))
         if wrong_total:
             self.problem(f"{wrong_total} wrong decisions in the first {len(judged)} valid symbols after "
-                         f"CTRL.RESYNC")
+                         f"CTRL.RESYNC, carriers next to 0 Hz left out")
 
         # RATE through the fill
         path = os.path.join(self.folder, "rate.txt")

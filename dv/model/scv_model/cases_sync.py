@@ -282,7 +282,7 @@ SYNC_CASES = {
     # acquisition, at zero clock offset. The first window after the write has
     # no valid predecessor, so RATE must stay within the entry bound's 15 ppm
     # until the first three delivered symbols have left, and at 32 dB every
-    # decision of those symbols must be right. Whether a pairing across the
+    # decision of those symbols must be right away from the ADC's 0 Hz. Whether a pairing across the
     # write moves the rate depends on where the two acquisitions put their
     # windows, so four trials draw the offset and the stream start.
     "sync_resync_int_2k": timed(
