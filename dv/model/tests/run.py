@@ -718,6 +718,8 @@ def bit_error_counts():
 def acquisition_checks():
     from scv_model import acq
     trial = acq.Trial.__new__(acq.Trial)
+    # a folder without resync.txt, so the acquisition starts come from the trace alone
+    trial.folder = SCRATCH
 
     class Stub:
         pass
