@@ -938,15 +938,10 @@ def generate(name, folder, seed):
         return gen.generate(name, folder, seed)
     case = copy.deepcopy(original)
     if "fraction" in checks:
-        # integer part from -3 to +3, then the fraction, or with "nearest" an
-        # offset whose nearest integer is that one
+        # integer part from -3 to +3, then the fraction
         rng = np.random.default_rng(np.random.SeedSequence([seed, 0xF7A]))
         low, high = checks["fraction"]
-        whole = int(rng.integers(-3, 4))
-        part = float(rng.uniform(low, high))
-        if "nearest" in checks:
-            whole = checks["nearest"] - (1 if part > 0.5 else 0)
-        case["channel"]["freq_offset"] = round(whole + part, 3)
+        case["channel"]["freq_offset"] = round(int(rng.integers(-3, 4)) + float(rng.uniform(low, high)), 3)
     if "dead" in checks:
         dead = checks["dead"] if checks["dead"] is not None else seed % 2
         case["channel"]["branch_gain_db"] = [-300.0 if b == dead else 0.0 for b in range(2)]

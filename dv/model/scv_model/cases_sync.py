@@ -282,14 +282,15 @@ SYNC_CASES = {
     # acquisition, at zero clock offset. The first window after the write has
     # no valid predecessor, so RATE must stay within the entry bound's 15 ppm
     # until the first three delivered symbols have left, and at 32 dB every
-    # decision of those symbols must be right away from the ADC's 0 Hz. The
-    # offset's nearest integer is 0, so the search windows of both
-    # acquisitions are read at one NCO offset, and the trials draw the
-    # fraction and the stream start.
+    # decision of those symbols must be right away from the ADC's 0 Hz.
+    # Whether a pairing across the write moves the rate depends on where the
+    # two acquisitions place their windows, so the trials draw the offset and
+    # the stream start. Every seed here draws a non-zero integer offset,
+    # because at 0 the testbench's 64-cycle poll never sees state 5.
     "sync_resync_int_2k": timed(
         case([segment("2k", "g32", QAM64, 34)], {"snr_db": 32.0}, min_symbols=3),
         {"rows": SOFT_ROWS, "resync": {"symbols": 3, "rate_ppm": 15.0}, "trials": 4, "first_seed": 301,
-         "arrival": float(P.symbol_len(0, 0)), "fraction": (0.25, 0.75), "nearest": 0, "all_trials": 1,
+         "arrival": float(P.symbol_len(0, 0)), "fraction": (0.25, 0.75), "all_trials": 1,
          "locked": 1, "acq_register": 1, "symbol_errors": 1},
         resync_state=5, resync_delay_pct=40, rate_log=1),
 
