@@ -954,9 +954,9 @@ def generate(name, folder, seed):
         # one draw in each of as many equal parts of the span as there are
         # trials, so that a few trials still cover the whole symbol
         rng = np.random.default_rng(np.random.SeedSequence([seed, 0xA77]))
-        trials = checks.get("trials", 1)
-        part = (seed - checks.get("first_seed", 1)) % trials + float(rng.uniform(0, 1))
-        case["channel"]["delay"] = round(-part / trials * checks["arrival"], 3)
+        parts = checks.get("arrival_parts", checks.get("trials", 1))
+        part = (seed - checks.get("first_seed", 1)) % parts + float(rng.uniform(0, 1))
+        case["channel"]["delay"] = round(-part / parts * checks["arrival"], 3)
         case["lead"] = 0
     cases.CASES[name] = case
     try:

@@ -286,11 +286,14 @@ SYNC_CASES = {
     # Whether a pairing across the write moves the rate depends on where the
     # two acquisitions place their windows, so the trials draw the offset and
     # the stream start. Every seed here draws a non-zero integer offset,
-    # because at 0 the testbench's 64-cycle poll never sees state 5.
+    # because at 0 the testbench's 64-cycle poll never sees state 5. On a
+    # block that pairs across the write, seed 310 moves RATE by about 45 ppm
+    # and seed 313 takes the integer offset from the pair and delivers
+    # symbols with hundreds of zero soft values.
     "sync_resync_int_2k": timed(
         case([segment("2k", "g32", QAM64, 34)], {"snr_db": 32.0}, min_symbols=3),
-        {"rows": SOFT_ROWS, "resync": {"symbols": 3, "rate_ppm": 15.0}, "trials": 4, "first_seed": 301,
-         "arrival": float(P.symbol_len(0, 0)), "fraction": (0.25, 0.75), "all_trials": 1,
+        {"rows": SOFT_ROWS, "resync": {"symbols": 3, "rate_ppm": 15.0}, "trials": 5, "first_seed": 309,
+         "arrival": float(P.symbol_len(0, 0)), "arrival_parts": 4, "fraction": (0.25, 0.75), "all_trials": 1,
          "locked": 1, "acq_register": 1, "symbol_errors": 1},
         resync_state=5, resync_delay_pct=40, rate_log=1),
 
