@@ -943,8 +943,7 @@ def generate(name, folder, seed):
         low, high = checks["fraction"]
         case["channel"]["freq_offset"] = round(int(rng.integers(-3, 4)) + float(rng.uniform(low, high)), 3)
     if "dead" in checks:
-        dead = checks["dead"] if checks["dead"] is not None else seed % 2
-        case["channel"]["branch_gain_db"] = [-300.0 if b == dead else 0.0 for b in range(2)]
+        case["channel"]["branch_gain_db"] = [-300.0 if b == checks["dead"] else 0.0 for b in range(2)]
     if "constellations" in checks:
         rng = np.random.default_rng(np.random.SeedSequence([seed, 0xC57]))
         choices = checks["constellations"]

@@ -71,18 +71,18 @@ def blind_set(first_seed, continual_2k="drawn", trials=16, need=15):
          "constellations": (QPSK, QAM16), "locked": 1, "acq_register": 1, "symbol_errors": 1})
 
 
-def dead_antenna(first_seed, dead=None, trials=16, need=15, all_trials=0):
+def dead_antenna(first_seed, dead, trials=16, need=15, all_trials=0):
     """2K guard 1/32 QPSK at 30 dB with known mode and one antenna carrying only its own noise.
 
-    The dead branch is given, or drawn by the seed's parity (odd seeds branch
-    1). The offset's integer part and its fraction of 0.25 to 0.75 carrier are
-    drawn per seed, and the stream starts at a drawn point of the first symbol.
+    The offset's integer part and its fraction of 0.25 to 0.75 carrier are
+    drawn per seed, and the stream starts in one of 16 parts of the first
+    symbol, so the first trials of a set are those of the full set.
     """
     return timed(
         case([segment("2k", "g32", QPSK, 18)], {"snr_db": 30.0}, min_symbols=1),
         {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": trials, "need": need, "first_seed": first_seed,
-         "arrival": float(P.symbol_len(0, 0)), "fraction": (0.25, 0.75), "dead": dead, "all_trials": all_trials,
-         "locked": 1, "acq_register": 1, "symbol_errors": 1})
+         "arrival": float(P.symbol_len(0, 0)), "arrival_parts": 16, "fraction": (0.25, 0.75), "dead": dead,
+         "all_trials": all_trials, "locked": 1, "acq_register": 1, "symbol_errors": 1})
 
 
 SYNC_CASES = {
@@ -273,10 +273,11 @@ SYNC_CASES = {
         {"rows": ("files", "tuner", "HP whole symbols", "HP order", "LP idle"), "loss": 1, "locked": 1}),
 
     # One antenna dead during acquisition, on each branch, held to the blind
-    # limit. The screen alternates the dead branch and runs all four trials.
+    # limit. The screen is the first four trials of the branch 1 set, at
+    # most one late, and runs all four.
     "sync_dead_b1_2k_g32": dead_antenna(1, dead=1),
     "sync_dead_b0_2k_g32": dead_antenna(17, dead=0),
-    "sync_dead_2k_g32": dead_antenna(201, trials=4, need=3, all_trials=1),
+    "sync_dead_2k_g32": dead_antenna(1, dead=1, trials=4, need=3, all_trials=1),
 
     # CTRL.RESYNC 0.4 period after the sequencer enters state 5 of the first
     # acquisition, at zero clock offset. The first window after the write has
