@@ -71,6 +71,20 @@ def blind_set(first_seed, continual_2k="drawn", trials=16, need=15):
          "constellations": (QPSK, QAM16), "locked": 1, "acq_register": 1, "symbol_errors": 1})
 
 
+def dead_antenna(first_seed, dead, trials=16, need=15, all_trials=0):
+    """2K guard 1/32 QPSK at 30 dB with known mode and one antenna carrying only its own noise.
+
+    The offset's integer part and its fraction of 0.25 to 0.75 carrier are
+    drawn per seed, and the stream starts in one of 16 parts of the first
+    symbol, so the first trials of a set are those of the full set.
+    """
+    return timed(
+        case([segment("2k", "g32", QPSK, 18)], {"snr_db": 30.0}, min_symbols=1),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": trials, "need": need, "first_seed": first_seed,
+         "arrival": float(P.symbol_len(0, 0)), "arrival_parts": 16, "fraction": (0.25, 0.75), "dead": dead,
+         "all_trials": all_trials, "locked": 1, "acq_register": 1, "symbol_errors": 1})
+
+
 SYNC_CASES = {
     # use case 2: the signal is on air at enable, so the stream starts at a
     # random point of the first symbol; each trial ends a few symbols after
@@ -259,6 +273,32 @@ SYNC_CASES = {
              {"cw": {"freq_hz": 1.234e6, "level_db": -6.0}},
              config={"blind": 1, "notch_enable": 1}, min_symbols=2),
         {"rows": ("files", "tuner", "HP whole symbols", "HP order", "LP idle"), "loss": 1, "locked": 1}),
+
+    # One antenna dead during acquisition, on each branch, held to the blind
+    # limit. The screen is the first four trials of the branch 1 set, at
+    # most one late, and runs all four.
+    "sync_dead_b1_2k_g32": dead_antenna(1, dead=1),
+    "sync_dead_b0_2k_g32": dead_antenna(17, dead=0),
+    "sync_dead_2k_g32": dead_antenna(1, dead=1, trials=4, need=3, all_trials=1),
+
+    # CTRL.RESYNC 0.4 period after the sequencer enters state 5 of the first
+    # acquisition, at zero clock offset. The first window after the write has
+    # no valid predecessor, so RATE must stay within the entry bound's 15 ppm
+    # until the first three delivered symbols have left, and at 32 dB every
+    # decision of those symbols must be right away from the ADC's 0 Hz.
+    # Whether a pairing across the write moves the rate depends on where the
+    # two acquisitions place their windows, so the trials draw the offset and
+    # the stream start. Every seed here draws a non-zero integer offset,
+    # because at 0 the testbench's 64-cycle poll never sees state 5. On a
+    # block that pairs across the write, seed 310 moves RATE by about 45 ppm
+    # and seed 313 takes the integer offset from the pair and delivers
+    # symbols with hundreds of zero soft values.
+    "sync_resync_int_2k": timed(
+        case([segment("2k", "g32", QAM64, 34)], {"snr_db": 32.0}, min_symbols=3),
+        {"rows": SOFT_ROWS, "resync": {"symbols": 3, "rate_ppm": 15.0}, "trials": 5, "first_seed": 309,
+         "arrival": float(P.symbol_len(0, 0)), "arrival_parts": 4, "fraction": (0.25, 0.75), "all_trials": 1,
+         "locked": 1, "acq_register": 1, "symbol_errors": 1},
+        resync_state=5, resync_delay_pct=40, rate_log=1),
 
     # ADC domain held in reset past the starvation timeout in mid-traffic
     "sync_adc_held_2k": timed(
