@@ -3,10 +3,11 @@
 //
 // Each resampled sample is reduced to the sign bits of I and Q plus its blank
 // bit and written into one delay line of the 8K length, which also gives the
-// 2K lag. The branch-combined sign products of each lag go into a product
-// delay line whose taps at the four guard lengths keep eight running sums.
-// A peak tracker per hypothesis confirms repeating peaks, and the angle of the
-// combined correlation at the peak is turned into the fractional frequency.
+// 2K lag. The sign products of each branch and lag go into a product delay
+// line whose taps at the four guard lengths keep running sums per branch, and
+// the branches are added with weights measured at each lag before a peak
+// tracker per hypothesis confirms repeating peaks. The angle of the combined
+// correlation at the peak is turned into the fractional frequency.
 module scv_presync
   import scv_pkg::*;
 #(
@@ -35,12 +36,16 @@ module scv_presync
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned SIGN_WORDS = SIGN_DEPTH / LANES;
   localparam int unsigned WORD_ADDR_W = SIGN_ADDR_W - LANE_W;
-  localparam int unsigned PROD_W = $clog2(NUM_BRANCHES) + 2;
-  localparam int unsigned PROD_WORD_W = 2 * PROD_W;
+  localparam int unsigned PROD_W = 2;
+  localparam int unsigned PROD_WORD_W = NUM_BRANCHES * 2 * PROD_W;
   localparam int unsigned SUM_W = 16;
   localparam int unsigned MAG_W = SUM_W + 1;
   localparam int unsigned FILL_W = $clog2(LAG_8K + LAG_8K / 4) + 1;
-  localparam int unsigned PIPE = 14;
+  localparam int unsigned PIPE = 15;
+  // Branch weights in sixteenths
+  localparam int unsigned WEIGHT_LOG2 = 4;
+  localparam int unsigned WEIGHT_W = WEIGHT_LOG2 + 1;
+  localparam int unsigned WEIGHTED_W = SUM_W + WEIGHT_W + $clog2(NUM_BRANCHES) + 1;
   // Quiet-sample count of the longest window, one 8K period at guard 1/4
   localparam int unsigned COUNT_W = $clog2(LAG_8K + LAG_8K / 4) + 1;
   // Peak and edge offsets from a tracker's last window sample
@@ -92,6 +97,8 @@ module scv_presync
     logic signed [PROD_W-1:0] im;
   } product_t;
 
+  typedef product_t [NUM_BRANCHES-1:0] products_t;
+
   typedef struct packed {
     scv_mode_e           mode;
     scv_guard_e          guard;
@@ -102,19 +109,18 @@ module scv_presync
     logic [METRIC_W-1:0] metric;
   } pending_result_t;
 
-  // Branch-combined product of two sign words, s_new x conj(s_old) / 2. Each
-  // branch term is one of 1, j, -1 and -j, or zero when either sample was
-  // blanked.
-  function automatic product_t sign_product(logic [SIGN_W-1:0] new_word,
-                                            logic [SIGN_W-1:0] old_word);
-    product_t   sum;
+  // Product of two sign words per branch, s_new x conj(s_old) / 2. Each is
+  // one of 1, j, -1 and -j, or zero when either sample was blanked.
+  function automatic products_t sign_products(logic [SIGN_W-1:0] new_word,
+                                              logic [SIGN_W-1:0] old_word);
+    products_t  products;
     sign_bits_t new_bits;
     sign_bits_t old_bits;
     logic       re_same;
     logic       im_same;
     logic       im_on_re;
     logic       re_on_im;
-    sum = '0;
+    products = '0;
     for (int k = 0; k < NUM_BRANCHES; k++) begin
       new_bits = new_word[3*k+:3];
       old_bits = old_word[3*k+:3];
@@ -124,18 +130,18 @@ module scv_presync
       re_on_im = (new_bits.re_negative == old_bits.im_negative);
       if (!new_bits.blank && !old_bits.blank) begin
         if (re_same && im_same) begin
-          sum.re = sum.re + 1'b1;
+          products[k].re = PROD_W'(1);
         end else if (!re_same && !im_same) begin
-          sum.re = sum.re - 1'b1;
+          products[k].re = -PROD_W'(1);
         end
         if (im_on_re && !re_on_im) begin
-          sum.im = sum.im + 1'b1;
+          products[k].im = PROD_W'(1);
         end else if (!im_on_re && re_on_im) begin
-          sum.im = sum.im - 1'b1;
+          products[k].im = -PROD_W'(1);
         end
       end
     end
-    return sum;
+    return products;
   endfunction
 
   // Stage valids
@@ -239,25 +245,25 @@ module scv_presync
   );
 
   // Products of each lag, zero until the line holds the lagged sample
-  product_t product_2k;
-  product_t product_8k;
+  products_t product_2k;
+  products_t product_8k;
 
   always_ff @(posedge clk) begin
     if (stage[3]) begin
-      product_2k <= (fill >= FILL_W'(LAG_2K)) ? sign_product(new_signs, sign_tap) : '0;
+      product_2k <= (fill >= FILL_W'(LAG_2K)) ? sign_products(new_signs, sign_tap) : '0;
     end
     if (stage[4]) begin
-      product_8k <= (fill >= FILL_W'(LAG_8K)) ? sign_product(new_signs, sign_tap) : '0;
+      product_8k <= (fill >= FILL_W'(LAG_8K)) ? sign_products(new_signs, sign_tap) : '0;
     end
   end
 
   // Product delay line. Both lags share one RAM word, so the 2K products sit
   // in the spare bits of the 8K line's macro instead of a flop array. Four 2K
   // taps, four 8K taps, then the write of both new products.
-  logic                       prod_en;
-  logic                       prod_we;
-  logic     [PROD_ADDR_W-1:0] prod_addr;
-  product_t [            1:0] prod_rdata;
+  logic                        prod_en;
+  logic                        prod_we;
+  logic      [PROD_ADDR_W-1:0] prod_addr;
+  products_t [            1:0] prod_rdata;
 
   always_comb begin
     prod_en   = |stage[12:4];
@@ -285,8 +291,103 @@ module scv_presync
       .rdata(prod_rdata)
   );
 
-  // Running sums, one per hypothesis. A tap counts only once the product
-  // line has been written that far back.
+  // Running sums, one per branch and hypothesis. A tap counts only once the
+  // product line has been written that far back.
+  logic [NUM_BRANCHES-1:0][NUM_HYPOTHESES-1:0][SUM_W-1:0] branch_re;
+  logic [NUM_BRANCHES-1:0][NUM_HYPOTHESES-1:0][SUM_W-1:0] branch_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      branch_re <= '0;
+      branch_im <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GUARDS; g++) begin
+        for (int b = 0; b < NUM_BRANCHES; b++) begin
+          if (stage[6+g]) begin
+            if (fill >= FILL_W'(guard_samples(0, g))) begin
+              branch_re[b][g] <= branch_re[b][g] + SUM_W'(product_2k[b].re)
+                  - SUM_W'(prod_rdata[0][b].re);
+              branch_im[b][g] <= branch_im[b][g] + SUM_W'(product_2k[b].im)
+                  - SUM_W'(prod_rdata[0][b].im);
+            end else begin
+              branch_re[b][g] <= branch_re[b][g] + SUM_W'(product_2k[b].re);
+              branch_im[b][g] <= branch_im[b][g] + SUM_W'(product_2k[b].im);
+            end
+          end
+          if (stage[10+g]) begin
+            if (fill >= FILL_W'(guard_samples(1, g))) begin
+              branch_re[b][NUM_GUARDS+g] <= branch_re[b][NUM_GUARDS+g]
+                  + SUM_W'(product_8k[b].re) - SUM_W'(prod_rdata[1][b].re);
+              branch_im[b][NUM_GUARDS+g] <= branch_im[b][NUM_GUARDS+g]
+                  + SUM_W'(product_8k[b].im) - SUM_W'(prod_rdata[1][b].im);
+            end else begin
+              branch_re[b][NUM_GUARDS+g] <= branch_re[b][NUM_GUARDS+g] + SUM_W'(product_8k[b].re);
+              branch_im[b][NUM_GUARDS+g] <= branch_im[b][NUM_GUARDS+g] + SUM_W'(product_8k[b].im);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Branch weights of each lag, measured on the sums of its shortest guard
+  // one cycle after they were updated
+  logic [1:0][NUM_BRANCHES-1:0][WEIGHT_W-1:0] weight;
+
+  for (genvar m = 0; m < 2; m++) begin : g_weight
+    localparam int unsigned SHORTEST = m * NUM_GUARDS;
+    localparam int unsigned LAG = (m != 0) ? LAG_8K : LAG_2K;
+    localparam int unsigned TRACK_W = track_width(SHORTEST);
+
+    logic [NUM_BRANCHES-1:0][TRACK_W-1:0] shortest_re;
+    logic [NUM_BRANCHES-1:0][TRACK_W-1:0] shortest_im;
+
+    for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_branch
+      assign shortest_re[b] = branch_re[b][SHORTEST][TRACK_W-1:0];
+      assign shortest_im[b] = branch_im[b][SHORTEST][TRACK_W-1:0];
+    end
+
+    scv_presync_weight #(
+        .LAG        (LAG),
+        .WINDOW     (guard_samples(m, 0)),
+        .SUM_W      (TRACK_W),
+        .WEIGHT_LOG2(WEIGHT_LOG2)
+    ) u_weight (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (stage[7+4*m]),
+        .in_ready  (fill >= FILL_W'(LAG + guard_samples(m, 0))),
+        .in_sum_re (shortest_re),
+        .in_sum_im (shortest_im),
+        .out_weight(weight[m])
+    );
+  end
+
+  // Weighted sums, one hypothesis per cycle right after its branch sums were
+  // updated. Equal weights give the plain sum of the branches.
+  logic                         combine_valid;
+  logic        [     HYP_W-1:0] combine_hypothesis;
+  logic signed [WEIGHTED_W-1:0] weighted_re;
+  logic signed [WEIGHTED_W-1:0] weighted_im;
+
+  always_comb begin
+    combine_valid      = (stage[PIPE-1:7] != '0);
+    combine_hypothesis = '0;
+    for (int h = 0; h < NUM_HYPOTHESES; h++) begin
+      if (stage[7+h]) begin
+        combine_hypothesis = HYP_W'(h);
+      end
+    end
+    weighted_re = WEIGHTED_W'(1 << (WEIGHT_LOG2 - 1));
+    weighted_im = WEIGHTED_W'(1 << (WEIGHT_LOG2 - 1));
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      weighted_re = weighted_re + signed'(branch_re[b][combine_hypothesis])
+          * signed'({1'b0, weight[combine_hypothesis[HYP_W-1]][b]});
+      weighted_im = weighted_im + signed'(branch_im[b][combine_hypothesis])
+          * signed'({1'b0, weight[combine_hypothesis[HYP_W-1]][b]});
+    end
+  end
+
   logic signed [NUM_HYPOTHESES-1:0][SUM_W-1:0] sum_re;
   logic signed [NUM_HYPOTHESES-1:0][SUM_W-1:0] sum_im;
 
@@ -294,29 +395,9 @@ module scv_presync
     if (!rst_n) begin
       sum_re <= '0;
       sum_im <= '0;
-    end else begin
-      for (int g = 0; g < NUM_GUARDS; g++) begin
-        if (stage[6+g]) begin
-          if (fill >= FILL_W'(guard_samples(0, g))) begin
-            sum_re[g] <= sum_re[g] + SUM_W'(product_2k.re) - SUM_W'(prod_rdata[0].re);
-            sum_im[g] <= sum_im[g] + SUM_W'(product_2k.im) - SUM_W'(prod_rdata[0].im);
-          end else begin
-            sum_re[g] <= sum_re[g] + SUM_W'(product_2k.re);
-            sum_im[g] <= sum_im[g] + SUM_W'(product_2k.im);
-          end
-        end
-        if (stage[10+g]) begin
-          if (fill >= FILL_W'(guard_samples(1, g))) begin
-            sum_re[NUM_GUARDS+g] <= sum_re[NUM_GUARDS+g] + SUM_W'(product_8k.re)
-                - SUM_W'(prod_rdata[1].re);
-            sum_im[NUM_GUARDS+g] <= sum_im[NUM_GUARDS+g] + SUM_W'(product_8k.im)
-                - SUM_W'(prod_rdata[1].im);
-          end else begin
-            sum_re[NUM_GUARDS+g] <= sum_re[NUM_GUARDS+g] + SUM_W'(product_8k.re);
-            sum_im[NUM_GUARDS+g] <= sum_im[NUM_GUARDS+g] + SUM_W'(product_8k.im);
-          end
-        end
-      end
+    end else if (combine_valid) begin
+      sum_re[combine_hypothesis] <= SUM_W'(weighted_re >>> WEIGHT_LOG2);
+      sum_im[combine_hypothesis] <= SUM_W'(weighted_im >>> WEIGHT_LOG2);
     end
   end
 
@@ -603,6 +684,17 @@ module scv_presync
         h
     )-1:0]))))
     else $error("scv_presync: running sum beyond its tracker's width");
+
+    for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_branch_range
+      a_branch_range :
+      assert property (@(posedge clk) disable iff (!checks_on)
+        (branch_re[b][h] == SUM_W'(signed'(branch_re[b][h][track_width(
+          h
+      )-2:0]))) && (branch_im[b][h] == SUM_W'(signed'(branch_im[b][h][track_width(
+          h
+      )-2:0]))))
+      else $error("scv_presync: branch sum beyond half its tracker's width");
+    end
   end
 
   a_one_multiply :

@@ -21,3 +21,20 @@ test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/cases_$(SEED)/cases.txt
 
 clean:
 	rm -rf $(BUILD)
+
+# One antenna dead: signal on one branch, its AGC's noise alone on the other.
+# The blind cases run on their own (test-dead-blind).
+.PHONY: test-dead test-dead-blind
+test: test-dead
+
+$(BUILD)/dead_$(SEED)/cases.txt: gen_dead_branch.py gen_presync.py
+	$(PYTHON) gen_dead_branch.py --seed $(SEED) --out $(BUILD)/dead_$(SEED)
+
+$(BUILD)/dead_blind_$(SEED)/cases.txt: gen_dead_branch.py gen_presync.py
+	$(PYTHON) gen_dead_branch.py --seed $(SEED) --blind --out $(BUILD)/dead_blind_$(SEED)
+
+test-dead: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/dead_$(SEED)/cases.txt
+	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +seed=$(SEED) +cases=$(BUILD)/dead_$(SEED)/cases.txt
+
+test-dead-blind: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/dead_blind_$(SEED)/cases.txt
+	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +seed=$(SEED) +cases=$(BUILD)/dead_blind_$(SEED)/cases.txt
