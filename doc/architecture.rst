@@ -134,13 +134,19 @@ bits, with a blank bit per sample so that a blanked sample contributes nothing.
 One 8192-deep line per branch gives both lags, and running sums over the four
 guard lengths come from taps of one product delay line whose words hold the
 products of both lags, so the short 2K line rides in the spare bits of the 8K
-line's macro. That keeps its memory at about 35 kbit per branch. The eight peak
-trackers share one multiplier, each using it in its own cycle after a window
-closes, and report together. Each tracker is only as wide as its guard needs,
+line's macro. That keeps its memory at 40 kbit per branch. The product line
+keeps each branch's products, so the running sums are kept per branch, and a
+weighted sum per hypothesis feeds its peak tracker. Once per block of about
+a symbol, ``scv_presync_weight`` reads each branch's correlation over the 1/32
+guard where the branches together peak and sets weights from the weaker
+branch's share. A dead antenna then gets weight zero, and its noise, which its
+AGC raises to the same level as a live branch, no longer dilutes the plateau.
+The eight peak trackers share one multiplier, each using it in its own cycle
+after a window closes, and report together. Each tracker is only as wide as its guard needs,
 because a running sum never exceeds the number of branches times the guard
 length. In blind mode the 2K hypotheses are decided
 first, from peaks that repeat at the 2K period, so a 2K signal never waits for
-the 8K line to fill. The angle of the branch-combined correlation gives the
+the 8K line to fill. The angle of the weighted correlation gives the
 fractional frequency, and during tracking presync keeps reporting the leading
 and trailing edges of the correlation plateau, whose middle tells chest where
 the path span lies.
@@ -399,8 +405,8 @@ Memories
      - 884 kbit
    * - deint double buffer and output buffer, 4 x 6048 x 24
      - 581 kbit
-   * - presync, 2 x 35 kbit
-     - 70 kbit
+   * - presync, 2 x 40 kbit
+     - 80 kbit
    * - postsync pilot and TPS stores
      - 51 kbit
    * - tables

@@ -379,6 +379,45 @@ confirms a peak whose position repeats one symbol period later within guard/4 +
 10 samples at 2K, guard 1/32). The retry window stays on until the receiver is
 locked.
 
+The guard correlator adds the two branches' correlations with weights that it
+measures at each lag, so a dead or faded antenna adds little of its noise. It
+keeps a running sum per branch, and the peak trackers, the plateau edges and
+the fractional frequency all work on the weighted sum. The weights come from
+blocks of 2560 samples at the 2K lag and 10240 at the 8K lag, the first of
+which starts with the first complete sum over the 1/32 guard (64 samples at
+2K, 256 at 8K). In each block the correlator takes the sample where the two
+branches' magnitudes over the 1/32 guard add up highest (a magnitude is the
+larger component plus half the smaller). There it reads each branch less a
+floor of sqrt(3.375 W) for a window of W samples, which is 14 at 2K and 29 at
+8K and lies near twice the mean magnitude of noise alone. The weights then
+follow from the weaker reading's share r of the stronger one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - stronger branch
+     - weaker branch
+   * - stronger reading below the floor (peak under twice the floor)
+     - 1
+     - 1
+   * - r of 3/4 or more
+     - 1
+     - 1
+   * - r below 3/4, rounded down to eighths
+     - sqrt(2 / (1 + r\ :sup:`2`))
+     - r sqrt(2 / (1 + r\ :sup:`2`))
+
+Weights are held in sixteenths and rounded, and a weighted sum is rounded to
+the nearest integer. The squares of the weights add up to two, so the noise of
+the weighted sum stays that of two equal branches, against which the trackers'
+thresholds are set. Equal weights give the plain sum. A weight above one rises
+by at most 2/16 per block, because each tracker sets its thresholds from the
+previous window's peak. For example, with one antenna dead the dead branch
+gets weight 0 at the end of the first block, and the live branch goes from
+18/16 to 23/16 over the first four blocks. The weights start at one after a
+reset and are kept when a search starts again.
+
 The guard correlator looks for the peak in windows of one symbol period. After
 a significant peak the next window is placed with the expected peak in its
 middle. When that window would have to start before the present one ends, it

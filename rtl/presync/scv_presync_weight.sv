@@ -202,36 +202,6 @@ module scv_presync_weight
     end
   end
 
-  always_comb begin
-    strongest_now       = '0;
-    strongest_clear_now = 1'b0;
-    for (int b = 0; b < NUM_BRANCHES; b++) begin
-      if (excess[b] > strongest_now) begin
-        strongest_now       = excess[b];
-        strongest_clear_now = clear[b];
-      end
-    end
-  end
-
-  always_comb begin
-    weakest = SHARE_FULL;
-    for (int b = 0; b < NUM_BRANCHES; b++) begin
-      if (share[b] < weakest) begin
-        weakest = share[b];
-      end
-    end
-    for (int b = 0; b < NUM_BRANCHES; b++) begin
-      if (weakest == SHARE_FULL) begin
-        target[b] = WEIGHT_ONE;
-      end else if (share[b] == SHARE_FULL) begin
-        target[b] = STRONG_WEIGHT[weakest[SHARE_LOG2-1:0]];
-      end else begin
-        target[b] = WEAK_WEIGHT[share[b][SHARE_LOG2-1:0]];
-      end
-      weight_limit[b] = ((out_weight[b] > WEIGHT_ONE) ? out_weight[b] : WEIGHT_ONE) + WEIGHT_STEP;
-    end
-  end
-
   // The share counts how many eighths of the strongest fit into this branch,
   // so no divider is needed
   function automatic logic [SHARE_W-1:0] share_of(logic [MAG_W-1:0] value, logic [MAG_W-1:0] top,
@@ -273,6 +243,36 @@ module scv_presync_weight
   localparam weight_table_t STRONG_WEIGHT = weight_table(1'b0);
   localparam weight_table_t WEAK_WEIGHT = weight_table(1'b1);
   localparam logic [WEIGHT_W-1:0] WEIGHT_LIMIT = WEIGHT_W'(3 << (WEIGHT_LOG2 - 1));
+
+  always_comb begin
+    strongest_now       = '0;
+    strongest_clear_now = 1'b0;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (excess[b] > strongest_now) begin
+        strongest_now       = excess[b];
+        strongest_clear_now = clear[b];
+      end
+    end
+  end
+
+  always_comb begin
+    weakest = SHARE_FULL;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (share[b] < weakest) begin
+        weakest = share[b];
+      end
+    end
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (weakest == SHARE_FULL) begin
+        target[b] = WEIGHT_ONE;
+      end else if (share[b] == SHARE_FULL) begin
+        target[b] = STRONG_WEIGHT[weakest[SHARE_LOG2-1:0]];
+      end else begin
+        target[b] = WEAK_WEIGHT[share[b][SHARE_LOG2-1:0]];
+      end
+      weight_limit[b] = ((out_weight[b] > WEIGHT_ONE) ? out_weight[b] : WEIGHT_ONE) + WEIGHT_STEP;
+    end
+  end
 
 `ifndef SYNTHESIS
   logic checks_on;
