@@ -398,7 +398,7 @@ follow from the weaker reading's share r of the stronger one:
    * - condition
      - stronger branch
      - weaker branch
-   * - stronger reading below the floor (peak under twice the floor)
+   * - stronger branch's magnitude below twice the floor
      - 1
      - 1
    * - r of 3/4 or more
@@ -408,15 +408,16 @@ follow from the weaker reading's share r of the stronger one:
      - sqrt(2 / (1 + r\ :sup:`2`))
      - r sqrt(2 / (1 + r\ :sup:`2`))
 
-Weights are held in sixteenths and rounded, and a weighted sum is rounded to
-the nearest integer. The squares of the weights add up to two, so the noise of
-the weighted sum stays that of two equal branches, against which the trackers'
-thresholds are set. Equal weights give the plain sum. A weight above one rises
-by at most 2/16 per block, because each tracker sets its thresholds from the
-previous window's peak. For example, with one antenna dead the dead branch
-gets weight 0 at the end of the first block, and the live branch goes from
-18/16 to 23/16 over the first four blocks. The weights start at one after a
-reset and are kept when a search starts again.
+Weights are held in sixteenths. For r of 0 to 5 eighths they are 23 and 0, 22
+and 3, 22 and 5, 21 and 8, 20 and 10, and 19 and 12 sixteenths. A weighted sum
+is rounded to the nearest integer, halves upward. The squares of the weights
+add up to two, so the noise of the weighted sum stays that of two equal
+branches, against which the trackers' thresholds are set. Equal weights give
+the plain sum. A weight above one rises by at most 2/16 per block, because each
+tracker sets its thresholds from the previous window's peak. For example, with
+one antenna dead the dead branch gets weight 0 at the end of the first block,
+and the live branch goes from 18/16 to 23/16 over the first four blocks. The
+weights start at one after a reset and are kept when a search starts again.
 
 The guard correlator looks for the peak in windows of one symbol period. After
 a significant peak the next window is placed with the expected peak in its
