@@ -3,6 +3,8 @@
 // for it), the pilot pass over the continual-pilot list that measures CPE and
 // the phase slope, and the drain that rescales, rotates and labels every
 // active carrier on its way to chest. All passes share one read pipeline.
+// A window is compared only with the window of the previous symbol count, and
+// a flush from ctrl makes every window framed before it unpaired.
 module scv_postsync
   import scv_pkg::*;
   import scv_ps_pkg::*;
@@ -37,9 +39,11 @@ module scv_postsync
     input  buf_rsp_t       buf_rsp,
     output logic           sym_release,
 
-    input logic signed [PHASE_W-1:0] timing_drift,
-    input logic                      int_search,
-    input logic                      int_wide,
+    input logic signed [  PHASE_W-1:0] timing_drift,
+    input logic                        int_search,
+    input logic                        int_wide,
+    input logic                        flush,
+    input logic        [SYM_CNT_W-1:0] frame_count,
 
     output logic                 out_valid,
     input  logic                 out_ready,
@@ -439,25 +443,45 @@ module scv_postsync
   // Sequencing
   // ---------------------------------------------------------------------------
   logic                        cp_valid;
+  logic        [SYM_CNT_W-1:0] cp_count;
   scv_mode_e                   cp_mode;
   logic signed [INT_OFS_W-1:0] cp_offset;
   logic                        cp_prev_ok;
   logic                        tps_valid;
+  logic                        tps_paired;
   logic                        search_valid;
+  logic        [SYM_CNT_W-1:0] search_count;
   scv_mode_e                   search_mode;
   logic signed [INT_OFS_W-1:0] search_offset;
   logic                        search_prev_ok;
+  logic                        fence_valid;
+  logic        [SYM_CNT_W-1:0] fence_count;
+  logic                        fresh;
+  logic                        result_ok;
   logic                        int_found;
   logic                        drain_any;
   logic                        frame_ok;
   logic        [          2:0] finish_wait;
   logic        [          2:0] weigh_step;
 
-  assign cp_prev_ok = cp_valid && (cp_mode == tag.cfg.mode) && (cp_offset == applied_offset)
-                    && !tag.flags.restart;
-  assign tps_prev_ok = tps_valid && frame_ok;
-  assign search_prev_ok = search_valid && (search_mode == tag.cfg.mode)
-                        && (search_offset == tag.int_offset);
+  // Pairing with the previous symbol
+  // The stores hold the last window taken here. That need not be the window
+  // of the previous count, because the framer counts every window it starts,
+  // also one that is aborted or dropped on the way. Counts run on across a
+  // flush, so a window framed before it is never kept as a previous window.
+  assign cp_prev_ok = cp_valid && (tag.count == cp_count + 1'b1) && (cp_mode == tag.cfg.mode)
+                    && (cp_offset == applied_offset) && !tag.flags.restart;
+  assign tps_prev_ok = tps_paired;
+  assign search_prev_ok = search_valid && (tag.count == search_count + 1'b1)
+                        && (search_mode == tag.cfg.mode) && (search_offset == tag.int_offset);
+  assign result_ok = frame_ok && fresh;
+
+  // Windows framed before the last flush
+  logic signed [SYM_CNT_W-1:0] fence_age;
+  logic                        stale_window;
+
+  assign fence_age = sym_info.tag.count - fence_count;
+  assign stale_window = fence_valid && (fence_age <= 0);
 
   assign walk_start = ((state == ST_SETUP) && (setup_step == 3'd3))
                     || ((state == ST_SEARCH) && search_done)
@@ -493,7 +517,7 @@ module scv_postsync
       .judge   (phase_judge),
       .judge_ok(cp_prev_ok),
       .close   (result_issue),
-      .close_ok(frame_ok),
+      .close_ok(result_ok),
       .slope   (slope_word),
       .span    (span_word),
       .jumped  (jumped_q)
@@ -630,12 +654,18 @@ module scv_postsync
       map_base        <= '0;
       shift_last      <= '0;
       cp_valid        <= 1'b0;
+      cp_count        <= '0;
       cp_mode         <= MODE_2K;
       cp_offset       <= '0;
       tps_valid       <= 1'b0;
+      tps_paired      <= 1'b0;
       search_valid    <= 1'b0;
+      search_count    <= '0;
       search_mode     <= MODE_2K;
       search_offset   <= '0;
+      fence_valid     <= 1'b0;
+      fence_count     <= '0;
+      fresh           <= 1'b0;
       search_half     <= 1'b0;
       int_found       <= 1'b0;
       cpe_abs         <= '0;
@@ -674,7 +704,11 @@ module scv_postsync
             applied_offset <= sym_info.tag.int_offset;
             int_found      <= 1'b0;
             drain_any      <= 1'b0;
-            state          <= ST_SETUP;
+            fresh          <= !stale_window;
+            if (!stale_window) begin
+              fence_valid <= 1'b0;
+            end
+            state <= ST_SETUP;
           end
         end
 
@@ -695,7 +729,8 @@ module scv_postsync
               int_found      <= 1'b1;
               applied_offset <= tag.int_offset + best_shift;
             end
-            search_valid  <= 1'b1;
+            search_valid  <= fresh;
+            search_count  <= tag.count;
             search_mode   <= tag.cfg.mode;
             search_offset <= tag.int_offset;
             search_half   <= !search_half;
@@ -730,11 +765,13 @@ module scv_postsync
                 cpe_abs[b] <= cp_prev_ok ? cpe_abs[b] + (RAMP_W'(angles[b]) << (RAMP_W - ANGLE_W))
                                          : '0;
               end
-              frame_ok  <= cp_prev_ok;
-              cp_valid  <= 1'b1;
-              cp_mode   <= tag.cfg.mode;
-              cp_offset <= applied_offset;
-              state     <= ST_DRAIN;
+              frame_ok   <= cp_prev_ok;
+              tps_paired <= cp_prev_ok && tps_valid;
+              cp_valid   <= fresh;
+              cp_count   <= tag.count;
+              cp_mode    <= tag.cfg.mode;
+              cp_offset  <= applied_offset;
+              state      <= ST_DRAIN;
             end else begin
               vector_index <= vector_index + 1'b1;
               vector_start <= 1'b1;
@@ -756,7 +793,7 @@ module scv_postsync
             drain_any <= 1'b1;
           end
           if (drain_done || (reader_idle && !drain_any && !walk_start)) begin
-            tps_valid   <= 1'b1;
+            tps_valid   <= fresh;
             finish_wait <= '0;
             state       <= ST_FINISH;
           end
@@ -770,16 +807,17 @@ module scv_postsync
             result.valid <= 1'b1;
             result.count <= tag.count;
             for (int b = 0; b < NUM_BRANCHES; b++) begin
-              result.cpe[b] <= frame_ok ? centre_phase(angles[b]) : '0;
+              result.cpe[b] <= result_ok ? centre_phase(angles[b]) : '0;
             end
-            result.cpe_combined <= frame_ok ? centre_phase(angles[NUM_BRANCHES]) : '0;
+            result.cpe_combined <= result_ok ? centre_phase(angles[NUM_BRANCHES]) : '0;
             // The slope compares pilots with the previous symbol, like the CPE, so
-            // it reads 0 where that symbol used another offset or a restart came
-            result.slope <= frame_ok ? slope_word : '0;
-            result.drift <= frame_ok ? drift_word : '0;
-            result.slope_valid <= frame_ok;
+            // it reads 0 where that symbol was not the previous count, used another
+            // offset, or a restart or a flush came between
+            result.slope <= result_ok ? slope_word : '0;
+            result.drift <= result_ok ? drift_word : '0;
+            result.slope_valid <= result_ok;
             result.jumped <= jumped_q;
-            result.int_valid <= int_found;
+            result.int_valid <= int_found && fresh;
             result.int_offset <= applied_offset;
             result.int_metric <= best_metric;
             result.sp_valid <= 1'b1;
@@ -792,6 +830,20 @@ module scv_postsync
 
         default: state <= ST_IDLE;
       endcase
+
+      // Flush
+      // A window in hand keeps running, so its cells and TPS cells leave
+      // whole, but its result reads as unpaired and nothing it leaves behind
+      // is paired with later.
+      if (flush) begin
+        cp_valid     <= 1'b0;
+        search_valid <= 1'b0;
+        tps_valid    <= 1'b0;
+        fresh        <= 1'b0;
+        drift_acc    <= '0;
+        fence_valid  <= 1'b1;
+        fence_count  <= frame_count;
+      end
     end
   end
 
@@ -900,6 +952,15 @@ module scv_postsync
 
   a_correction_settled :
   assert property (@(posedge clk) disable iff (!rst_n) phase_judge |=> !result_issue [* 12]);
+
+  a_flush_unpairs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush |=> !cp_valid && !search_valid && !tps_valid && !fresh);
+
+  a_stale_unpaired :
+  assert property (@(posedge clk) disable iff (!rst_n) result.valid && !$past(
+      fresh
+  ) |-> !result.slope_valid && !result.int_valid);
 
   a_busy_while_held :
   assert property (@(posedge clk) disable iff (!rst_n) (state != ST_IDLE) |-> (busy_modes != '0));

@@ -345,6 +345,8 @@ module scv_demod
       .timing_drift (timing_drift),
       .int_search   (int_search),
       .int_wide     (int_wide),
+      .flush        (chest_flush),
+      .frame_count  (boundary_tag.count),
       .out_valid    (ps_cell_valid),
       .out_ready    (ps_cell_ready),
       .out_cell     (ps_cell),

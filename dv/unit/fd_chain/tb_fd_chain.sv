@@ -486,6 +486,8 @@ module tb_fd_chain;
       .timing_drift ('0),
       .int_search   (1'b0),
       .int_wide     (1'b0),
+      .flush        (vif.chest_flush),
+      .frame_count  (boundary_tag.count),
       .out_valid    (ps_cell_valid),
       .out_ready    (ps_cell_ready),
       .out_cell     (ps_cell),
