@@ -9,7 +9,7 @@ TB_FILES  = $(ROOT)/dv/unit/common/scv_tb_harness.sv $(CURDIR)/tb_postsync.sv
 
 .PHONY: test lint clean
 
-SCENARIOS       = 2k 8k_slip 2k_rate 8k_rate 8k_edge
+SCENARIOS       = 2k 2k_resync 8k_slip 2k_rate 8k_rate 8k_edge
 SMALL_SCENARIOS = 2k_small 8k_small
 
 test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/obj_small/V$(TB_TOP) \

@@ -133,11 +133,14 @@ class Scenario:
         # Symbol plan: true integer offset, tag offset, search flags, timing
         self.plan = []
 
+        # gap: windows the framer counted but never handed over before this one.
+        # flush: 1 before the handover, the window framed after the flush
+        # unless stale, and 2 during the drain of this window.
         def add(true, tag_offset, search, wide=0, restart=0, move=0, drift=37, slip=0.0, jump=0.0,
-                turn=None):
+                turn=None, gap=0, flush=0, stale=0):
             self.plan.append(dict(true=true, tag_offset=tag_offset, search=search, wide=wide,
                                   restart=restart, move=move, drift=drift, slip=slip, jump=jump,
-                                  turn=turn))
+                                  turn=turn, gap=gap, flush=flush, stale=stale))
 
         if name == "2k_dead":
             add(64, 0, 1, restart=1, drift=0)
@@ -169,6 +172,33 @@ class Scenario:
             # match to the LSB.
             add(-129, 0, 1, restart=1)
             add(-129, 0, 1, restart=1)
+        elif name == "2k_resync":
+            add(64, 0, 1, restart=1, drift=0)
+            add(64, 0, 1, drift=0)
+            # Re-synchronization while the next window was collected: it is
+            # aborted, and the first window of the new acquisition has no pair
+            add(64, 0, 1, drift=0, gap=1, flush=1)
+            add(64, 0, 1, drift=0)
+            add(64, 64, 0)
+            add(64, 64, 0)
+            # A window dropped as an overrun
+            add(64, 64, 0, gap=1)
+            add(64, 64, 0)
+            # A flush with the window before it still in flight, which must
+            # not become the pair of the next count
+            add(64, 64, 0, flush=1, stale=1)
+            add(64, 64, 0)
+            add(64, 64, 0)
+            # A flush during the drain of a search window that found the offset
+            add(64, 0, 1, drift=0)
+            add(64, 0, 1, drift=0, flush=2)
+            add(64, 0, 1, drift=0)
+            add(64, 0, 1, drift=0)
+            add(64, 64, 0)
+            # A flush during the drain of a paired window
+            add(64, 64, 0, flush=2)
+            add(64, 64, 0)
+            add(64, 64, 0)
         elif self.edge:
             add(64, 64, 0, restart=1, drift=0, turn=0.0)
             for slip in EDGE_SLIPS:
@@ -206,9 +236,11 @@ class Scenario:
         slip = 0.0
         k = np.arange(kc)
         stim, cells_out, results, tps_out = [], [], [], []
-        cp_state = None          # (mode, applied offset, stored pilots per branch)
+        cp_state = None          # (mode, applied offset, stored pilots per branch, count)
         tps_prev = None
-        search_state = None      # (mode, tag offset)
+        search_state = None      # (mode, tag offset, count)
+        fence = None             # count of the last window framed before a flush
+        count = 99
         cpe_abs = np.zeros(2)
         jump_state = None        # (previous mean CPE, running mean jump), None after a restart
         jump_sure = True
@@ -216,9 +248,20 @@ class Scenario:
         common_phase = 0.0
         win_offset = 0
         for m, step in enumerate(self.plan):
-            count = 100 + m
+            count += 1 + step["gap"]
             sp_phase = count % 4
             restart = step["restart"]
+            frame_count = 0
+            # A flush forgets every stored window and the timing ramp
+            if step["flush"] == 1:
+                frame_count = count if step["stale"] else count - 1
+                fence = frame_count
+                cp_state = search_state = tps_prev = jump_state = None
+                jump_sure = True
+                drift_acc = 0
+            fresh = fence is None or count > fence
+            if fresh:
+                fence = None
             win_offset += step["move"]
             timing_drift = step["drift"]
             slip += step["slip"]
@@ -246,13 +289,17 @@ class Scenario:
                 raw = buf * scale
                 word = np.clip(rnd(raw.real), -FFT_MAX - 1, FFT_MAX) + 1j * np.clip(rnd(raw.imag), -FFT_MAX - 1, FFT_MAX)
                 buffers.append(word)
-            stim.append((count, sp_phase, win_offset, step, restart, timing_drift, exps, buffers))
+            if step["flush"] == 2:
+                frame_count = count
+            stim.append((count, sp_phase, win_offset, step, restart, timing_drift, exps, buffers,
+                         frame_count))
 
             # Reference model of the unit
             searched = step["search"] == 1
             in_window = abs(step["true"] - step["tag_offset"]) <= (129 if step["wide"] else 128)
-            int_valid = searched and in_window and search_state == (self.mode, step["tag_offset"])
-            search_state = (self.mode, step["tag_offset"]) if searched else None
+            int_valid = (searched and in_window
+                         and search_state == (self.mode, step["tag_offset"], count - 1))
+            search_state = (self.mode, step["tag_offset"], count) if searched and fresh else None
             applied = step["true"] if int_valid else step["tag_offset"]
             tau = win_offset + drift_acc / 1024.0
             theta = 2 * np.pi * (k - c) * tau / n
@@ -260,7 +307,7 @@ class Scenario:
             y = [buffers[b][bins] * 2.0 ** (exps[b] - ref) for b in range(2)]
             pilots = [y[b][cm.cp_list] * np.exp(-1j * theta[cm.cp_list]) for b in range(2)]
             prev_ok = (cp_state is not None and cp_state[0] == self.mode and cp_state[1] == applied
-                       and not restart)
+                       and cp_state[3] == count - 1 and not restart)
             increments = np.zeros(2)
             combined = 0.0
             combined_sure = True
@@ -294,7 +341,7 @@ class Scenario:
                     cpe_abs[b] += increments[b]
                 else:
                     cpe_abs[b] = 0.0
-            cp_state = (self.mode, applied, pilots)
+            cp_state = (self.mode, applied, pilots, count) if fresh else None
             cells = []
             for b in range(2):
                 v = y[b] * np.exp(-1j * (cpe_abs[b] + theta))
@@ -312,7 +359,7 @@ class Scenario:
                     value = sum(tps_now[b][i].real * tps_prev[b][i].real
                                 + tps_now[b][i].imag * tps_prev[b][i].imag for b in range(2))
                     tps_out.append((count, int(np.floor(value / 4)), int(i == len(cm.tps_list) - 1)))
-            tps_prev = tps_now
+            tps_prev = tps_now if fresh else None
             turn = 1 << 16
             # Reported CPEs are the phase at the band centre: the slope's share
             # at the pilot centroid comes off the angle of each pilot sum
@@ -370,15 +417,27 @@ class Scenario:
             if not weights_sure:
                 slope_word = -1
                 drift_word = -1
+            # A flush in the drain leaves the cells and the TPS cells as they
+            # are, but the result reads as unpaired
+            paired = prev_ok
+            if step["flush"] == 2:
+                paired = int_valid = False
+                cpe_words, slope_word, drift_word, checked_word = [0, 0], 0, 0, 0
+                truth_word = drift_truth = -1
+                fence = count
+                cp_state = search_state = tps_prev = jump_state = None
+                jump_sure = True
+                drift_acc = 0
             results.append((count, cpe_words[0], cpe_words[1], int(int_valid), applied, expected_phase,
-                            slope_word, int(prev_ok), jumped, checked_word, truth_word, drift_word,
+                            slope_word, int(paired), jumped, checked_word, truth_word, drift_word,
                             drift_tol, drift_truth, drift_truth_tol))
 
         with open(os.path.join(out_dir, "stim.txt"), "w") as f:
             f.write(f"{len(stim)}\n")
-            for count, sp_phase, win, step, restart, drift, exps, buffers in stim:
+            for count, sp_phase, win, step, restart, drift, exps, buffers, frame_count in stim:
                 f.write(f"{count} {mode_bit} {sp_phase} {win} {step['tag_offset']} {restart} "
-                        f"{step['search']} {step['wide']} {drift} {exps[0]} {exps[1]}\n")
+                        f"{step['search']} {step['wide']} {drift} {exps[0]} {exps[1]} "
+                        f"{step['flush']} {frame_count}\n")
                 for i in range(n):
                     f.write(f"{int(buffers[0][i].real)} {int(buffers[0][i].imag)} "
                             f"{int(buffers[1][i].real)} {int(buffers[1][i].imag)}\n")
@@ -413,8 +472,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--scenario", choices=["2k", "2k_dead", "8k_slip", "2k_rate", "8k_rate",
-                                                     "8k_edge", "2k_small", "8k_small"], default="2k")
+    parser.add_argument("--scenario", choices=["2k", "2k_dead", "2k_resync", "8k_slip", "2k_rate",
+                                                     "8k_rate", "8k_edge", "2k_small", "8k_small"],
+                        default="2k")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     Scenario(args.seed, args.scenario).run(args.out)

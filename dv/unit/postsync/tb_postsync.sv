@@ -4,30 +4,32 @@ interface ps_if
 (
     input logic clk
 );
-  logic                               rst_n;
-  logic                               sym_valid;
-  logic                               sym_ready;
-  scv_sym_ready_t                     sym_info;
-  logic                               buf_req_valid;
-  logic                               buf_req_ready;
-  scv_buf_req_t                       buf_req;
-  logic                               buf_rsp_valid;
-  scv_buf_rsp_t                       buf_rsp;
-  logic                               sym_release;
-  logic signed          [PHASE_W-1:0] timing_drift;
-  logic                               int_search;
-  logic                               int_wide;
-  logic                               out_valid;
-  logic                               out_ready;
-  scv_cell_t                          out_cell;
-  scv_postsync_result_t               result;
-  scv_tps_cell_t                      tps_cell;
-  logic                               tbl_req_valid;
-  logic                               tbl_req_ready;
-  scv_tbl_req_t                       tbl_req;
-  logic                               tbl_rsp_valid;
-  scv_tbl_rsp_t                       tbl_rsp;
-  logic                 [        1:0] busy_modes;
+  logic                                 rst_n;
+  logic                                 sym_valid;
+  logic                                 sym_ready;
+  scv_sym_ready_t                       sym_info;
+  logic                                 buf_req_valid;
+  logic                                 buf_req_ready;
+  scv_buf_req_t                         buf_req;
+  logic                                 buf_rsp_valid;
+  scv_buf_rsp_t                         buf_rsp;
+  logic                                 sym_release;
+  logic signed          [  PHASE_W-1:0] timing_drift;
+  logic                                 int_search;
+  logic                                 int_wide;
+  logic                                 flush;
+  logic                 [SYM_CNT_W-1:0] frame_count;
+  logic                                 out_valid;
+  logic                                 out_ready;
+  scv_cell_t                            out_cell;
+  scv_postsync_result_t                 result;
+  scv_tps_cell_t                        tps_cell;
+  logic                                 tbl_req_valid;
+  logic                                 tbl_req_ready;
+  scv_tbl_req_t                         tbl_req;
+  logic                                 tbl_rsp_valid;
+  scv_tbl_rsp_t                         tbl_rsp;
+  logic                 [          1:0] busy_modes;
 endinterface
 
 package tb_postsync_pkg;
@@ -107,8 +109,13 @@ package tb_postsync_pkg;
       end
     endfunction
 
+    // Flush of the symbol being handed over: 1 just before the handover, 2 as
+    // its first cell leaves
+    int flush_mode;
+
     task run();
       int count, mode, sp_phase, win, tag_offset, restart, search, wide, drift, exp0, exp1;
+      int flush, fence;
       fd = $fopen({dir, "/stim.txt"}, "r");
       if (fd == 0) $fatal(1, "cannot open stim.txt");
       void'($fscanf(fd, "%d", num_symbols));
@@ -118,7 +125,7 @@ package tb_postsync_pkg;
       for (int s = 0; s < num_symbols; s++) begin
         void'($fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d",
             count,
             mode,
             sp_phase,
@@ -129,7 +136,9 @@ package tb_postsync_pkg;
             wide,
             drift,
             exp0,
-            exp1
+            exp1,
+            flush,
+            fence
         ));
         fft_size = 1 << fft_log2(scv_mode_e'(mode));
         for (int i = 0; i < fft_size; i++) begin
@@ -141,6 +150,13 @@ package tb_postsync_pkg;
           words[1][1][i] = im1;
         end
         @(negedge vif.clk);
+        vif.frame_count = SYM_CNT_W'(fence);
+        if (flush == 1) begin
+          vif.flush = 1'b1;
+          @(negedge vif.clk);
+          vif.flush = 1'b0;
+        end
+        flush_mode = flush;
         vif.sym_valid = 1'b1;
         vif.sym_info = '0;
         vif.sym_info.tag.count = SYM_CNT_W'(count);
@@ -172,6 +188,11 @@ package tb_postsync_pkg;
       while (!released && !abort) begin
         @(negedge vif.clk);
         cycle++;
+        vif.flush = 1'b0;
+        if (flush_mode == 2 && vif.out_valid) begin
+          vif.flush  = 1'b1;
+          flush_mode = 0;
+        end
         vif.buf_rsp_valid = 1'b0;
         if (pending_time.size() > 0 && pending_time[0] <= cycle) begin
           int bin = pending_bin.pop_front();
@@ -194,6 +215,7 @@ package tb_postsync_pkg;
         end
       end
       @(negedge vif.clk);
+      vif.flush = 1'b0;
       vif.buf_rsp_valid = 1'b0;
       vif.buf_req_ready = 1'b0;
     endtask
@@ -599,6 +621,8 @@ module tb_postsync;
       .timing_drift (vif.timing_drift),
       .int_search   (vif.int_search),
       .int_wide     (vif.int_wide),
+      .flush        (vif.flush),
+      .frame_count  (vif.frame_count),
       .out_valid    (vif.out_valid),
       .out_ready    (vif.out_ready),
       .out_cell     (vif.out_cell),
@@ -661,6 +685,8 @@ module tb_postsync;
     vif.timing_drift = '0;
     vif.int_search = 1'b0;
     vif.int_wide = 1'b0;
+    vif.flush = 1'b0;
+    vif.frame_count = '0;
     vif.out_ready = 1'b0;
     vif.tbl_req_valid = 1'b0;
     vif.tbl_req = '0;
