@@ -277,7 +277,10 @@ at once as a preload, and the loops then only remove what is left:
 The first valid pair is the pair of integer-search symbols when both were read
 at one offset (an integer offset of 0 without ``AFC_TUNER``), in 2K otherwise
 the last search window and the confirming one, and in 8K or without a
-confirmation the first two symbols of the fill. The second preload comes from
+confirmation the first two symbols of the fill. The two windows of a pair are
+always consecutive windows of one acquisition (see "Frequency and timing
+loops"), so no preload or integer offset comes from a window framed before a
+return to search or a retry. The second preload comes from
 the result two symbols after the one the first came from, and a last preload
 from the result two symbols after a steep second one. Slope and CPE are in
 units of 2\ :sup:`-16` turn per symbol. A rate preload takes the timing drift
@@ -1182,10 +1185,27 @@ Postsync turns the cells of each branch back by that branch's own
 accumulated CPE before they leave for chest. The accumulated CPE is the sum of
 the branch's raw pilot angles (before the band-centre correction) over the
 symbols that compared with their previous one, including the symbol itself. It
-restarts at 0 on a symbol that cannot compare, which is one with the restart
-flag or the first of a mode or integer offset, and such a symbol is not
-turned. The TPS differential
-products are formed from the turned cells.
+restarts at 0 on a symbol that cannot compare, and such a symbol is not
+turned. The TPS differential products are formed from the turned cells, and a
+symbol that cannot compare forms none.
+
+A symbol compares with the previous symbol only when postsync took the window
+of the previous symbol count last, after ctrl's last flush (``chest_flush``,
+raised at every return to search, retry and disable), with the same mode and
+integer offset, and the symbol has no restart flag. The integer search pairs
+two searched windows by the same rule, except that it compares the integer
+offsets of the framer's tags and ignores the restart flag. The framer counts
+every window it starts, and only a reset restarts the count. A window that is
+aborted (by a return to search or a sample gap) or dropped as an overrun
+therefore leaves a gap in the counts, and the window after it cannot compare.
+A window framed before a flush, including one that postsync holds when the
+flush comes, reports ``slope_valid`` and ``int_valid`` as 0 and is never the
+previous window of a later one (``unit-postsync``, scenario ``2k_resync``). A
+window that postsync holds when the flush comes still sends all its cells and
+TPS products. For example, a ``CTRL.RESYNC`` during the integer search at 2K
+aborts count 2, and count 3, the first window of the new acquisition, reads
+its slope, CPE and drift as 0 and starts the integer search as after an
+enable. A flush also sets the accumulated drift of the timing ramp back to 0.
 
 The rule is linear in the slope. For a pure sampling-rate offset, a pure
 frequency offset or both, every reported CPE must stay within 160 of the
