@@ -254,7 +254,9 @@ package fd_chain_tb_pkg;
       vif.framer_cmd.flags.restart = 1'b0;
     endtask
 
-    // Resync stand-in: flush chest while the cells of one symbol are entering it
+    // Resync stand-in: flush chest while the cells of one symbol are entering it.
+    // The framer keeps running and postsync is not flushed, so the windows in
+    // flight keep their pairs and TPS products.
     task automatic flush_chest();
       if (flush_symbol < 0) return;
       do begin
@@ -486,8 +488,8 @@ module tb_fd_chain;
       .timing_drift ('0),
       .int_search   (1'b0),
       .int_wide     (1'b0),
-      .flush        (vif.chest_flush),
-      .frame_count  (boundary_tag.count),
+      .flush        (1'b0),
+      .frame_count  ('0),
       .out_valid    (ps_cell_valid),
       .out_ready    (ps_cell_ready),
       .out_cell     (ps_cell),
