@@ -280,7 +280,7 @@ the last search window and the confirming one, and in 8K or without a
 confirmation the first two symbols of the fill. The two windows of a pair are
 always consecutive windows of one acquisition (see "Frequency and timing
 loops"), so no preload or integer offset comes from a window framed before a
-return to search or a retry. The second preload comes from
+return to search. The second preload comes from
 the result two symbols after the one the first came from, and a last preload
 from the result two symbols after a steep second one. Slope and CPE are in
 units of 2\ :sup:`-16` turn per symbol. A rate preload takes the timing drift
@@ -1190,22 +1190,26 @@ turned. The TPS differential products are formed from the turned cells, and a
 symbol that cannot compare forms none.
 
 A symbol compares with the previous symbol only when postsync took the window
-of the previous symbol count last, after ctrl's last flush (``chest_flush``,
-raised at every return to search, retry and disable), with the same mode and
-integer offset, and the symbol has no restart flag. The integer search pairs
-two searched windows by the same rule, except that it compares the integer
-offsets of the framer's tags and ignores the restart flag. The framer counts
-every window it starts, and only a reset restarts the count. A window that is
-aborted (by a return to search or a sample gap) or dropped as an overrun
-therefore leaves a gap in the counts, and the window after it cannot compare.
-A window framed before a flush, including one that postsync holds when the
-flush comes, reports ``slope_valid`` and ``int_valid`` as 0 and is never the
-previous window of a later one (``unit-postsync``, scenario ``2k_resync``). A
-window that postsync holds when the flush comes still sends all its cells and
-TPS products. For example, a ``CTRL.RESYNC`` during the integer search at 2K
+of the previous symbol count last, with the same mode and integer offset,
+after the last flush that stopped the framer, and the symbol has no restart
+flag. Ctrl flushes chest (``chest_flush``) at every return to search, retry
+and disable, and all but the retry also stop the framer. A retry keeps the
+framer running, so its windows stay consecutive windows of one acquisition and
+keep their pairs. The integer search pairs two searched windows by the same
+rule, except that it compares the integer offsets of the framer's tags and
+ignores the restart flag. The framer counts every window it starts, and only a
+reset restarts the count. A window that is aborted (by a return to search or a
+sample gap) or dropped as an overrun therefore leaves a gap in the counts, and
+the window after it cannot compare. A window framed before a flush that
+stopped the framer, including one that postsync holds when the flush comes,
+reports ``slope_valid`` and ``int_valid`` as 0 and is never the previous
+window of a later one (``unit-postsync``, scenario ``2k_resync``). A window
+that postsync holds when the flush comes still sends all its cells and TPS
+products. For example, a ``CTRL.RESYNC`` during the integer search at 2K
 aborts count 2, and count 3, the first window of the new acquisition, reads
 its slope, CPE and drift as 0 and starts the integer search as after an
-enable. A flush also sets the accumulated drift of the timing ramp back to 0.
+enable. Such a flush also sets the accumulated drift of the timing ramp back
+to 0.
 
 The rule is linear in the slope. For a pure sampling-rate offset, a pure
 frequency offset or both, every reported CPE must stay within 160 of the

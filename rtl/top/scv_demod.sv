@@ -146,6 +146,7 @@ module scv_demod
   scv_chcell_t                                  rf_cell;
   scv_chest_result_t                            chest_result;
   logic                                         chest_flush;
+  logic                                         postsync_flush;
 
   logic                                         eq_cell_valid;
   logic                                         eq_cell_ready;
@@ -324,6 +325,11 @@ module scv_demod
   );
 
   // Pilot pass, drain, CPE and integer frequency
+  // Postsync drops its previous windows only when the flush also stops the
+  // framer. A retry keeps the framer running, so its windows stay consecutive
+  // windows of one acquisition and keep their pairs.
+  assign postsync_flush = chest_flush && !framer_cmd.run;
+
   scv_postsync #(
       .buf_req_t(scv_buf_req_t),
       .buf_rsp_t(scv_buf_rsp_t),
@@ -345,7 +351,7 @@ module scv_demod
       .timing_drift (timing_drift),
       .int_search   (int_search),
       .int_wide     (int_wide),
-      .flush        (chest_flush),
+      .flush        (postsync_flush),
       .frame_count  (boundary_tag.count),
       .out_valid    (ps_cell_valid),
       .out_ready    (ps_cell_ready),
