@@ -26,16 +26,14 @@ BRANCH_DEAD_ZONE = 32
 EXCESS_MAX = 4095
 # Dead zone of a branch's rise over the other, in the first symbol weighed by states
 RISE_DEAD_ZONE = 512
-# The deciding branch is chosen with each state taken no lower than
-# SCORE_FLOOR below its branch's state level, and never among the branches
-# whose level offset exceeds DECIDE_OFFSET_MAX while the other has a channel
-SCORE_FLOOR = 512
+# The deciding branch is never one whose level offset exceeds
+# DECIDE_OFFSET_MAX while the other has a channel
 DECIDE_OFFSET_MAX = 512
 # A fresh symbol keeps the offsets held from the symbol before for this many measured cells
 HELD_OFFSET_CELLS = 32
 # A cell of a fresh symbol sees the means of branch 0 and 1 over the cells
 # accepted at least this many cycles before it, one cell every CELL_CYCLES
-MEAN_LAG_CYCLES = (13, 14)
+MEAN_LAG_CYCLES = (17, 18)
 CELL_CYCLES = 4
 # The branch means restart with every symbol and step by at most this shift
 MEAN_SHIFT = 13
@@ -516,9 +514,10 @@ class Receiver:
         offsets alone, those held from the symbol before until
         HELD_OFFSET_CELLS measured cells have entered the means and then
         those of the means as they stand when each cell enters, and its pilot
-        carriers take the level measured last below them. The choice of the
-        deciding branch takes no state lower than SCORE_FLOOR below its state
-        level, and passes over a branch whose offset exceeds DECIDE_OFFSET_MAX.
+        carriers take the level measured last below them. The deciding branch
+        is the one with the lower 2 l' - L - log2 P, its own residual level l'
+        against its own decision, its branch level L and its channel power P,
+        and it is never a branch whose offset exceeds DECIDE_OFFSET_MAX.
         """
         B, S, K = Y.shape
         x = np.empty((S, K), dtype=complex)
@@ -545,7 +544,8 @@ class Receiver:
             own = np.conj(H[:, s]) * Y[:, s]
 
             # every branch is measured against the decision of the branch whose
-            # cell the states rate the more reliable, or its own in a fresh symbol
+            # own residual stands lower over its level and its channel power, or
+            # against its own in a fresh symbol
             decision = np.zeros((B, K), dtype=complex)
             for b in range(B):
                 decision[b, data] = nearest_point(own[b, data] / np.maximum(power[b, data], 1e-30),
@@ -554,13 +554,14 @@ class Receiver:
             if fresh:
                 reference = decision
             else:
-                # the states are in each branch's own scale, so the power must be as well
-                rated = np.maximum(state, state_level[:, None] - SCORE_FLOOR / STATE_UNIT)
+                # every term in the branch's own scale, which then cancels
+                residual = np.abs(Y[:, s] - H[:, s] * decision) ** 2 * scale[:, None]
+                own_level = np.log2(np.maximum(residual, LEVEL_FLOOR))
                 with np.errstate(divide="ignore"):
-                    score = np.log2(power * scale[:, None]) - rated
+                    score = 2 * own_level - mean[:, None] - np.log2(power * scale[:, None])
                 barred = self.offsets(mean) > DECIDE_OFFSET_MAX / STATE_UNIT
-                score[barred[:, None] & (power[::-1] > 0)] = -np.inf
-                deciding = np.argmax(score, axis=0)
+                score[barred[:, None] & (power[::-1] > 0)] = np.inf
+                deciding = np.argmin(score, axis=0)
                 reference = decision[deciding, np.arange(K)][None, :]
             level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2 * scale[:, None], LEVEL_FLOOR))
             cells = level[:, measured]
