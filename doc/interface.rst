@@ -2227,27 +2227,32 @@ channel estimate at a pilot is built from that pilot. They keep their state,
 and in a symbol that starts afresh they take the level last measured on the
 same branch (the data or TPS carrier just below them, or 0 after a reset).
 
-The deciding branch is the one whose cell is the more reliable by the states
-on the carrier. With p and f taken from P\ :sub:`b` =
-abs(H\ :sub:`b`)\ :sup:`2` as for levels below, the score of branch b is
-128 p + T(f) - max(N\ :sub:`b`, floor(K\ :sub:`b` / 8192) - 512), with
-K\ :sub:`b` the state level held for the symbol (see below). c is branch 1 when
-its score is the higher one, otherwise branch 0. A branch with
+The deciding branch is chosen on every cell from the residual of each branch
+against its own decision. Let l'\ :sub:`b` be the level of branch b measured
+against d\ :sub:`b`, its own decision (computed as l below), L\ :sub:`b` the
+branch level held for the symbol (see below), and p and f those of
+P\ :sub:`b` = abs(H\ :sub:`b`)\ :sup:`2` as for levels below. The score of
+branch b is 2 l'\ :sub:`b` - L\ :sub:`b` - (128 p + T(f)), and c is branch 1
+when its score is the lower one, otherwise branch 0. A branch with
 P\ :sub:`b` = 0 is taken only when the other has P = 0 as well, and a branch
 whose level offset o\ :sub:`b` (see below) exceeds 512 only when the other has
-P = 0. The state of a dead branch can fall far below its level on a carrier by
-chance, after a single measurement against its own decision for example. The
-floor at 512 below the state level and the bar on a branch more than 12 dB
-above the other keep such a branch from deciding for the live one. In a symbol
-that starts afresh every branch is measured against its own decision (c = b).
+P = 0. When both decisions agree, c does not change the measured levels. In a
+symbol that starts afresh every branch is measured against its own decision
+(c = b).
 
-Taking c from the states keeps a branch hit by an interferer from deciding for
-the clean one, so the clean branch's state stays at its noise, while the hit
-branch is measured against the clean decision and its state rises to the full
-interference. A branch measured against its own decision sees at most half a
-grid step of a strong interferer, so after a symbol that started afresh the
-hit branch's state can stay low and keep it deciding, while the clean
-branch's state rises instead.
+The score is the sum of two log ratios, the own residual over the branch level
+and the own residual over the channel power. The branch to keep from deciding
+is one hit by a strong interferer. If it decided, the clean branch would be
+measured against a wrong point and its state would rise, while the hit
+branch's state stayed low. A hit cell lies at most half a grid step from its
+own decision, so its own residual can be smaller than the clean branch's, but
+it stands far above the hit branch's level. For example, a 64-QAM cell moved
+at random by a tone lies on average about 12 dB above the noise of a 30 dB
+branch, while the clean branch's own residual is at its level. The second
+ratio keeps a deeply faded branch from deciding, because its own residual is
+small with its grid. With the hit branch kept out, it is measured against the
+clean decision from the first symbol after a fresh start, and its state rises
+to the full interference.
 
 The decision of branch c is the constellation point nearest to
 conj(H\ :sub:`c`) Y\ :sub:`c` / P\ :sub:`c` on each axis (levels alpha + 2j of
@@ -2364,8 +2369,8 @@ A symbol that starts afresh has no states and is weighed by the branch offsets
 alone, r\ :sub:`b` = o\ :sub:`b`. Its first cells take the offsets held from
 the symbol before. Once 32 of its measured cells have entered the means, each cell
 takes the offsets of the means as they stand when it enters. These include
-branch 0 of every measured cell of the symbol accepted 13 or more cycles before
-it and branch 1 of those accepted 14 or more cycles before it, and the count of
+branch 0 of every measured cell of the symbol accepted 17 or more cycles before
+it and branch 1 of those accepted 18 or more cycles before it, and the count of
 32 is taken on branch 1. With one antenna dead, the offsets held from the
 symbol before already weigh the dead branch down, so every cell is that of the
 live branch.
