@@ -320,17 +320,22 @@ cycles of the first pass.
 s_b) with reciprocals from a seed table and Newton iterations, and passes each
 equalized cell with its CSI to the demapper and to the monitor FIFO. The noise
 s_b of every carrier and branch is tracked across symbols in the log domain, in
-one RAM word per carrier that is read when the cell enters and written back
-about 30 cycles later. We measure it on data cells against the decision of the
-combined cell and on TPS cells, never on pilots, whose channel estimate is
-built from the pilot itself. A state weighs 1 unless it lies more than 12 dB
-above the higher of the two branch means, so plain noise leaves every weight at
-1 and only a carrier hit by an interferer is down-weighted. Because the word is read before
-the previous symbol's update of the same carrier may have landed, eq takes no
-new symbol until the last one's states are written, and it takes no cell in
-the cycle before a write-back, since the RAM is single-port. It takes at most
-one cell every other cycle, half the drain's rate margin, so that a cell's
-power and the symbol sum share one reciprocal a cycle apart.
+one RAM word per carrier that is read when the cell enters and written back 21
+cycles later. We measure it on data and TPS cells, never on pilots, whose
+channel estimate is built from the pilot itself. Both branches are measured
+against the decision of one of them, picked per cell from each branch's
+residual against its own decision. The noise path therefore has two residual
+datapaths. The first takes each branch against its own decision, and the
+second, a cycle behind, against the other branch's, and the pick then selects
+one of the two levels for each branch. The weights follow the branch levels,
+and a carrier's own states only where they stand apart from the other
+branch's (Interface specification, "Noise tracking"). Because the word is read
+before the previous symbol's update of the same carrier may have landed, eq
+takes no new symbol until the last one's states are written, and it takes no
+cell in the cycle of a write-back, since the RAM is single-port. It takes at
+most one cell every other cycle, half the drain's rate margin, so that a
+cell's power and the symbol sum share one reciprocal a cycle apart, and the
+two branches share each residual datapath.
 ``scv_demap`` produces the soft bits and accumulates MER, closing each symbol on
 the last-data flag that chest sets, and ``scv_deint``
 undoes the symbol and bit interleaving from firmware tables, splits HP and LP

@@ -3,8 +3,10 @@
 // The state of every carrier is the log2 of its residual power per branch, in
 // 1/128 steps, held in one single-port RAM word per carrier. The equalizer
 // reads the word when the cell enters and hands us the cell with its
-// per-branch products. The branch with the larger |H|^2 / s decides the sent
-// point (each branch its own in a symbol that starts afresh), and every
+// per-branch products. Each branch is measured against its own decision and,
+// on a second residual path, against the other branch's. The branch whose own
+// residual is the smaller against its level and its channel power decides the
+// sent point (each branch its own in a symbol that starts afresh), and every
 // branch's state moves by a power-of-two share of the log difference to
 // |Y_b - H_b d|^2 before the word is written back. The share starts at a half
 // after the states start afresh and falls to 2^-noise_shift, so the first
@@ -65,12 +67,13 @@ module scv_eq_noise
   localparam int unsigned POS_W = $clog2(POWER_W);
   localparam int unsigned DEN_POS_W = $clog2(DEN_W);
   localparam int unsigned LEVEL_W = POS_W + NOISE_FRAC + 2;
-  localparam int unsigned SCORE_W = DEN_POS_W + NOISE_FRAC + 3;
+  localparam int unsigned LOG_POW_W = DEN_POS_W + NOISE_FRAC;
+  localparam int unsigned SCORE_W = STATE_W + 3;
   localparam int unsigned STEP_W = 4;
   localparam int unsigned RINGS = 3;
   localparam int unsigned ALPHA_W = 3;
   localparam int unsigned COMPARE_W = NUM_W + SCALE_W + 1;
-  localparam int unsigned ITEM_STAGES = 10;
+  localparam int unsigned ITEM_STAGES = 14;
   localparam int signed STATE_MAX = (1 << STATE_W) - 1;
   // The branch means restart with every symbol and average over all of its
   // measured cells, with steps down to 2^-MEAN_SHIFT. A state is not taken
@@ -95,10 +98,8 @@ module scv_eq_noise
   localparam int unsigned DEAD_FRESH = 512;
   localparam int unsigned DEAD_FLOOR = 128;
   localparam int unsigned DEAD_SPAN = 384;
-  // The deciding branch is chosen with each state taken no lower than
-  // SCORE_FLOOR (12 dB) below its branch's state level, and never among the
-  // branches whose level offset exceeds DECIDE_OFFSET_MAX (12 dB)
-  localparam int unsigned SCORE_FLOOR = 512;
+  // A branch whose level offset exceeds DECIDE_OFFSET_MAX (12 dB) never
+  // decides for the other
   localparam int unsigned DECIDE_OFFSET_MAX = 512;
   localparam int unsigned AGE_W = 15;
 
@@ -126,6 +127,9 @@ module scv_eq_noise
   // What a branch item carries past its decision
   typedef struct packed {
     logic                   pilot;
+    logic                   barred;
+    logic                   no_channel;
+    logic [LOG_POW_W-1:0]   log_pow;
     logic                   init;
     logic                   first;
     logic                   last;
@@ -267,41 +271,30 @@ module scv_eq_noise
     end
   end
 
-  // Branch that decides: the larger log2 |H|^2 - N
-  // A dead branch's state can fall far below its level on one carrier by
-  // chance, so a state counts no lower than SCORE_FLOOR below the branch's
-  // state level here, and a branch whose level lies more than
-  // DECIDE_OFFSET_MAX above the other's never decides for it.
-  cell_t cell_3;
-  logic  pick_3;
+  // Log2 |H|^2 and the bar on deciding, per branch
+  cell_t                                   cell_3;
+  logic  [NUM_BRANCHES-1:0][LOG_POW_W-1:0] log_pow_3;
+  logic  [NUM_BRANCHES-1:0]                no_channel_3;
+  logic  [NUM_BRANCHES-1:0]                barred_3;
 
   always_ff @(posedge clk) begin
-    logic signed [SCORE_W-1:0] score [NUM_BRANCHES];
-    logic signed [SCORE_W-1:0] rated [NUM_BRANCHES];
-    logic                      barred[NUM_BRANCHES];
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      barred[b] = (held_offset[b] > STATE_W'(DECIDE_OFFSET_MAX));
-      rated[b]  = SCORE_W'(held_state_level[b]) - SCORE_W'(SCORE_FLOOR);
-      if (rated[b] < $signed(SCORE_W'(cell_1.state[b]))) begin
-        rated[b] = $signed(SCORE_W'(cell_1.state[b]));
-      end
-      score[b] = (SCORE_W'(pow_pos_2[b]) <<< NOISE_FRAC) + SCORE_W'(NOISE_LOG2[pow_index_2[b]])
-          - rated[b];
-    end
     if (valid_q[2]) begin
-      pick_3 <= !pow_zero_2[1] && (pow_zero_2[0] || barred[0] ||
-          (!barred[1] && (score[1] > score[0])));
+      for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
+        log_pow_3[b] <= (LOG_POW_W'(pow_pos_2[b]) << NOISE_FRAC)
+            + LOG_POW_W'(NOISE_LOG2[pow_index_2[b]]);
+        no_channel_3[b] <= pow_zero_2[b];
+        barred_3[b] <= (held_offset[b] > STATE_W'(DECIDE_OFFSET_MAX));
+      end
       cell_3 <= cell_1;
     end
   end
 
   // Branch items
-  // Branch 0 goes through the decision and residual stages in the cycle after
-  // the pick and branch 1 in the next, on one set of multipliers.
+  // Branch 0 enters the decision and residual stages one cycle ahead of branch
+  // 1, and each is decided by its own cell.
   logic                      second;
   logic                      item_valid;
   logic                      item_branch;
-  logic                      item_source;
   logic signed [  NUM_W-1:0] item_num_re;
   logic signed [  NUM_W-1:0] item_num_im;
   logic        [  DEN_W-1:0] item_pow;
@@ -312,22 +305,24 @@ module scv_eq_noise
 
   assign item_valid  = valid_q[3] || second;
   assign item_branch = second;
-  assign item_source = cell_3.init ? item_branch : pick_3;
-  assign item_num_re = $signed(cell_3.num_re[item_source]);
-  assign item_num_im = $signed(cell_3.num_im[item_source]);
-  assign item_pow    = cell_3.pow[item_source];
+  assign item_num_re = $signed(cell_3.num_re[item_branch]);
+  assign item_num_im = $signed(cell_3.num_im[item_branch]);
+  assign item_pow    = cell_3.pow[item_branch];
   assign item_tps    = (cell_3.kind == CELL_TPS);
   assign item_grid   = grid_of(item_tps, cell_3.constel, cell_3.alpha);
   assign item_alpha  = item_tps ? ALPHA_W'(1) : alpha_value(cell_3.constel, cell_3.alpha);
 
   always_comb begin
-    item_in.pilot     = (cell_3.kind == CELL_SP) || (cell_3.kind == CELL_CP);
-    item_in.init      = cell_3.init;
-    item_in.first     = cell_3.first;
-    item_in.last      = cell_3.last;
-    item_in.carrier   = cell_3.carrier;
-    item_in.old       = cell_3.state[item_branch];
-    item_in.scale_log = item_grid.scale_log;
+    item_in.pilot      = (cell_3.kind == CELL_SP) || (cell_3.kind == CELL_CP);
+    item_in.barred     = barred_3[item_branch];
+    item_in.no_channel = no_channel_3[item_branch];
+    item_in.log_pow    = log_pow_3[item_branch];
+    item_in.init       = cell_3.init;
+    item_in.first      = cell_3.first;
+    item_in.last       = cell_3.last;
+    item_in.carrier    = cell_3.carrier;
+    item_in.old        = cell_3.state[item_branch];
+    item_in.scale_log  = item_grid.scale_log;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -413,6 +408,45 @@ module scv_eq_noise
     return negative ? -level : level;
   endfunction
 
+  // Leading one of a residual power and the seven bits below it, and the
+  // level in cell units
+  typedef struct packed {
+    logic [POS_W-1:0]      position;
+    logic [NOISE_FRAC-1:0] index;
+    logic                  zero;
+  } lead_t;
+
+  function automatic lead_t lead_of(input logic [POWER_W-1:0] power);
+    lead_t                          lead;
+    // Only the bits below the leading one are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic  [POWER_W+NOISE_FRAC-1:0] aligned;
+    /* verilator lint_on UNUSEDSIGNAL */
+    lead.position = '0;
+    for (int i = 0; i < int'(POWER_W); i++) begin
+      if (power[i]) begin
+        lead.position = POS_W'(i);
+      end
+    end
+    aligned = (POWER_W + NOISE_FRAC)'(power) << (NOISE_FRAC + POWER_W - 1 - 32'(lead.position));
+    lead.index = aligned[POWER_W+NOISE_FRAC-2-:NOISE_FRAC];
+    lead.zero = (power == '0);
+    return lead;
+  endfunction
+
+  function automatic logic [STATE_W-1:0] level_of(input lead_t lead,
+                                                  input logic [SCALE_LOG_W-1:0] scale_log);
+    logic signed [LEVEL_W-1:0] level;
+    level = (LEVEL_W'(lead.position) <<< NOISE_FRAC) + LEVEL_W'(NOISE_LOG2[lead.index])
+        - LEVEL_W'(scale_log);
+    if (lead.zero || level < 0) begin
+      return '0;
+    end else if (level > LEVEL_W'(STATE_MAX)) begin
+      return STATE_W'(STATE_MAX);
+    end
+    return STATE_W'(level);
+  endfunction
+
   always_ff @(posedge clk) begin
     point_re_2 <= point_of(scaled_re_1, bound_1, top_1, alpha_1, negative_re_1);
     point_im_2 <= tps_1 ? '0 : point_of(scaled_im_1, bound_1, top_1, alpha_1, negative_im_1);
@@ -476,63 +510,143 @@ module scv_eq_noise
     power_7 <= square_re_6 + square_im_6;
   end
 
-  // Leading one and the seven bits below it
-  logic [     POS_W-1:0] position_8;
-  logic [NOISE_FRAC-1:0] index_8;
-  logic                  zero_8;
+  // Leading one of the residual
+  lead_t lead_8;
 
   always_ff @(posedge clk) begin
-    logic [POS_W-1:0] top;
-    // Only the bits below the leading one are kept
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [POWER_W+NOISE_FRAC-1:0] aligned;
-    /* verilator lint_on UNUSEDSIGNAL */
-    top = '0;
-    for (int i = 0; i < int'(POWER_W); i++) begin
-      if (power_7[i]) begin
-        top = POS_W'(i);
-      end
-    end
-    aligned = (POWER_W + NOISE_FRAC)'(power_7) << (NOISE_FRAC + POWER_W - 1 - 32'(top));
-    position_8 <= top;
-    index_8    <= aligned[POWER_W+NOISE_FRAC-2-:NOISE_FRAC];
-    zero_8     <= (power_7 == '0);
+    lead_8 <= lead_of(power_7);
   end
 
-  // Log2 of the residual in cell units
+  // Residual against the other branch's decision
+  // This path trails the own one by a cycle. Branch 0 takes branch 1's point
+  // as it leaves the decision stage, and branch 1 takes branch 0's two cycles
+  // after it did.
+  scv_chan_val_t               h_3;
+  logic signed   [POINT_W-1:0] point_re_3;
+  logic signed   [POINT_W-1:0] point_im_3;
+  logic signed   [POINT_W-1:0] point_re_4;
+  logic signed   [POINT_W-1:0] point_im_4;
+  logic signed   [POINT_W-1:0] other_re_3;
+  logic signed   [POINT_W-1:0] other_im_3;
+  logic signed   [   HA_W-1:0] cross_hr_pr_4;
+  logic signed   [   HA_W-1:0] cross_hi_pi_4;
+  logic signed   [   HA_W-1:0] cross_hr_pi_4;
+  logic signed   [   HA_W-1:0] cross_hi_pr_4;
+
+  assign other_re_3 = item_branch_q[3] ? point_re_4 : point_re_2;
+  assign other_im_3 = item_branch_q[3] ? point_im_4 : point_im_2;
+
+  always_ff @(posedge clk) begin
+    h_3           <= h_2;
+    point_re_3    <= point_re_2;
+    point_im_3    <= point_im_2;
+    point_re_4    <= point_re_3;
+    point_im_4    <= point_im_3;
+    cross_hr_pr_4 <= HA_W'(h_3.re) * HA_W'(other_re_3);
+    cross_hi_pi_4 <= HA_W'(h_3.im) * HA_W'(other_im_3);
+    cross_hr_pi_4 <= HA_W'(h_3.re) * HA_W'(other_im_3);
+    cross_hi_pr_4 <= HA_W'(h_3.im) * HA_W'(other_re_3);
+  end
+
+  logic signed [ROUNDED_W-1:0] cross_yr_re_5;
+  logic signed [ROUNDED_W-1:0] cross_yr_im_5;
+  logic signed [       HA_W:0] cross_hd_re_5;
+  logic signed [       HA_W:0] cross_hd_im_5;
+
+  always_ff @(posedge clk) begin
+    cross_yr_re_5 <= yr_re_4;
+    cross_yr_im_5 <= yr_im_4;
+    cross_hd_re_5 <= (HA_W + 1)'(cross_hr_pr_4) - (HA_W + 1)'(cross_hi_pi_4);
+    cross_hd_im_5 <= (HA_W + 1)'(cross_hr_pi_4) + (HA_W + 1)'(cross_hi_pr_4);
+  end
+
+  logic signed [ERROR_W-1:0] cross_error_re_6;
+  logic signed [ERROR_W-1:0] cross_error_im_6;
+  logic        [POWER_W-1:0] cross_square_re_7;
+  logic        [POWER_W-1:0] cross_square_im_7;
+  logic        [POWER_W-1:0] cross_power_8;
+  lead_t                     cross_lead_9;
+
+  always_ff @(posedge clk) begin
+    cross_error_re_6  <= ERROR_W'(cross_yr_re_5) - ERROR_W'(cross_hd_re_5);
+    cross_error_im_6  <= ERROR_W'(cross_yr_im_5) - ERROR_W'(cross_hd_im_5);
+    cross_square_re_7 <= POWER_W'(cross_error_re_6 * cross_error_re_6);
+    cross_square_im_7 <= POWER_W'(cross_error_im_6 * cross_error_im_6);
+    cross_power_8     <= cross_square_re_7 + cross_square_im_7;
+    cross_lead_9      <= lead_of(cross_power_8);
+  end
+
+  // Own and other residual levels
+  logic [STATE_W-1:0] own_9;
+  logic [STATE_W-1:0] own_10;
+  logic [STATE_W-1:0] own_11;
+  logic [STATE_W-1:0] own_12;
+  logic [STATE_W-1:0] cross_10;
+  logic [STATE_W-1:0] cross_11;
+  logic [STATE_W-1:0] cross_12;
+
+  always_ff @(posedge clk) begin
+    own_9    <= level_of(lead_8, item_q[8].scale_log);
+    own_10   <= own_9;
+    own_11   <= own_10;
+    own_12   <= own_11;
+    cross_10 <= level_of(cross_lead_9, item_q[9].scale_log);
+    cross_11 <= cross_10;
+    cross_12 <= cross_11;
+  end
+
+  // Deciding branch: the lower 2 l - L - log2 |H|^2
+  // A branch hit by a strong tone lies within half a grid step of its own
+  // point, which can be closer than the clean branch's residual but stands far
+  // above its own level, so the level term keeps it from deciding. The channel
+  // term does the same for a deeply faded branch, whose own residual shrinks
+  // with its grid. The pick is taken when branch 1's score is in, with branch
+  // 0's a cycle older.
+  logic        [NUM_BRANCHES-1:0][STATE_W-1:0] held_level;
+  logic signed [     SCORE_W-1:0]              score_10;
+  logic signed [     SCORE_W-1:0]              score_11;
+  logic                                        blocked_10;
+  logic                                        blocked_11;
+  logic                                        no_channel_11;
+  logic                                        pick_12;
+
+  always_ff @(posedge clk) begin
+    score_10 <= (SCORE_W'(own_9) <<< 1) - SCORE_W'(held_level[item_branch_q[9]])
+        - SCORE_W'(item_q[9].log_pow);
+    blocked_10 <= item_q[9].barred;
+    score_11 <= score_10;
+    blocked_11 <= blocked_10;
+    no_channel_11 <= item_q[10].no_channel;
+    if (item_valid_q[10] && item_branch_q[10]) begin
+      pick_12 <= !item_q[10].no_channel && (no_channel_11 || blocked_11 ||
+          (!blocked_10 && (score_10 < score_11)));
+    end
+  end
+
+  // Level measured against the deciding branch's point
   // A pilot's channel estimate is built from the pilot itself, so its residual
   // says nothing about the noise. Pilot cells keep their state, and when the
   // states start afresh they take the level last measured on a data or TPS
   // cell of the branch, the carrier just below in the symbol.
-  logic signed [LEVEL_W-1:0] level_8;
-  logic signed [LEVEL_W-1:0] level_9;
-  logic signed [LEVEL_W-1:0] recent   [NUM_BRANCHES];
-  logic                      pilot_8;
-  logic                      branch_8;
+  logic signed [LEVEL_W-1:0] level_12;
+  logic signed [LEVEL_W-1:0] level_13;
+  logic signed [LEVEL_W-1:0] recent      [NUM_BRANCHES];
+  logic                      pilot_12;
+  logic                      branch_12;
+  logic                      own_pick_12;
 
-  assign pilot_8  = item_q[8].pilot;
-  assign branch_8 = item_branch_q[8];
-
-  always_comb begin
-    logic signed [LEVEL_W-1:0] level;
-    level = (LEVEL_W'(position_8) <<< NOISE_FRAC) + LEVEL_W'(NOISE_LOG2[index_8])
-        - LEVEL_W'(item_q[8].scale_log);
-    if (zero_8 || level < 0) begin
-      level_8 = '0;
-    end else if (level > LEVEL_W'(STATE_MAX)) begin
-      level_8 = LEVEL_W'(STATE_MAX);
-    end else begin
-      level_8 = level;
-    end
-  end
+  assign pilot_12 = item_q[12].pilot;
+  assign branch_12 = item_branch_q[12];
+  assign own_pick_12 = item_q[12].init || (pick_12 == branch_12);
+  assign level_12 = own_pick_12 ? LEVEL_W'(own_12) : LEVEL_W'(cross_12);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
         recent[b] <= '0;
       end
-    end else if (item_valid_q[8] && !pilot_8) begin
-      recent[branch_8] <= level_8;
+    end else if (item_valid_q[12] && !pilot_12) begin
+      recent[branch_12] <= level_12;
     end
   end
 
@@ -555,9 +669,9 @@ module scv_eq_noise
   logic signed [        MEAN_W:0]             mean_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mean_restart = mean_fresh || item_q[8].first;
-  assign mean_old     = $signed({1'b0, mean_acc[branch_8]});
-  assign mean_delta   = $signed({1'b0, MEAN_W'(level_8) << MEAN_SHIFT}) - mean_old;
+  assign mean_restart = mean_fresh || item_q[12].first;
+  assign mean_old     = $signed({1'b0, mean_acc[branch_12]});
+  assign mean_delta   = $signed({1'b0, MEAN_W'(level_12) << MEAN_SHIFT}) - mean_old;
   assign mean_next    = mean_old + (mean_delta >>> mean_step);
 
   always_comb begin
@@ -579,18 +693,18 @@ module scv_eq_noise
       if (symbol_start && symbol_init) begin
         mean_started <= 1'b0;
       end
-      if (item_valid_q[8]) begin
-        if (pilot_8) begin
-          if (item_q[8].first) begin
+      if (item_valid_q[12]) begin
+        if (pilot_12) begin
+          if (item_q[12].first) begin
             mean_fresh <= 1'b1;
           end
         end else begin
           if (mean_restart) begin
-            mean_acc[branch_8] <= MEAN_W'(level_8) << MEAN_SHIFT;
+            mean_acc[branch_12] <= MEAN_W'(level_12) << MEAN_SHIFT;
           end else begin
-            mean_acc[branch_8] <= MEAN_W'(mean_next);
+            mean_acc[branch_12] <= MEAN_W'(mean_next);
           end
-          if (branch_8) begin
+          if (branch_12) begin
             mean_fresh <= 1'b0;
             if (mean_restart) begin
               mean_count   <= MEAN_COUNT_W'(1);
@@ -606,7 +720,6 @@ module scv_eq_noise
 
   // Branch levels, the lower one and each branch's excess over it
   logic [NUM_BRANCHES-1:0][STATE_W-1:0] mean_level;
-  logic [NUM_BRANCHES-1:0][STATE_W-1:0] held_level;
   logic [     STATE_W-1:0]              mean_low;
   logic [     STATE_W-1:0]              held_low;
   logic [     STATE_W-1:0]              held_top;
@@ -735,34 +848,34 @@ module scv_eq_noise
   end
 
   always_ff @(posedge clk) begin
-    level_9 <= pilot_8 ? recent[branch_8] : level_8;
+    level_13 <= pilot_12 ? recent[branch_12] : level_12;
   end
 
   // Move the average, or start it; the word is written with branch 1
-  logic        [NUM_BRANCHES-1:0][STATE_W-1:0] state_10;
-  logic                                        branch_9;
-  logic signed [       LEVEL_W:0]              delta_9;
-  logic signed [       LEVEL_W:0]              step_9;
-  logic        [     STATE_W-1:0]              new_9;
+  logic        [NUM_BRANCHES-1:0][STATE_W-1:0] state_14;
+  logic                                        branch_13;
+  logic signed [       LEVEL_W:0]              delta_13;
+  logic signed [       LEVEL_W:0]              step_13;
+  logic        [     STATE_W-1:0]              new_13;
 
-  assign branch_9 = item_branch_q[9];
-  assign delta_9 = (LEVEL_W + 1)'(level_9) - (LEVEL_W + 1)'({1'b0, item_q[9].old});
-  assign step_9   = (update_shift == '0) ? delta_9 :
-      (delta_9 + ((LEVEL_W + 1)'(1) <<< (update_shift - STEP_W'(1)))) >>> update_shift;
+  assign branch_13 = item_branch_q[13];
+  assign delta_13 = (LEVEL_W + 1)'(level_13) - (LEVEL_W + 1)'({1'b0, item_q[13].old});
+  assign step_13   = (update_shift == '0) ? delta_13 :
+      (delta_13 + ((LEVEL_W + 1)'(1) <<< (update_shift - STEP_W'(1)))) >>> update_shift;
 
   always_comb begin
-    if (item_q[9].init) begin
-      new_9 = STATE_W'(level_9);
-    end else if (item_q[9].pilot) begin
-      new_9 = item_q[9].old;
+    if (item_q[13].init) begin
+      new_13 = STATE_W'(level_13);
+    end else if (item_q[13].pilot) begin
+      new_13 = item_q[13].old;
     end else begin
-      new_9 = STATE_W'((LEVEL_W + 1)'({1'b0, item_q[9].old}) + step_9);
+      new_13 = STATE_W'((LEVEL_W + 1)'({1'b0, item_q[13].old}) + step_13);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (item_valid_q[9]) begin
-      state_10[branch_9] <= new_9;
+    if (item_valid_q[13]) begin
+      state_14[branch_13] <= new_13;
     end
   end
 
@@ -771,13 +884,13 @@ module scv_eq_noise
   // level, because the states follow a change of the noise only by their share
   // per symbol. A level that moved at once would make every carrier of a
   // branch whose noise has just fallen look risen.
-  logic        [             3:0]              mean_step_9;
-  logic        [             3:0]              mean_step_10;
-  logic                                        mean_restart_9;
-  logic                                        mean_restart_10;
+  logic        [             3:0]              mean_step_13;
+  logic        [             3:0]              mean_step_14;
+  logic                                        mean_restart_13;
+  logic                                        mean_restart_14;
   logic        [NUM_BRANCHES-1:0][ MEAN_W-1:0] state_acc;
   logic        [NUM_BRANCHES-1:0][STATE_W-1:0] state_level;
-  logic                                        branch_10;
+  logic                                        branch_14;
   logic signed [        MEAN_W:0]              state_old;
   logic signed [        MEAN_W:0]              state_delta;
   // The step never takes the mean below 0, so the sign bit is dropped
@@ -786,25 +899,25 @@ module scv_eq_noise
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
-    mean_step_9     <= mean_step;
-    mean_step_10    <= mean_step_9;
-    mean_restart_9  <= mean_restart;
-    mean_restart_10 <= mean_restart_9;
+    mean_step_13    <= mean_step;
+    mean_step_14    <= mean_step_13;
+    mean_restart_13 <= mean_restart;
+    mean_restart_14 <= mean_restart_13;
   end
 
-  assign branch_10   = item_branch_q[10];
-  assign state_old   = $signed({1'b0, state_acc[branch_10]});
-  assign state_delta = $signed({1'b0, MEAN_W'(state_10[branch_10]) << MEAN_SHIFT}) - state_old;
-  assign state_next  = state_old + (state_delta >>> mean_step_10);
+  assign branch_14   = item_branch_q[14];
+  assign state_old   = $signed({1'b0, state_acc[branch_14]});
+  assign state_delta = $signed({1'b0, MEAN_W'(state_14[branch_14]) << MEAN_SHIFT}) - state_old;
+  assign state_next  = state_old + (state_delta >>> mean_step_14);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_acc <= '0;
-    end else if (item_valid_q[10] && !item_q[10].pilot) begin
-      if (mean_restart_10) begin
-        state_acc[branch_10] <= MEAN_W'(state_10[branch_10]) << MEAN_SHIFT;
+    end else if (item_valid_q[14] && !item_q[14].pilot) begin
+      if (mean_restart_14) begin
+        state_acc[branch_14] <= MEAN_W'(state_14[branch_14]) << MEAN_SHIFT;
       end else begin
-        state_acc[branch_10] <= MEAN_W'(state_next);
+        state_acc[branch_14] <= MEAN_W'(state_next);
       end
     end
   end
@@ -823,9 +936,9 @@ module scv_eq_noise
     end
   end
 
-  assign write_valid = item_valid_q[10] && item_branch_q[10];
-  assign write_addr  = item_q[10].carrier;
-  assign ram_wdata   = state_10;
+  assign write_valid = item_valid_q[14] && item_branch_q[14];
+  assign write_addr  = item_q[14].carrier;
+  assign ram_wdata   = state_14;
   assign writing     = write_valid;
   assign busy        = (|valid_q) || second || (|item_valid_q);
 
@@ -833,7 +946,7 @@ module scv_eq_noise
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready <= 1'b0;
-    end else if (write_valid && item_q[10].last) begin
+    end else if (write_valid && item_q[14].last) begin
       ready <= 1'b1;
     end else if (capture_valid && capture_init && capture_hdr.first) begin
       ready <= 1'b0;
@@ -844,6 +957,10 @@ module scv_eq_noise
   // Assertions
   a_port_free :
   assert property (@(posedge clk) disable iff (!rst_n) !(lookup_valid && write_valid));
+
+  a_pick_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    item_valid_q[10] && item_branch_q[10] |-> item_valid_q[11] && !item_branch_q[11]);
 
   a_capture_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) capture_valid |-> !valid_q[1]);

@@ -22,11 +22,10 @@ LIVE_CELLS = 32
 DEAD_FRESH = 512
 DEAD_FLOOR = 128
 DEAD_SPAN = 384
-SCORE_FLOOR = 512
 DECIDE_OFFSET_MAX = 512
 # A cell's level of branch 0 (1) reaches the live branch levels of a cell
-# accepted 13 (14) or more cycles after it
-LIVE_LAG = (13, 14)
+# accepted 17 (18) or more cycles after it
+LIVE_LAG = (17, 18)
 FFT_LOG2 = {0: 11, 1: 13}
 
 
@@ -150,10 +149,16 @@ def decide(row, source):
     return (axis_point(nr, power, scale, alpha, top), axis_point(ni, power, scale, alpha, top)), scale, scale_log
 
 
-def deciding_branch(row, st, state_levels, offset):
-    """The branch with the larger 128 log2 |H|^2 - N, with N taken no lower than SCORE_FLOOR below the
-    branch's state level; a branch without channel only when both have none, and a branch whose
-    level offset exceeds DECIDE_OFFSET_MAX only when the other has no channel."""
+def own_level(row, b):
+    """Level of branch b measured against its own decision."""
+    point, scale, scale_log = decide(row, b)
+    return residual_level(row["y"][b], row["h"][b], point, scale, scale_log)
+
+
+def deciding_branch(row, levels, offset):
+    """The branch with the lower 2 l_b - L_b - 128 log2 |H_b|^2, l_b its level against its own
+    decision; a branch without channel only when both have none, and a branch whose level offset
+    exceeds DECIDE_OFFSET_MAX only when the other has no channel."""
     power = [products(row, b)[2] for b in range(2)]
     if power[1] == 0:
         return 0
@@ -162,8 +167,8 @@ def deciding_branch(row, st, state_levels, offset):
     for b in range(2):
         if offset[b] > DECIDE_OFFSET_MAX:
             return 1 - b
-    score = [log_power(power[b]) - max(st[b], state_levels[b] - SCORE_FLOOR) for b in range(2)]
-    return 1 if score[1] > score[0] else 0
+    score = [2 * own_level(row, b) - levels[b] - log_power(power[b]) for b in range(2)]
+    return 1 if score[1] < score[0] else 0
 
 
 def weights(state, levels, floor, offset, dead, init):
@@ -324,7 +329,7 @@ def reference(rows, noise_shift, fire, small=False):
             run_cnt += 1
         if r["last"] and run_cnt > 0 and run_sum > 0:
             prev = (run_sum, run_cnt)
-        pick = deciding_branch(r, st, state_levels, held)
+        pick = deciding_branch(r, levels_held, held)
         new = []
         levels_now = []
         for b in range(2):
