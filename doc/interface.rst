@@ -2229,30 +2229,29 @@ same branch (the data or TPS carrier just below them, or 0 after a reset).
 
 The deciding branch is chosen on every cell from the residual of each branch
 against its own decision. Let l'\ :sub:`b` be the level of branch b measured
-against d\ :sub:`b`, its own decision (computed as l below), L\ :sub:`b` the
-branch level held for the symbol (see below), and p and f those of
-P\ :sub:`b` = abs(H\ :sub:`b`)\ :sup:`2` as for levels below. The score of
-branch b is 2 l'\ :sub:`b` - L\ :sub:`b` - (128 p + T(f)), and c is branch 1
-when its score is the lower one, otherwise branch 0. A branch with
+against d\ :sub:`b`, its own decision (computed as l below), and p and f those
+of P\ :sub:`b` = abs(H\ :sub:`b`)\ :sup:`2` as for levels below. The score of
+branch b is l'\ :sub:`b` - (128 p + T(f)), and c is branch 1 when its score is
+the lower one, otherwise branch 0. A branch with
 P\ :sub:`b` = 0 is taken only when the other has P = 0 as well, and a branch
 whose level offset o\ :sub:`b` (see below) exceeds 512 only when the other has
 P = 0. When both decisions agree, c does not change the measured levels. In a
 symbol that starts afresh every branch is measured against its own decision
 (c = b).
 
-The score is the sum of two log ratios, the own residual over the branch level
-and the own residual over the channel power. The branch to keep from deciding
-is one hit by a strong interferer. If it decided, the clean branch would be
-measured against a wrong point and its state would rise, while the hit
-branch's state stayed low. A hit cell lies at most half a grid step from its
-own decision, so its own residual can be smaller than the clean branch's, but
-it stands far above the hit branch's level. For example, a 64-QAM cell moved
-at random by a tone lies on average about 12 dB above the noise of a 30 dB
-branch, while the clean branch's own residual is at its level. The second
-ratio keeps a deeply faded branch from deciding, because its own residual is
-small with its grid. With the hit branch kept out, it is measured against the
-clean decision from the first symbol after a fresh start, and its state rises
-to the full interference.
+The score is the log of the own residual over the channel power, that is, how
+far the branch's equalized cell lies from its own point. The branch to keep
+from deciding is one hit by a strong interferer. If it decided, the clean
+branch would be measured against a wrong point and its state would rise, while
+the hit branch's state stayed low. A cell moved at random by a strong tone lies
+anywhere within half a grid step of its own point, as does a cell in a deep
+fade, while a clean cell lies within its noise. For example, a 64-QAM cell
+moved by a tone lies on average 1/6 of a grid step squared from its point,
+12 dB more than the noise of a branch at 30 dB. With the hit branch kept out,
+it is measured against the clean decision from the first symbol after a fresh
+start, and its state rises to the full interference. The branch levels are
+left out of the score because they are measured against the picks, and taking
+them in would feed the picks of one symbol into those of the next.
 
 The decision of branch c is the constellation point nearest to
 conj(H\ :sub:`c`) Y\ :sub:`c` / P\ :sub:`c` on each axis (levels alpha + 2j of
