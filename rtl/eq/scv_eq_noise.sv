@@ -4,9 +4,9 @@
 // 1/128 steps, held in one single-port RAM word per carrier. The equalizer
 // reads the word when the cell enters and hands us the cell with its
 // per-branch products. Each branch is measured against its own decision and,
-// on a second residual path, against the other branch's. The branch whose own
-// residual is the smaller against its level and its channel power decides the
-// sent point (each branch its own in a symbol that starts afresh), and every
+// on a second residual path, against the other branch's. The branch whose
+// equalized cell lies closer to its own point decides the sent point (each
+// branch its own in a symbol that starts afresh), and every
 // branch's state moves by a power-of-two share of the log difference to
 // |Y_b - H_b d|^2 before the word is written back. The share starts at a half
 // after the states start afresh and falls to 2^-noise_shift, so the first
@@ -68,7 +68,7 @@ module scv_eq_noise
   localparam int unsigned DEN_POS_W = $clog2(DEN_W);
   localparam int unsigned LEVEL_W = POS_W + NOISE_FRAC + 2;
   localparam int unsigned LOG_POW_W = DEN_POS_W + NOISE_FRAC;
-  localparam int unsigned SCORE_W = STATE_W + 3;
+  localparam int unsigned SCORE_W = STATE_W + 2;
   localparam int unsigned STEP_W = 4;
   localparam int unsigned RINGS = 3;
   localparam int unsigned ALPHA_W = 3;
@@ -595,24 +595,22 @@ module scv_eq_noise
     cross_12 <= cross_11;
   end
 
-  // Deciding branch: the lower 2 l - L - log2 |H|^2
-  // A branch hit by a strong tone lies within half a grid step of its own
-  // point, which can be closer than the clean branch's residual but stands far
-  // above its own level, so the level term keeps it from deciding. The channel
-  // term does the same for a deeply faded branch, whose own residual shrinks
-  // with its grid. The pick is taken when branch 1's score is in, with branch
-  // 0's a cycle older.
-  logic        [NUM_BRANCHES-1:0][STATE_W-1:0] held_level;
-  logic signed [     SCORE_W-1:0]              score_10;
-  logic signed [     SCORE_W-1:0]              score_11;
-  logic                                        blocked_10;
-  logic                                        blocked_11;
-  logic                                        no_channel_11;
-  logic                                        pick_12;
+  // Deciding branch: the lower l - log2 |H|^2
+  // The score is the own residual on the equalized grid. A cell moved by a
+  // strong tone or lost in a deep fade lies anywhere within half a grid step
+  // of its own point, while a clean cell stays within its noise. The branch
+  // levels are left out on purpose, because they are measured against the
+  // picks and would feed back into them from symbol to symbol. The pick is
+  // taken when branch 1's score is in, with branch 0's a cycle older.
+  logic signed [SCORE_W-1:0] score_10;
+  logic signed [SCORE_W-1:0] score_11;
+  logic                      blocked_10;
+  logic                      blocked_11;
+  logic                      no_channel_11;
+  logic                      pick_12;
 
   always_ff @(posedge clk) begin
-    score_10 <= (SCORE_W'(own_9) <<< 1) - SCORE_W'(held_level[item_branch_q[9]])
-        - SCORE_W'(item_q[9].log_pow);
+    score_10 <= SCORE_W'(own_9) - SCORE_W'(item_q[9].log_pow);
     blocked_10 <= item_q[9].barred;
     score_11 <= score_10;
     blocked_11 <= blocked_10;
@@ -720,6 +718,7 @@ module scv_eq_noise
 
   // Branch levels, the lower one and each branch's excess over it
   logic [NUM_BRANCHES-1:0][STATE_W-1:0] mean_level;
+  logic [NUM_BRANCHES-1:0][STATE_W-1:0] held_level;
   logic [     STATE_W-1:0]              mean_low;
   logic [     STATE_W-1:0]              held_low;
   logic [     STATE_W-1:0]              held_top;

@@ -155,10 +155,10 @@ def own_level(row, b):
     return residual_level(row["y"][b], row["h"][b], point, scale, scale_log)
 
 
-def deciding_branch(row, levels, offset):
-    """The branch with the lower 2 l_b - L_b - 128 log2 |H_b|^2, l_b its level against its own
-    decision; a branch without channel only when both have none, and a branch whose level offset
-    exceeds DECIDE_OFFSET_MAX only when the other has no channel."""
+def deciding_branch(row, offset):
+    """The branch with the lower l_b - 128 log2 |H_b|^2, l_b its level against its own decision; a
+    branch without channel only when both have none, and a branch whose level offset exceeds
+    DECIDE_OFFSET_MAX only when the other has no channel."""
     power = [products(row, b)[2] for b in range(2)]
     if power[1] == 0:
         return 0
@@ -167,7 +167,7 @@ def deciding_branch(row, levels, offset):
     for b in range(2):
         if offset[b] > DECIDE_OFFSET_MAX:
             return 1 - b
-    score = [2 * own_level(row, b) - levels[b] - log_power(power[b]) for b in range(2)]
+    score = [own_level(row, b) - log_power(power[b]) for b in range(2)]
     return 1 if score[1] < score[0] else 0
 
 
@@ -329,7 +329,7 @@ def reference(rows, noise_shift, fire, small=False):
             run_cnt += 1
         if r["last"] and run_cnt > 0 and run_sum > 0:
             prev = (run_sum, run_cnt)
-        pick = deciding_branch(r, levels_held, held)
+        pick = deciding_branch(r, held)
         new = []
         levels_now = []
         for b in range(2):
