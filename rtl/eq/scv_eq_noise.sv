@@ -6,11 +6,11 @@
 // per-branch products. Each branch is measured against its own decision and,
 // on a second residual path, against the other branch's. The branch whose
 // equalized cell lies closer to its own point decides the sent point (each
-// branch its own in a symbol that starts afresh), and every
-// branch's state moves by a power-of-two share of the log difference to
-// |Y_b - H_b d|^2 before the word is written back. The share starts at a half
-// after the states start afresh and falls to 2^-noise_shift, so the first
-// symbols are averaged almost plainly.
+// branch its own in a symbol that starts afresh), and every branch's state
+// moves by a power-of-two share of the log difference to |Y_b - H_b d|^2
+// before the word is written back. The share starts at a half after the states
+// start afresh and falls to 2^-noise_shift, so the first symbols are averaged
+// almost plainly.
 module scv_eq_noise
   import scv_pkg::*;
   import scv_eq_noise_pkg::*;
