@@ -515,9 +515,9 @@ class Receiver:
         HELD_OFFSET_CELLS measured cells have entered the means and then
         those of the means as they stand when each cell enters, and its pilot
         carriers take the level measured last below them. The deciding branch
-        is the one with the lower 2 l' - L - log2 P, its own residual level l'
-        against its own decision, its branch level L and its channel power P,
-        and it is never a branch whose offset exceeds DECIDE_OFFSET_MAX.
+        is the one with the lower l' - log2 P, its residual level l' against
+        its own decision over its channel power P, branch 0 on a tie, and it
+        is never a branch whose offset exceeds DECIDE_OFFSET_MAX.
         """
         B, S, K = Y.shape
         x = np.empty((S, K), dtype=complex)
@@ -544,8 +544,8 @@ class Receiver:
             own = np.conj(H[:, s]) * Y[:, s]
 
             # every branch is measured against the decision of the branch whose
-            # own residual stands lower over its level and its channel power, or
-            # against its own in a fresh symbol
+            # own residual stands lower over its channel power, or against its
+            # own in a fresh symbol
             decision = np.zeros((B, K), dtype=complex)
             for b in range(B):
                 decision[b, data] = nearest_point(own[b, data] / np.maximum(power[b, data], 1e-30),
@@ -554,13 +554,17 @@ class Receiver:
             if fresh:
                 reference = decision
             else:
-                # every term in the branch's own scale, which then cancels
+                # Both terms are taken in the branch's own scale, which cancels
+                # except where the residual sits on the level floor. A branch
+                # without a channel scores +inf, so it decides only when both lack one.
                 residual = np.abs(Y[:, s] - H[:, s] * decision) ** 2 * scale[:, None]
                 own_level = np.log2(np.maximum(residual, LEVEL_FLOOR))
                 with np.errstate(divide="ignore"):
-                    score = 2 * own_level - mean[:, None] - np.log2(power * scale[:, None])
+                    score = own_level - np.log2(power * scale[:, None])
                 barred = self.offsets(mean) > DECIDE_OFFSET_MAX / STATE_UNIT
                 score[barred[:, None] & (power[::-1] > 0)] = np.inf
+
+                # argmin takes the first of equal scores, branch 0
                 deciding = np.argmin(score, axis=0)
                 reference = decision[deciding, np.arange(K)][None, :]
             level = np.log2(np.maximum(np.abs(Y[:, s] - H[:, s] * reference) ** 2 * scale[:, None], LEVEL_FLOOR))
