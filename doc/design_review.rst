@@ -282,8 +282,10 @@ Where the covering test does not exist yet, the row says so.
      - serious
      - weights follow each carrier's tracked noise over its whole range, with
        only a scatter floor below the branch mean
-     - ``unit-eq-cw``, ``unit-eq-hit-csi``, ``top-cw_branch0_2k`` and
-       ``top-bad_cw_2k`` (all fail). The new weighting is not in this revision
+     - ``unit-eq-hit-csi`` and ``top-tones_branch0_2k_g32`` pass.
+       ``unit-eq-cw`` (8.89 dB against 8.20 dB with plain combining, 3 dB
+       gain asked), ``top-cw_branch0_2k`` and ``top-bad_cw_2k`` fail (see the
+       README's known issues)
    * - N5
      - 20-sample bursts at +20 dB in every 2K symbol: blanking spreads the lost
        share of the signal over every carrier at about -23 dB on both antennas
