@@ -73,5 +73,10 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 
 # Hold is repaired with a margin, because the first layout of scv_regs left
-# -5.3 ps of hold slack at the slow corner on a port-to-flop path
+# -5.3 ps of hold slack at the slow corner on a port-to-flop path. scv_r2c
+# needs 50 ps: with 20 it missed hold at the fast corner by 3 ps after routing.
+ifeq ($(DESIGN_NAME),scv_r2c)
+export HOLD_SLACK_MARGIN ?= 50
+else
 export HOLD_SLACK_MARGIN ?= 20
+endif
