@@ -11,12 +11,15 @@
 // period after the last significant one, so only the right guard repeats at
 // its own period. On a retry (wide) the repeat may be off by twice as much.
 // The first significant window after a restart has no thresholds yet, so its
-// centre is only its maximum. With the mode and guard known (plateau_rule) and
-// a run above 1/2 more than 1.25 guards wide, the next window confirms when its
-// run holds that maximum, because the maximum of two equal paths far apart
-// wanders over the whole plateau. Its peak must not exceed the first one by
-// more than a quarter, because a weak first window (a symbol cut by a gap in
-// the samples) sets low thresholds and widens the run of the next one.
+// centre is only its maximum. With the mode and guard known (plateau_rule),
+// the next window confirms when its run above 1/2 holds that maximum and is
+// wider than a single path's triangle can be at that threshold, because the
+// maximum of two strong paths far apart wanders over the whole plateau. Its
+// peak must not exceed the first one by more than a quarter, because a weak
+// first window (a symbol cut by a gap in the samples) sets low thresholds and
+// widens the run of the next one. When the first peak was the higher one, such
+// a window reports the edges of its run above 5/8 of that peak instead of 3/4,
+// so the edges stay near 3/4 of its own peak.
 // Position and correlation are averaged over the last two windows when both
 // were significant. After a significant peak the next window is placed with
 // the expected peak in its middle. It starts at once and is shorter when the
@@ -96,6 +99,29 @@ module scv_presync_peak
   localparam logic signed [IDX_W-1:0] TOLERANCE_HIGH = IDX_W'(TOLERANCE);
   localparam logic signed [IDX_W-1:0] TOLERANCE_LOW = -IDX_W'(TOLERANCE);
 
+  // Plateau width test, threshold over peak in 1/32 steps
+  localparam int unsigned RATIO_W = 6;
+  localparam int unsigned RATIO_ONE = 32;
+  localparam int unsigned SPAN_W = RATIO_W + GUARD_LOG2;
+  localparam int unsigned WIDTH_MARGIN = GUARD / 16 + 2;
+  localparam int unsigned WIDTH_FLOOR = GUARD / 4;
+  // A first peak more than 1.3 times this one would put even the run above
+  // 5/8 of it high on the noisy top, so the width test gives up there
+  localparam logic [RATIO_W-1:0] RATIO_WIDE_MAX = RATIO_W'(20);
+  // Edges from the run above 5/8 once the first peak is 1/16 above this one
+  localparam logic [RATIO_W-1:0] RATIO_MIDDLE = RATIO_W'(17);
+
+  // One step of restoring division, quotient bit on top
+  function automatic logic [MAG_W:0] divide_step(logic [MAG_W-1:0] remainder,
+                                                 logic [MAG_W-1:0] divisor);
+    logic [MAG_W:0] doubled;
+    doubled = {remainder, 1'b0};
+    if (doubled >= {1'b0, divisor}) begin
+      return {1'b1, MAG_W'(doubled - {1'b0, divisor})};
+    end
+    return {1'b0, doubled[MAG_W-1:0]};
+  endfunction
+
   // Stage A: absolute values
   logic        [SUM_W-1:0] abs_re_a;
   logic        [SUM_W-1:0] abs_im_a;
@@ -151,16 +177,23 @@ module scv_presync_peak
   logic        [ POS_W-1:0] quiet_count;
   logic                     quiet;
 
-  // Runs around the maximum: upper (3/4) for the edge, lower (1/2) for the centre
+  // Runs around the maximum: upper (3/4) for the edge, middle (5/8) for the
+  // edge of a wide plateau, lower (1/2) for the centre
   logic        [ MAG_W-1:0] upper_threshold;
+  logic        [ MAG_W-1:0] middle_threshold;
   logic        [ MAG_W-1:0] lower_threshold;
   logic                     upper_last;
+  logic                     middle_last;
   logic                     lower_last;
   logic        [ IDX_W-1:0] upper_start;
+  logic        [ IDX_W-1:0] middle_start;
   logic        [ IDX_W-1:0] lower_start;
   logic        [ IDX_W-1:0] edge_index;
   logic        [ IDX_W-1:0] trail_index;
   logic                     in_upper_run;
+  logic        [ IDX_W-1:0] middle_edge_index;
+  logic        [ IDX_W-1:0] middle_trail_index;
+  logic                     in_middle_run;
   logic        [ IDX_W-1:0] lower_first;
   logic        [ IDX_W-1:0] lower_last_index;
   logic                     in_lower_run;
@@ -172,6 +205,8 @@ module scv_presync_peak
   logic        [ IDX_W-1:0] window_index;
   logic        [ IDX_W-1:0] window_edge;
   logic        [ IDX_W-1:0] window_trail;
+  logic        [ IDX_W-1:0] window_middle_edge;
+  logic        [ IDX_W-1:0] window_middle_trail;
   logic        [ IDX_W-1:0] window_first;
   logic        [ IDX_W-1:0] window_last;
   logic        [MEAN_W-1:0] window_sum;
@@ -191,6 +226,7 @@ module scv_presync_peak
 
   logic                     counting;
   logic                     upper;
+  logic                     middle;
   logic                     lower;
   logic                     new_peak;
   logic                     window_end;
@@ -198,6 +234,9 @@ module scv_presync_peak
   logic        [ IDX_W-1:0] lower_start_now;
   logic        [ IDX_W-1:0] edge_now;
   logic        [ IDX_W-1:0] trail_now;
+  logic        [ IDX_W-1:0] middle_start_now;
+  logic        [ IDX_W-1:0] middle_edge_now;
+  logic        [ IDX_W-1:0] middle_trail_now;
   logic        [ IDX_W-1:0] first_now;
   logic        [ IDX_W-1:0] last_now;
 
@@ -207,6 +246,7 @@ module scv_presync_peak
 
   // The thresholds are only trusted after a significant window
   assign upper           = counting && last_significant && (mag_c >= upper_threshold);
+  assign middle          = counting && last_significant && (mag_c >= middle_threshold);
   assign lower           = counting && last_significant && (mag_c >= lower_threshold);
   assign new_peak        = counting && (mag_c > peak_mag);
   assign quiet           = (mag_c < (peak_mag >> 1));
@@ -215,11 +255,14 @@ module scv_presync_peak
   assign lower_start_now = (lower && !lower_last) ? index_low : lower_start;
   assign edge_now        = upper ? upper_start_now : index_low;
   assign trail_now       = (new_peak || (in_upper_run && upper)) ? index_low : trail_index;
+  assign middle_start_now = (middle && !middle_last) ? index_low : middle_start;
+  assign middle_edge_now = middle ? middle_start_now : index_low;
+  assign middle_trail_now = (new_peak || (in_middle_run && middle)) ? index_low : middle_trail_index;
   assign first_now       = lower ? lower_start_now : index_low;
   assign last_now        = (new_peak || (in_lower_run && lower)) ? index_low : lower_last_index;
 
   // Evaluation pipeline after a window closes
-  logic        [       6:1] evaluate;
+  logic        [       7:1] evaluate;
   logic        [ IDX_W-1:0] peak_low;
   logic signed [ IDX_W-1:0] peak_offset;
   logic signed [ IDX_W-1:0] edge_offset;
@@ -239,6 +282,25 @@ module scv_presync_peak
   logic                     wide_run;
   logic                     similar_peak;
   logic                     index_near;
+  logic        [RATIO_W-1:0] ratio;
+  logic        [ MAG_W-1:0] ratio_remainder;
+  logic signed [   IDX_W:0] width_excess;
+  logic                     middle_edges;
+  logic                     plateau_edges;
+
+  // Threshold over peak, two division steps per stage
+  logic        [ MAG_W-1:0] ratio_dividend;
+  logic        [   MAG_W:0] ratio_first;
+  logic        [   MAG_W:0] ratio_second;
+
+  assign ratio_dividend = evaluate[1] ? lower_threshold : ratio_remainder;
+  assign ratio_first = divide_step(ratio_dividend, window_mag);
+  assign ratio_second = divide_step(ratio_first[MAG_W-1:0], window_mag);
+
+  // Widest run of a single path at this ratio, G (1 - T/M)
+  logic [SPAN_W-1:0] single_span;
+
+  assign single_span = (SPAN_W'(RATIO_W'(RATIO_ONE) - ratio) << GUARD_LOG2) >> $clog2(RATIO_ONE);
 
   logic signed [ IDX_W-1:0] repeat_low;
   logic signed [ IDX_W-1:0] repeat_high;
@@ -310,14 +372,20 @@ module scv_presync_peak
       quiet_sum          <= '0;
       quiet_count        <= '0;
       upper_threshold    <= '0;
+      middle_threshold   <= '0;
       lower_threshold    <= '0;
       upper_last         <= 1'b0;
+      middle_last        <= 1'b0;
       lower_last         <= 1'b0;
       upper_start        <= '0;
+      middle_start       <= '0;
       lower_start        <= '0;
       edge_index         <= '0;
       trail_index        <= '0;
       in_upper_run       <= 1'b0;
+      middle_edge_index  <= '0;
+      middle_trail_index <= '0;
+      in_middle_run      <= 1'b0;
       lower_first        <= '0;
       lower_last_index   <= '0;
       in_lower_run       <= 1'b0;
@@ -326,6 +394,8 @@ module scv_presync_peak
       window_index       <= '0;
       window_edge        <= '0;
       window_trail       <= '0;
+      window_middle_edge <= '0;
+      window_middle_trail <= '0;
       window_first       <= '0;
       window_last        <= '0;
       window_sum         <= '0;
@@ -353,6 +423,11 @@ module scv_presync_peak
       center             <= '0;
       center_delta       <= '0;
       index_delta        <= '0;
+      ratio              <= '0;
+      ratio_remainder    <= '0;
+      width_excess       <= '0;
+      middle_edges       <= 1'b0;
+      plateau_edges      <= 1'b0;
       significant        <= 1'b0;
       reported           <= 1'b0;
       out_confirmed      <= 1'b0;
@@ -369,7 +444,7 @@ module scv_presync_peak
       valid_b  <= valid_a;
       valid_c  <= valid_b;
       reported <= 1'b0;
-      evaluate <= {evaluate[5:1], close_pipe[SLOT]};
+      evaluate <= {evaluate[6:1], close_pipe[SLOT]};
 
       if (restart) begin
         position         <= '0;
@@ -378,18 +453,24 @@ module scv_presync_peak
         quiet_sum        <= '0;
         quiet_count      <= '0;
         upper_last       <= 1'b0;
+        middle_last      <= 1'b0;
         lower_last       <= 1'b0;
         in_lower_run     <= 1'b0;
         in_upper_run     <= 1'b0;
+        in_middle_run    <= 1'b0;
         last_significant <= 1'b0;
         recentred        <= 1'b0;
         evaluate         <= '0;
       end else if (valid_c) begin
         // Runs around the current maximum
-        upper_last <= upper;
-        lower_last <= lower;
+        upper_last  <= upper;
+        middle_last <= middle;
+        lower_last  <= lower;
         if (upper && !upper_last) begin
           upper_start <= index_low;
+        end
+        if (middle && !middle_last) begin
+          middle_start <= index_low;
         end
         if (lower && !lower_last) begin
           lower_start <= index_low;
@@ -401,9 +482,11 @@ module scv_presync_peak
           peak_re       <= sum_re_a;
           peak_im       <= sum_im_a;
           edge_index    <= edge_now;
+          middle_edge_index <= middle_edge_now;
           lower_first   <= first_now;
           in_lower_run  <= 1'b1;
           in_upper_run  <= 1'b1;
+          in_middle_run <= 1'b1;
         end else begin
           if (!(in_lower_run && lower)) begin
             in_lower_run <= 1'b0;
@@ -411,9 +494,13 @@ module scv_presync_peak
           if (!(in_upper_run && upper)) begin
             in_upper_run <= 1'b0;
           end
+          if (!(in_middle_run && middle)) begin
+            in_middle_run <= 1'b0;
+          end
         end
-        lower_last_index <= last_now;
-        trail_index      <= trail_now;
+        lower_last_index   <= last_now;
+        trail_index        <= trail_now;
+        middle_trail_index <= middle_trail_now;
 
         if (window_end) begin
           window_mag         <= new_peak ? mag_c : peak_mag;
@@ -422,6 +509,8 @@ module scv_presync_peak
           window_reference   <= in_index;
           window_edge        <= new_peak ? edge_now : edge_index;
           window_trail       <= trail_now;
+          window_middle_edge <= new_peak ? middle_edge_now : middle_edge_index;
+          window_middle_trail <= middle_trail_now;
           window_first       <= new_peak ? first_now : lower_first;
           window_last        <= last_now;
           window_sum         <= mag_sum + MEAN_W'(mag_c);
@@ -433,6 +522,7 @@ module scv_presync_peak
           peak_mag           <= '0;
           in_lower_run       <= 1'b0;
           in_upper_run       <= 1'b0;
+          in_middle_run      <= 1'b0;
           mag_sum            <= '0;
           quiet_sum          <= '0;
           quiet_count        <= '0;
@@ -456,6 +546,12 @@ module scv_presync_peak
         quiet_weight <= (window_quiet_sum << 2) + (window_quiet_sum >> 1);
         quiet_enough <= (window_quiet_count >= POS_W'(PERIOD / 4));
         half_width   <= (window_last - window_first) >> 1;
+        if (lower_threshold >= window_mag) begin
+          ratio <= RATIO_W'(RATIO_ONE);
+        end else begin
+          ratio <= {1'b0, ratio_first[MAG_W], ratio_second[MAG_W], 3'b000};
+        end
+        ratio_remainder <= ratio_second[MAG_W-1:0];
       end
 
       // Evaluation 2: run centre
@@ -464,6 +560,10 @@ module scv_presync_peak
             && (MEAN_W'(mul_product) > quiet_weight)
             && (window_mag >= MAG_W'(PEAK_FLOOR));
         center <= window_first + half_width;
+        if (!ratio[RATIO_W-1]) begin
+          ratio[2:1] <= {ratio_first[MAG_W], ratio_second[MAG_W]};
+        end
+        ratio_remainder <= ratio_second[MAG_W-1:0];
       end
 
       // Evaluation 3: distances from the last centre and the last maximum
@@ -472,19 +572,35 @@ module scv_presync_peak
         index_delta <= signed'(window_index - expected_index);
         center_inside <= (signed'(expected_center - window_first) >= TOLERANCE_LOW)
             && (signed'(window_last - expected_center) >= TOLERANCE_LOW);
-        wide_run <= (half_width > IDX_W'(GUARD / 2 + GUARD / 8));
         similar_peak <= (window_mag <= (lower_threshold << 1) + (lower_threshold >> 1));
+        if (!ratio[RATIO_W-1]) begin
+          ratio[0] <= ratio_first[MAG_W];
+        end
+        width_excess <= signed'({1'b0, half_width}) - (IDX_W + 1)'(WIDTH_MARGIN);
       end
 
-      // Evaluation 4: confirm, keep history, centre the next window
+      // Evaluation 4: plateau width against one path's triangle
+      // A path's triangle of peak M stays above the threshold T for at most
+      // G (1 - T/M) samples each side of its top. The ratio is rounded down,
+      // so the bound is never below that.
+      if (evaluate[4]) begin
+        wide_run <= (ratio <= RATIO_WIDE_MAX) && (half_width > IDX_W'(WIDTH_FLOOR))
+            && (width_excess > signed'((IDX_W + 1)'(single_span)));
+        middle_edges <= (ratio >= RATIO_MIDDLE);
+      end
+
+      // Evaluation 5: confirm, keep history, centre the next window
       // After a peak early in its window (within two guards or a quarter
       // period) the shifted next window starts only that many samples before
       // its own peak, so its run above 1/2 may be cut and its centre biased.
       // We neither confirm from that window nor keep it as history, and the
       // next full window is compared with the one before.
-      if (evaluate[4] && !restart) begin
+      if (evaluate[5] && !restart) begin
         out_confirmed <= significant && last_significant && !recentred
             && (center_repeats || (plateau_rule && coarse_history && wide_run && similar_peak && center_inside));
+        plateau_edges <= significant && last_significant && !recentred && !center_repeats
+            && plateau_rule && coarse_history && wide_run && similar_peak && center_inside
+            && middle_edges;
         out_metric <= window_mag;
         peak_low <= (significant && last_significant && index_near && !recentred)
             ? window_index - IDX_W'(index_delta >>> 1) : window_index;
@@ -508,20 +624,26 @@ module scv_presync_peak
           out_peak_im <= (SUM_W + 1)'(window_im) <<< 1;
         end
         upper_threshold <= window_mag - (window_mag >> 2);
+        middle_threshold <= (window_mag >> 1) + (window_mag >> 3);
         lower_threshold <= window_mag >> 1;
         if (significant) begin
           position <= POS_MIDDLE - window_position;
         end
       end
 
-      // Evaluations 5 and 6: offsets from the window's last sample, which
+      // Evaluations 6 and 7: offsets from the window's last sample, which
       // the caller adds to the reference for the result it takes
-      if (evaluate[5]) begin
-        peak_offset  <= signed'(peak_low - window_reference[IDX_W-1:0]);
-        edge_offset  <= signed'(window_edge - window_reference[IDX_W-1:0]);
-        trail_offset <= signed'(window_trail - window_reference[IDX_W-1:0]);
+      if (evaluate[6]) begin
+        peak_offset <= signed'(peak_low - window_reference[IDX_W-1:0]);
+        if (plateau_edges) begin
+          edge_offset  <= signed'(window_middle_edge - window_reference[IDX_W-1:0]);
+          trail_offset <= signed'(window_middle_trail - window_reference[IDX_W-1:0]);
+        end else begin
+          edge_offset  <= signed'(window_edge - window_reference[IDX_W-1:0]);
+          trail_offset <= signed'(window_trail - window_reference[IDX_W-1:0]);
+        end
       end
-      if (evaluate[6] && !restart) begin
+      if (evaluate[7] && !restart) begin
         reported <= 1'b1;
       end
     end

@@ -16,8 +16,12 @@ $(BUILD)/obj/V$(TB_TOP): $(SRCS)
 $(BUILD)/cases_$(SEED)/cases.txt: gen_presync.py
 	$(PYTHON) gen_presync.py --seed $(SEED) --out $(BUILD)/cases_$(SEED)
 
-test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/cases_$(SEED)/cases.txt
+$(BUILD)/plateau_$(SEED)/cases.txt: gen_plateau.py gen_presync.py
+	$(PYTHON) gen_plateau.py --seed $(SEED) --out $(BUILD)/plateau_$(SEED)
+
+test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/cases_$(SEED)/cases.txt $(BUILD)/plateau_$(SEED)/cases.txt
 	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +seed=$(SEED) +cases=$(BUILD)/cases_$(SEED)/cases.txt
+	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +seed=$(SEED) +cases=$(BUILD)/plateau_$(SEED)/cases.txt
 
 clean:
 	rm -rf $(BUILD)

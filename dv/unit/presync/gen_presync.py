@@ -84,7 +84,7 @@ def ofdm_symbols(rng, mode, guard_len, count, spacing=0):
 
 def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track, symbols,
               noise_symbols, ppm, reset, step, blanked, retry, out_dir, spacing=0, lead=None,
-              periods=None):
+              periods=None, echo_db=0.0):
     n = FFT_SIZE[mode]
     guard_len = n >> (5 - guard)
     period = n + guard_len + spacing
@@ -99,7 +99,7 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
     quiet = noise_symbols * period
     signal = np.concatenate([np.zeros(lead, complex), signal, np.zeros(quiet, complex)])
     if echo:
-        signal = signal + np.concatenate([np.zeros(echo, complex), signal[:-echo]])
+        signal = signal + 10 ** (echo_db / 20) * np.concatenate([np.zeros(echo, complex), signal[:-echo]])
     if ppm:
         # Receiver clock fast by ppm: more samples per symbol
         stretch = 1 + ppm * 1e-6
@@ -154,7 +154,7 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
     # confirm within four periods like a single path
     deadline = lead + (5 if (echo and (blind or echo < guard_len // 2)) or impulses else 4) * period
     if periods:
-        deadline = lead + periods * period
+        deadline = lead + int(periods * period)
     retry_at = lead + ATTEMPT_PERIODS * period if retry == 2 else -1
     if retry == 2:
         deadline = retry_at + SEARCH_SAMPLES
