@@ -397,30 +397,31 @@ correlation a flat top, on which the peak wanders by up to their distance from
 one period to the next. The first significant window of a search has no
 half-level run of its own yet, so its peak counts as repeated when it lies
 inside the next window's run above half the first peak, provided that run is
-wider than a single path could make it and that the next window's peak is at
-most 1.25 times the first one. With T half the first peak and M the next
-window's peak, a single path's triangle stays above T for at most
-G (1 - T/M) samples on each side of its top, where G is the guard length. The
-half-width of the run must therefore exceed G (1 - T/M) + G/16 + 2 samples,
-and also G/4. T/M is rounded down to a multiple of 1/32 for this test, and the
-test is not made when it is 21/32 or more (a first peak above about 1.3 times
-the next one). The margin of G/16 covers the noise on the flanks of a single
-path. For example, two equal paths 80 % of a guard apart measure a
-half-width of about 0.8 G against a bound of 0.56 G when both peaks are equal,
-and the tilted plateau of a -3 dB path 1500 samples after the first at 8K
-guard 1/4 measures about 0.6 G. The limit on the next peak keeps a weak first
-window, such as one cut by the gap of an ADC reset, from widening the next run
-by its low threshold. Use case 1's paths, 1638 samples apart at 8K guard 1/4,
+wider than a single path could make it and the two peaks are similar. With T
+half the first peak and M the next window's peak, a single path's triangle
+stays above T for at most G (1 - T/M) samples on each side of its top, where G
+is the guard length. The half-width of the run must therefore exceed
+G (1 - T/M) + G/16 + 2 samples, and also G/4. The margin of G/16 covers the
+noise on the flanks of a single path. T/M is rounded down to a multiple of
+1/32 for this test, and the test is made only for 15/32 to 19/32, that is for
+a first peak from 15/16 to just under 1.25 times the next one. A lower first
+peak (one cut by the gap of an ADC reset, for example) would widen the next
+run by its low threshold and put the reported edge early on the flank.
+
+For example, two equal paths 80 % of a guard apart measure a half-width of
+about 0.8 G against a bound of 0.56 G when both peaks are equal, and the
+tilted plateau of a -3 dB path 1500 samples after the first at 8K guard 1/4
+measures about 0.6 G. Use case 1's paths, 1638 samples apart at 8K guard 1/4,
 are then confirmed within four periods like a single path. A blind search
 keeps the tighter rule, because a wrong guard length also gives a flat top.
 
 The edges of a window confirmed by its width are measured against the first
 window's peak, which often sits high on the noisy flat top. When that peak is
 at least 17/16 of the window's own (T/M of 17/32 or more), the window reports
-the edges of its run above 5/8 of the first peak instead of 3/4. The edges then
-lie near 3/4 of the window's own peak as in every other confirmation, and the
-run above 3/4 of the first peak, which such a top breaks up, cannot start the
-first FFT window late.
+the edges of its run above 11/16 of the first peak instead of 3/4. The edges
+then lie between 0.73 and 0.86 of the window's own peak, close to the 3/4 of
+other confirmations, and the run above 3/4 of the first peak, which such a top
+breaks up, cannot start the first FFT window late.
 
 ``ACQ[15:8]`` reads the failed attempts before the last lock, from 0
 (locked on the first attempt) to 3 (three or more). A search timeout, an

@@ -14,11 +14,11 @@
 // centre is only its maximum. With the mode and guard known (plateau_rule),
 // the next window confirms when its run above 1/2 holds that maximum and is
 // wider than a single path's triangle can be at that threshold, because the
-// maximum of two strong paths far apart wanders over the whole plateau. Its
-// peak must not exceed the first one by more than a quarter, because a weak
-// first window (a symbol cut by a gap in the samples) sets low thresholds and
-// widens the run of the next one. When the first peak was the higher one, such
-// a window reports the edges of its run above 5/8 of that peak instead of 3/4,
+// maximum of two strong paths far apart wanders over the whole plateau. The
+// first peak must lie between 15/16 and 5/4 of this one, because a weak first
+// window (a symbol cut by a gap in the samples) sets low thresholds and widens
+// the run of the next one. When the first peak was the higher one, such a
+// window reports the edges of its run above 11/16 of that peak instead of 3/4,
 // so the edges stay near 3/4 of its own peak.
 // Position and correlation are averaged over the last two windows when both
 // were significant. After a significant peak the next window is placed with
@@ -105,10 +105,13 @@ module scv_presync_peak
   localparam int unsigned SPAN_W = RATIO_W + GUARD_LOG2;
   localparam int unsigned WIDTH_MARGIN = GUARD / 16 + 2;
   localparam int unsigned WIDTH_FLOOR = GUARD / 4;
-  // A first peak more than 1.3 times this one would put even the run above
-  // 5/8 of it high on the noisy top, so the width test gives up there
-  localparam logic [RATIO_W-1:0] RATIO_WIDE_MAX = RATIO_W'(20);
-  // Edges from the run above 5/8 once the first peak is 1/16 above this one
+  // The width test needs the first peak between 15/16 and 5/4 of this one.
+  // A lower first peak puts the run above 3/4 of it low on the flank and the
+  // edge early, and a higher one puts even the run above 11/16 of it high on
+  // the noisy top.
+  localparam logic [RATIO_W-1:0] RATIO_WIDE_MIN = RATIO_W'(15);
+  localparam logic [RATIO_W-1:0] RATIO_WIDE_MAX = RATIO_W'(19);
+  // Edges from the run above 11/16 once the first peak is 1/16 above this one
   localparam logic [RATIO_W-1:0] RATIO_MIDDLE = RATIO_W'(17);
 
   // One step of restoring division, quotient bit on top
@@ -177,7 +180,7 @@ module scv_presync_peak
   logic        [ POS_W-1:0] quiet_count;
   logic                     quiet;
 
-  // Runs around the maximum: upper (3/4) for the edge, middle (5/8) for the
+  // Runs around the maximum: upper (3/4) for the edge, middle (11/16) for the
   // edge of a wide plateau, lower (1/2) for the centre
   logic        [ MAG_W-1:0] upper_threshold;
   logic        [ MAG_W-1:0] middle_threshold;
@@ -257,7 +260,8 @@ module scv_presync_peak
   assign trail_now       = (new_peak || (in_upper_run && upper)) ? index_low : trail_index;
   assign middle_start_now = (middle && !middle_last) ? index_low : middle_start;
   assign middle_edge_now = middle ? middle_start_now : index_low;
-  assign middle_trail_now = (new_peak || (in_middle_run && middle)) ? index_low : middle_trail_index;
+  assign middle_trail_now = (new_peak || (in_middle_run && middle))
+      ? index_low : middle_trail_index;
   assign first_now       = lower ? lower_start_now : index_low;
   assign last_now        = (new_peak || (in_lower_run && lower)) ? index_low : lower_last_index;
 
@@ -584,7 +588,8 @@ module scv_presync_peak
       // G (1 - T/M) samples each side of its top. The ratio is rounded down,
       // so the bound is never below that.
       if (evaluate[4]) begin
-        wide_run <= (ratio <= RATIO_WIDE_MAX) && (half_width > IDX_W'(WIDTH_FLOOR))
+        wide_run <= (ratio >= RATIO_WIDE_MIN) && (ratio <= RATIO_WIDE_MAX)
+            && (half_width > IDX_W'(WIDTH_FLOOR))
             && (width_excess > signed'((IDX_W + 1)'(single_span)));
         middle_edges <= (ratio >= RATIO_MIDDLE);
       end
@@ -624,7 +629,8 @@ module scv_presync_peak
           out_peak_im <= (SUM_W + 1)'(window_im) <<< 1;
         end
         upper_threshold <= window_mag - (window_mag >> 2);
-        middle_threshold <= (window_mag >> 1) + (window_mag >> 3);
+        middle_threshold <= window_mag - (window_mag >> 2)
+            - MAG_W'((MAG_W + 4)'(window_mag) >> 4);
         lower_threshold <= window_mag >> 1;
         if (significant) begin
           position <= POS_MIDDLE - window_position;
