@@ -117,7 +117,7 @@ def profile_placement(grids, N, restarts, hints, starts):
     The branches take turns, one response per symbol, and the average starts
     again with the response of each restart symbol. Symbol s takes the
     placement of the responses up to s - 1. A restart symbol has none and is
-    centred on its own window start (starts[s]) with no spread.
+    centred on its own window start (starts[s]), and its spread is NaN.
     """
     power = [impulse_power(grid, N) for grid in grids]
     S = power[0].shape[0]
@@ -131,7 +131,7 @@ def profile_placement(grids, N, restarts, hints, starts):
             found = place_paths(power[0][s], N, hints[s])
             placed = None if found is None else ((found[0] + found[1]) / 2.0, found[1] - found[0])
             kept = None if found is None else found[2]
-        centres[s], spreads[s] = (starts[s], 0.0) if placed is None else placed
+        centres[s], spreads[s] = (starts[s], np.nan) if placed is None else placed
         response = power[turn % len(power)][s]
         turn += 1
         average = response if average is None else average + (response - average) * PROFILE_SHARE
@@ -482,15 +482,18 @@ class Receiver:
 
         The grid ambiguity is resolved with the true middle of the paths present
         in each symbol, where the middle of presync's plateau lies. With the set
-        automatic, set i is taken below threshold i and set 3 above them all.
+        automatic, set i is taken below threshold i and set 3 above them all,
+        and set 3 also before the first response of a fill.
         """
         seg = self.segments[index]
         first, last = self.path_span(index)
         hints = (first + last) / 2 - (self.base(index) - seg.Ng)
         centres, spreads = profile_placement(grids, seg.N, restarts, hints, offsets)
         if self.fi_set is None:
-            scaled = spreads * THRESHOLD_N / seg.N
-            choice = np.searchsorted(np.asarray(self.thresholds, dtype=float), scaled, side="right")
+            measured = ~np.isnan(spreads)
+            scaled = spreads[measured] * THRESHOLD_N / seg.N
+            choice = np.full(seg.symbols, len(self.thresholds))
+            choice[measured] = np.searchsorted(np.asarray(self.thresholds, dtype=float), scaled, side="right")
         else:
             choice = np.full(seg.symbols, self.fi_set)
         return centres, choice, spreads
