@@ -177,6 +177,23 @@ def placement_two_paths():
 
 
 @test
+def fill_start_set():
+    # with FI_AUTO the first symbol of a fill takes set 3, then the measured spread decides
+    from scv_model import rx
+    from scv_model.fi_tables import FI_SPREAD_THR
+    case = small_case(0, 1, paths=[[0.0, 0.0]])
+    rf, genie, tx, starts, segments, tables, spec = gen.synthesize(case, 7)
+    agc = gen.ideal_gain(rf, case["config"]["agc_target"])
+    afc = np.zeros(len(rf), dtype=np.int64)
+    adc_i, adc_q = tuner.drive(rf, agc, afc, spec["zero_if"])
+    pre = tuner.undo(adc_i, adc_q, agc, afc, spec["zero_if"])
+    receiver = rx.Receiver(pre, genie, segments, starts, tables, [t["cells"] for t in tx], fi_set=None,
+                           thresholds=FI_SPREAD_THR["8k"])
+    sets = [int(s) for s in receiver.run(restarts=[[0, 4]])[0].sets]
+    expect(sets == [3, 0, 0, 0, 3] + [0] * (len(sets) - 5), f"sets {sets}")
+
+
+@test
 def noise_weight_examples():
     # the examples of Noise tracking, in state units of 1/128 log2
     from scv_model.rx import Receiver
