@@ -414,10 +414,21 @@ is rounded to the nearest integer, halves upward. The squares of the weights
 add up to two, so the noise of the weighted sum stays that of two equal
 branches, against which the trackers' thresholds are set. Equal weights give
 the plain sum. A weight above one rises by at most 2/16 per block, because each
-tracker sets its thresholds from the previous window's peak. For example, with
-one antenna dead the dead branch gets weight 0 at the end of the first block,
-and the live branch goes from 18/16 to 23/16 over the first four blocks. The
-weights start at one after a reset and are kept when a search starts again.
+tracker sets its thresholds from the previous window's peak. For example, when
+a branch's share falls from 3/4 or more to 0 between two blocks, that branch
+goes to weight 0 at once and the other goes from 18/16 to 23/16 over four
+blocks. The weights start at one after a reset and are kept when a search
+starts again.
+
+Until the first block after a reset has closed, the correlator also reads the
+two branches at every sample. The first sample where one branch reads 2.5
+floors or more (35 at 2K, 72 at 8K) while the other reads below the floor
+closes that block early, and the weights from that sample are taken without the
+limit on the rise. With one antenna dead, the live branch therefore goes
+straight to 23/16 and the dead one to 0 on the rising edge of the first live
+peak. Because the squares still add up to two, the tracker window that holds
+this peak sees the same noise level before and after the change, and the peak
+is judged at its full weight. The next block starts with the following sample.
 
 The guard correlator looks for the peak in windows of one symbol period. After
 a significant peak the next window is placed with the expected peak in its

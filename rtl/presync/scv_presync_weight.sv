@@ -11,6 +11,12 @@
 // A weight above one grows by at most an eighth per block. The peak trackers
 // set their thresholds from the previous window's peak, and a sudden rise of
 // the combined scale would move the next plateau edge early.
+//
+// Until the first block has closed we also watch every sample, and the first
+// one where a branch stands clear while the other stays under the floor ends
+// the block at once and sets the table weights without the ramp. A dead
+// antenna is then dropped on the rising edge of the first live peak, so the
+// window holding that peak is judged against an unchanged noise level.
 module scv_presync_weight
   import scv_pkg::*;
 #(
@@ -51,7 +57,11 @@ module scv_presync_weight
 
   // Sign products of noise give a mean magnitude near 0.92 sqrt(WINDOW) at any
   // signal level, and a branch is read above twice that, sqrt(3.375 WINDOW)
-  localparam logic [MAG_W-1:0] FLOOR = MAG_W'(isqrt(27 * WINDOW / 8));
+  localparam int unsigned FLOOR_VALUE = isqrt(27 * WINDOW / 8);
+  localparam logic [MAG_W-1:0] FLOOR = MAG_W'(FLOOR_VALUE);
+
+  // Noise alone reaches 2.5 floors less than once in a million samples
+  localparam logic [MAG_W-1:0] CLEAR_LEVEL = MAG_W'(5 * FLOOR_VALUE / 2);
 
   // Absolute values
   logic [NUM_BRANCHES-1:0][SUM_W-1:0] abs_re;
@@ -116,6 +126,13 @@ module scv_presync_weight
   logic                                  take;
   logic                                  block_end;
 
+  // Early decision of the first block
+  logic                                  settled;
+  logic [NUM_BRANCHES-1:0]               standing_clear;
+  logic [NUM_BRANCHES-1:0]               under_floor;
+  logic                                  early;
+  logic                                  jump;
+
   // Closed block
   logic [NUM_BRANCHES-1:0][   MAG_W-1:0] peak_mag;
 
@@ -135,6 +152,15 @@ module scv_presync_weight
   assign take      = (position == '0) || (total_c > best_total);
   assign block_end = (position == POSITION_LAST);
 
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      standing_clear[b] = (mag_c[b] >= CLEAR_LEVEL);
+      under_floor[b]    = (mag_c[b] < FLOOR);
+    end
+  end
+
+  assign early = !settled && (standing_clear != '0) && (under_floor != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_a         <= 1'b0;
@@ -150,6 +176,8 @@ module scv_presync_weight
       strongest       <= '0;
       strongest_clear <= 1'b0;
       share           <= '0;
+      settled         <= 1'b0;
+      jump            <= 1'b0;
       out_weight      <= {NUM_BRANCHES{WEIGHT_ONE}};
     end else begin
       valid_a  <= in_valid;
@@ -163,10 +191,12 @@ module scv_presync_weight
           best_total <= total_c;
           best_mag   <= mag_c;
         end
-        if (block_end) begin
-          peak_mag    <= take ? mag_c : best_mag;
+        if (block_end || early) begin
+          peak_mag    <= (take || early) ? mag_c : best_mag;
           evaluate[1] <= 1'b1;
           position    <= '0;
+          settled     <= 1'b1;
+          jump        <= early;
         end else begin
           position <= position + 1'b1;
         end
@@ -196,7 +226,7 @@ module scv_presync_weight
       // Weights
       if (evaluate[4]) begin
         for (int b = 0; b < NUM_BRANCHES; b++) begin
-          out_weight[b] <= (target[b] > weight_limit[b]) ? weight_limit[b] : target[b];
+          out_weight[b] <= (!jump && (target[b] > weight_limit[b])) ? weight_limit[b] : target[b];
         end
       end
     end
@@ -303,6 +333,19 @@ module scv_presync_weight
   a_one_full_weight :
   assert property (@(posedge clk) disable iff (!checks_on) full_weight_seen)
   else $error("scv_presync_weight: no branch at a weight of one or more");
+
+  logic zero_weight_seen;
+
+  always_comb begin
+    zero_weight_seen = 1'b0;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      zero_weight_seen = zero_weight_seen || (out_weight[b] == '0);
+    end
+  end
+
+  a_early_drops_branch :
+  assert property (@(posedge clk) disable iff (!checks_on) (evaluate[4] && jump) |=> zero_weight_seen)
+  else $error("scv_presync_weight: early decision kept every branch");
 
   a_evaluation_between_samples :
   assert property (@(posedge clk) disable iff (!checks_on) (evaluate != '0) |-> !valid_c)
