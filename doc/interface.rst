@@ -280,9 +280,16 @@ the last search window and the confirming one, and in 8K or without a
 confirmation the first two symbols of the fill. The two windows of a pair are
 always consecutive windows of one acquisition (see "Frequency and timing
 loops"), so no preload or integer offset comes from a window framed before a
-return to search. The second preload comes from
-the result two symbols after the one the first came from, and a last preload
-from the result two symbols after a steep second one. Slope and CPE are in
+return to search. The same holds for the fractional frequency. A return to
+search from any state other than search zeroes the NCO word, but presync
+averages the correlation of its first two windows after the restart, and the
+first of them still holds samples taken with the old word. The sequencer
+therefore skips the first guard peak that presync confirms after such a return
+and takes the next one, about one period later. A fraction taken from the first
+peak can leave a residual of a quarter carrier, which biases the slope of the
+confirming pair (at 2K, 45 ppm at no clock offset). The second preload comes
+from the result two symbols after the one the first came from, and a last
+preload from the result two symbols after a steep second one. Slope and CPE are in
 units of 2\ :sup:`-16` turn per symbol. A rate preload takes the timing drift
 that postsync forms from the quarter-band span and converts it to the rate
 word exactly (see "Frequency and timing loops"). The second and last preloads

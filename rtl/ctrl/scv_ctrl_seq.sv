@@ -138,6 +138,7 @@ module scv_ctrl_seq
   logic                           preload_steep_q;
   logic                           confirm_q;
   logic                           presync_skip_q;
+  logic                           presync_stale_q;
   logic           [          1:0] fft_windows_q;
   logic                           locked_q;
   logic                           lost_before_q;
@@ -369,6 +370,7 @@ module scv_ctrl_seq
       attempt          <= '0;
       attempts         <= '0;
       presync_skip_q   <= 1'b0;
+      presync_stale_q  <= 1'b0;
       fft_windows_q    <= '0;
       locked_q         <= 1'b0;
       lost_before_q    <= 1'b0;
@@ -538,6 +540,8 @@ module scv_ctrl_seq
           if (resync_change) begin
             state   <= SEQ_AGC;
             timer_q <= '0;
+          end else if (presync_found && presync_stale_q) begin
+            presync_stale_q <= 1'b0;
           end else if (presync_found) begin
             state <= SEQ_COARSE;
             timer_q <= '0;
@@ -557,9 +561,10 @@ module scv_ctrl_seq
           end else if (timeout) begin
             // The first search after a loss mostly watches the gap, so its
             // timeout is not a failed attempt
-            state         <= SEQ_AGC;
-            timer_q       <= '0;
-            loss_search_q <= 1'b0;
+            state           <= SEQ_AGC;
+            timer_q         <= '0;
+            presync_stale_q <= 1'b0;
+            loss_search_q   <= 1'b0;
             if (!loss_search_q) begin
               attempt <= (attempt == 2'd3) ? attempt : attempt + 1'b1;
             end
@@ -754,6 +759,11 @@ module scv_ctrl_seq
         confirm_q        <= 1'b0;
         flush_q          <= 1'b1;
         clear_acq        <= 1'b1;
+        // The clear zeroes the NCO word, but presync averages its first two
+        // correlation windows after the restart, and the first still holds
+        // products of samples taken with the old word. That fraction can be
+        // off by half the old correction, so the first peak is skipped.
+        presync_stale_q  <= state != SEQ_SEARCH;
         freq_req         <= 1'b0;
         time_req         <= 1'b0;
         track_req        <= 1'b0;
@@ -793,6 +803,7 @@ module scv_ctrl_seq
         handover_armed_q <= 1'b0;
         tuner_done_q     <= 1'b0;
         confirm_q        <= 1'b0;
+        presync_stale_q  <= 1'b0;
         freq_req         <= 1'b0;
         time_req         <= 1'b0;
         track_req        <= 1'b0;
@@ -860,6 +871,10 @@ module scv_ctrl_seq
 
   a_restart_one_window :
   assert property (@(posedge clk) disable iff (!rst_n) snapshot && restart_q |=> !restart_q);
+
+  a_stale_peak_skipped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state == SEQ_SEARCH && presync_stale_q && enable |=> state != SEQ_COARSE);
 
   a_deliver_after_offset :
   assert property (@(posedge clk) disable iff (!rst_n)
