@@ -2318,11 +2318,12 @@ Noise tracking
 
 The equalizer keeps a noise state N\ :sub:`b`\ (k) for every carrier k of
 each branch, the log2 of the residual power in 1/128 steps (unsigned, 0 to
-4095, so 0 dB to 96 dB above one cell LSB squared). Both branches of a carrier
-sit in one 24-bit word of a single-port RAM of 6817 words (``scv_ram_sp``, four
-``fakeram7_2048x39`` macros at ASAP7). The word is read when the cell enters
-and written back when its residual is known, and only the relative values of
-the states matter, because CSI is normalized per symbol.
+4095, so 0 dB to 96 dB above one cell LSB squared), and a count m(k) of the
+measurements that the carrier's states hold (1 to 31). Both states and the
+count of a carrier sit in one 29-bit word of a single-port RAM of 6817 words
+(``scv_ram_sp``, four ``fakeram7_2048x39`` macros at ASAP7). The word is read
+when the cell enters and written back when its residual is known, and only the
+relative values of the states matter, because CSI is normalized per symbol.
 
 Data and TPS cells are measured on every branch against one point d, the
 decision of a single branch c. Pilot cells are not measured, because the
@@ -2371,21 +2372,27 @@ the position of the leading one of P = e\ :sub:`re`\ :sup:`2` +
 e\ :sub:`im`\ :sup:`2`, f the seven bits below it and T(f) = round(128
 log2(1 + (f + 0.5)/128)). P = 0 gives l = 0, and l is clamped to 0 to 4095.
 
-The state moves by N = N + floor((l - N + 2\ :sup:`s-1`) / 2\ :sup:`s`) per
-symbol (s = 0 takes l). Here s is the bit length of m, at most
-S = ``CFG_CHEST.NOISE_SHIFT``, and m counts the symbols since the states started
-afresh, 1 in the first symbol after that one. The states therefore average
-almost plainly over their first symbols (m = 1 takes the mean of two, m = 2
-and 3 move by a quarter) and then by 2\ :sup:`-S`. A symbol starts the
-states afresh (N = l) when its own tag or the tag of the symbol before it has
-the restart flag, after a reset, and after a symbol that started afresh was cut
+A symbol starts the states afresh (N = l, and m = 1 on every carrier,
+pilots included) when its own tag or the tag of the symbol before it has the
+restart flag, after a reset, and after a symbol that started afresh was cut
 short. The symbol with the restart flag is the first stored symbol of a fill,
 which leaves chest before an impulse response from a complete pilot grid
 exists. Its residuals can lie well above the noise, so the states it leaves
 are discarded and the next symbol starts them again. Its means give only the
-offsets of the next symbol's first cells. Note that the first
-cell of a symbol is taken only after every state of the previous symbol has
-been written, about 22 cycles.
+offsets of the next symbol's first cells. Note that the first cell of a symbol
+is taken only after every state of the previous symbol has been written, about
+22 cycles.
+
+In every later symbol a measured cell moves each state by
+N = N + floor((l - N + 2\ :sup:`s-1`) / 2\ :sup:`s`) (s = 0 takes l) and then
+counts m up by one, up to 31. A pilot cell keeps its states and its count.
+Here s is the bit length of m before the cell, at most S =
+``CFG_CHEST.NOISE_SHIFT``, and s is S once m has reached 31. The states
+therefore average almost plainly over their first measurements (the second
+takes the mean of two, the third and fourth move by a quarter) and then by
+2\ :sup:`-S`. The count is kept per carrier because a scattered pilot skips
+the measurement of its carrier in one symbol of four, so the states of
+different carriers in one symbol can hold different numbers of measurements.
 
 Each branch keeps a mean level M\ :sub:`b` in 1/8192 of a state unit over
 the measured cells of every symbol. The first measured cell of each symbol sets
@@ -2405,24 +2412,34 @@ share per symbol, and so does K\ :sub:`b`, so a branch whose noise has just
 fallen does not look risen on every carrier.
 
 The weights follow each branch's noise level, and each carrier's own state
-where it stands apart from the other branch's. When a symbol's first cell
-enters, the means cover the whole symbol before it, and the branch levels
-L\ :sub:`b` = floor(M\ :sub:`b` / 8192) are held for the symbol, with L the
-lower of them, and each branch's offset is
+where it stands apart from the other branch's by more than its measurements
+scatter. When a symbol's first cell enters, the means cover the whole symbol
+before it, and the branch levels L\ :sub:`b` = floor(M\ :sub:`b` / 8192) are
+held for the symbol, with L the lower of them, and each branch's offset is
 o\ :sub:`b` = max(L\ :sub:`b` - L - 32, 0). The 32 (0.75 dB) keeps the
 scatter of the means between symbols out of the CSI scale, and costs the
 combining at most 0.03 dB. The state levels are held with them. On a carrier,
-the rise of branch b is u\ :sub:`b` = max(N\ :sub:`b` - floor(K\ :sub:`b` /
-8192), 0), how far its state stands above its own state level, and
-q\ :sub:`b` = u\ :sub:`b` - u\ :sub:`c` is its rise over the other branch c.
-The excess of branch b is the largest of three terms, clamped to 4095:
+with K'\ :sub:`b` = floor(K\ :sub:`b` / 8192), the rise of branch b is
+u\ :sub:`b` = max(N\ :sub:`b` - K'\ :sub:`b`, 0), how far its state stands
+above its own state level, q\ :sub:`b` = u\ :sub:`b` - u\ :sub:`c` is its rise
+over the other branch c, and v\ :sub:`b` = (N\ :sub:`b` - K'\ :sub:`b`) -
+(N\ :sub:`c` - K'\ :sub:`c`) is the same difference without the floor of 0 on
+either rise. The excess of branch b is
 
-    r\ :sub:`b` = max(N\ :sub:`b` - L - 512, o\ :sub:`b` + q\ :sub:`b` - D,
-    E\ :sub:`b`),
+    r\ :sub:`b` = min(max(N\ :sub:`b` - L - 512, o\ :sub:`b` + e\ :sub:`b`),
+    4095),
 
-    E\ :sub:`b` = min(max(2 q\ :sub:`b` + 2 o\ :sub:`b` - o\ :sub:`c`,
-    o\ :sub:`b`), max(o\ :sub:`b`, min(o\ :sub:`c`, 256 + 2 o\ :sub:`b` -
-    o\ :sub:`c`))).
+    e\ :sub:`b` = max(q\ :sub:`b` - D, v\ :sub:`b` - 2 D, 0),
+
+where D = D(m) is the dead zone for the carrier's count m (the count read with
+the states, before the cell counts up). The term v\ :sub:`b` - 2 D is left out
+while m is below 4. D(1) is 512, and each further measurement moves it as it
+moved the states, toward D\ :sub:`inf` = 128 + floor(384 / 2\ :sup:`S`):
+D(m + 1) = D(m) + floor((D\ :sub:`inf` - D(m) + 2\ :sup:`s-1`) /
+2\ :sup:`s`), with s the step that a cell counted m takes (D(m + 1) =
+D\ :sub:`inf` when s is 0), and D(31) = D\ :sub:`inf`. At S = 3 the counts 1
+to 8 give 512, 344, 302, 271, 259, 249, 240 and 232, D(30) is 180 and D(31)
+is 176.
 
 Its weight is w\ :sub:`b` = G(r\ :sub:`b` mod 128) / 256 /
 2\ :sup:`floor(r_b / 128)`, with G(f) = round(256 x 2\ :sup:`-f/128`). Each
@@ -2431,52 +2448,47 @@ imaginary parts of conj(H\ :sub:`b`) Y\ :sub:`b` and for
 abs(H\ :sub:`b`)\ :sup:`2`, and the sums over the branches give x and the CSI
 power.
 
-In plain noise the rises scatter around 0, so E\ :sub:`b` is o\ :sub:`b` on
-nearly every carrier, the branch with the lower level weighs 1 and the other
-weighs 2\ :sup:`-o_b/128`. For example, when branch 1 receives the signal 16 dB
-below branch 0 with noise of the same power, the AGC raises branch 1 until its
-noise lies about 16 dB (680) above branch 0's, so o\ :sub:`1` is about 648 and
-branch 1 weighs about 2\ :sup:`-5.1`. The three terms then act as follows:
+In plain noise the rises scatter around 0, so e\ :sub:`b` is 0 on nearly every
+carrier, the branch with the lower level weighs 1 and the other weighs
+2\ :sup:`-o_b/128`. For example, when branch 1 receives the signal 16 dB below
+branch 0 with noise of the same power, the AGC raises branch 1 until its noise
+lies about 16 dB (680) above branch 0's, so o\ :sub:`1` is about 648 and branch
+1 weighs about 2\ :sup:`-5.1`. The terms then act as follows:
 
 * The first term weighs down a state more than 12 dB above the lower level. A
   single measurement in plain noise exceeds that only when it is 9 times the
   mean power, in about one cell of 8,000, because the mean of the logs lies
   0.83 (in log2) below the log of the mean power. When an interferer raises the
   states of both branches, this term lowers the carrier's CSI.
-* The second term follows a branch's rise over the other branch beyond a dead
-  zone D, which keeps the scatter of the states out of the weights. D is 512 in
-  the first symbol after one that started afresh (m = 1), whose states are
-  single measurements. Each later symbol moves it as the states moved in the
-  symbol before, toward D\ :sub:`inf` = 128 + floor(384 / 2\ :sup:`S`), by
-  D = D + floor((D\ :sub:`inf` - D + 2\ :sup:`s-1`) / 2\ :sup:`s`) with that
-  symbol's s, or D = D\ :sub:`inf` when s is 0. In plain noise a rise of one
-  branch over the other passes D on about one carrier in a thousand.
-* The third term keeps a branch that has risen above the other from being
-  weighed above it. Branch b, when its level is the lower one, is weighed
-  down from its own offset toward the other branch's as q\ :sub:`b` grows past
-  half the difference d = o\ :sub:`c` - o\ :sub:`b` of the offsets, and to
-  the other branch's offset once q\ :sub:`b` reaches d, but never by more
-  than 256 - d. This term has no dead zone, so it also follows the scatter
-  of the states, and the limit keeps that cheap. With the same channel power
-  on both branches, a clean carrier weighed down by x keeps
-  (2\ :sup:`-x/128` + 2\ :sup:`-d/128`) / (1 + 2\ :sup:`-d/128`) of its
-  CSI, and the limit holds this at 2/3 or more. While the offsets lie within
-  128 (3 dB) of each other, they therefore never combine a carrier further
-  from the ratio of its states than equal weights would. Offsets 256 (6 dB)
-  or more apart leave E\ :sub:`b` at o\ :sub:`b`, and a rise of the lower
-  branch is then followed by the second term alone. In the example above
-  (d about 648), the single measurements of the first symbol weighed by
-  states give q\ :sub:`b` above d / 2 on about one carrier in fifty, and
-  without the limit those carriers would keep as little as 6 % of their CSI.
+* q\ :sub:`b` - D follows a branch's rise over the other branch beyond the dead
+  zone, which keeps the scatter of the states out of the weights. For states
+  of m measurements in plain noise, the rise of one branch over the other
+  passes D(m) on at most about one carrier in a thousand. So a single
+  measurement needs a rise of 512 (12 dB), and an average of 31 one of 176 at
+  S = 3. A rise inside the dead zone is not followed at all, so the scatter of
+  the states weighs a clean carrier down only on those few carriers, and there
+  only by the small part of the rise beyond D.
+* v\ :sub:`b` - 2 D also sees a state of the other branch that lies below its
+  own level. The rises are taken no lower than 0 because the log of a single
+  measurement scatters far further below its mean than above it (one
+  measurement in 30 lies 4 log2 units below). From four measurements on the
+  states have averaged enough for the whole difference to be used beyond twice
+  the dead zone, which again is passed on at most about one carrier in a
+  thousand of plain noise. It matters on a carrier whose noise lies well below
+  its branch's level on both branches, where an interferer on one branch lifts
+  that state only to about its level. For example, with the noise of carrier
+  k 8 dB (340) below both levels and a tone 9 dB above it on branch 0,
+  q\ :sub:`0` is 170, inside the dead zone, while v\ :sub:`0` is 510, and with
+  D = 176 branch 0 is weighed down by 158.
 
 For example, a CW interferer 9 dB above branch 0's noise on carrier k, with
 branch 1's level 2.6 dB (about 110) above branch 0's, raises the state of
-branch 0 by about 510 and leaves branch 1's at its level. The third term weighs
-both branches 2\ :sup:`-o_1/128` from the first symbol on, and once D has
-fallen below about 430 the second term weighs branch 0 down by the rest of its
-rise. A CW interferer 30 dB above the noise on carrier k of branch 0, with both
-branches at one level, raises that state by about 1276, so r is 1276 - D and
-branch 0 weighs 2\ :sup:`-8.6` on carrier k once D has settled (180 at S = 3).
+branch 0 by about 510 and leaves branch 1's at its level. With a count of 1
+(D = 512) branch 0 weighs 1 and branch 1 2\ :sup:`-78/128`. From a count of 2
+on, branch 0 is weighed down by 510 - D, by 334 once D has settled
+at 176 (S = 3). A CW interferer 30 dB above the noise on carrier k of branch 0,
+with both branches at one level, raises that state by about 1276, so r is
+1276 - D and branch 0 weighs 2\ :sup:`-8.6` on carrier k once D has settled.
 
 A symbol that starts afresh has no states and is weighed by the branch offsets
 alone, r\ :sub:`b` = o\ :sub:`b`. Its first cells take the offsets held from
