@@ -10,8 +10,10 @@ from gen_eq import EQ_FRAC, EQ_MAX, CSI_MAX, KIND_DATA, reference
 MISMATCH_SHARE = 0.01
 # Down-weighting of the interfered branch against plain MRC on the hit carriers
 HIT_GAIN_DB = 3.0
-# Lowest CSI of a clean carrier beside a faded branch, against the symbol's mean
-FADED_CSI_SHARE = 0.5
+# Lowest CSI of a clean carrier beside a faded branch, against the symbol's
+# mean. The flat channel varies by a few percent, so a carrier below this has
+# been weighed down by about 0.7 log2 units or more.
+FADED_CSI_SHARE = 0.6
 
 
 def read_stim(path):
@@ -115,24 +117,24 @@ def main():
             print("FAIL: CSI of the interfered carriers did not fall below half of the clean ones")
             fails += 1
 
-    # Beside a faded branch every carrier is clean. In each symbol weighed by
-    # the single measurements of a fresh start, none may be weighed down below
-    # FADED_CSI_SHARE of the symbol's mean CSI.
+    # Beside a faded branch every carrier is clean. In every symbol weighed by
+    # states, from the single measurements of a fresh start on, none may be
+    # weighed down below FADED_CSI_SHARE of the symbol's mean CSI.
     if faded:
         fresh = {}
         for i, r in enumerate(rows):
             if r["first"]:
                 fresh[r["count"]] = i == 0 or bool(r["restart"]) or bool(rows[i - 1]["restart"])
-        single = [c for c in counts if not fresh[c] and fresh.get(c - 1, False)]
+        weighed = [c for c in counts if not fresh[c]]
         low = 0
-        for c in single:
+        for c in weighed:
             csi = np.array([out[i][6] for i, r in enumerate(rows) if r["count"] == c and r["kind"] == KIND_DATA])
             below = int(np.sum(csi < FADED_CSI_SHARE * csi.mean()))
             low += below
-            print(f"symbol {c}, single measurements: mean CSI {csi.mean():.1f}, lowest {csi.min()}, "
+            print(f"symbol {c}: mean CSI {csi.mean():.1f}, lowest {csi.min()}, "
                   f"{below} cells below {FADED_CSI_SHARE:.0%} of the mean")
-        if not single or low:
-            print(f"FAIL: {low} clean cells weighed down beside the faded branch in {len(single)} symbols")
+        if not weighed or low:
+            print(f"FAIL: {low} clean cells weighed down beside the faded branch in {len(weighed)} symbols")
             fails += 1
 
     # Monitor beats are the cells in order with holes, each hole flagged on the next beat
