@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the equalizer constant tables: reciprocal seeds and the noise log2 and 2^-f tables."""
+"""Write the equalizer constant tables: reciprocal seeds, the noise log2 and 2^-f tables and the dead zones."""
 import math
 import pathlib
 
@@ -10,6 +10,14 @@ NOISE_FRAC = 7
 LOG_W = 8
 GAIN_FRAC = 8
 GAIN_W = 9
+SHIFTS = 16
+COUNT_W = 5
+COUNT_MAX = (1 << COUNT_W) - 1
+DEEP_COUNT = 4
+DEAD_FRESH = 512
+DEAD_FLOOR = 128
+DEAD_SPAN = 384
+DEAD_W = 10
 
 
 def main():
@@ -41,6 +49,24 @@ def table(name, width, values, comment):
     return lines
 
 
+def count_shift(count, noise_shift):
+    """Step 2^-s of a state that holds count measurements."""
+    if count >= COUNT_MAX:
+        return noise_shift
+    return min(count.bit_length(), noise_shift)
+
+
+def dead_zones(noise_shift):
+    """Dead zone of the rises for every count, a count of 0 taken as 1."""
+    settled = DEAD_FLOOR + (DEAD_SPAN >> noise_shift)
+    zones = [DEAD_FRESH, DEAD_FRESH]
+    for count in range(1, COUNT_MAX - 1):
+        zone, shift = zones[-1], count_shift(count, noise_shift)
+        zones.append(settled if shift == 0 else zone + ((settled - zone + (1 << (shift - 1))) >> shift))
+    zones.append(settled)
+    return zones
+
+
 def noise_package():
     entries = 1 << NOISE_FRAC
     log2 = [round(entries * math.log2(1.0 + (i + 0.5) / entries)) for i in range(entries)]
@@ -56,7 +82,23 @@ def noise_package():
     ]
     lines += table("NOISE_LOG2", LOG_W, log2, "log2(1 + (i + 0.5) / 128) in 1/128")
     lines += table("NOISE_GAIN", GAIN_W, gain, "2^(-i / 128), unsigned Q1.8")
-    lines += ["endpackage", ""]
+    lines += [
+        f"  localparam int unsigned NOISE_COUNT_W = {COUNT_W};",
+        f"  localparam int unsigned NOISE_DEEP_COUNT = {DEEP_COUNT};",
+        f"  localparam int unsigned NOISE_DEAD_W = {DEAD_W};",
+        f"  localparam int unsigned NOISE_DEAD_FRESH = {DEAD_FRESH};",
+        f"  localparam int unsigned NOISE_DEAD_FLOOR = {DEAD_FLOOR};",
+        "",
+        "  // Dead zone of the rises by noise shift and measurement count",
+        f"  localparam logic [{SHIFTS - 1}:0][{COUNT_MAX}:0][NOISE_DEAD_W-1:0] NOISE_DEAD = {{",
+    ]
+    rows = []
+    for noise_shift in reversed(range(SHIFTS)):
+        zones = dead_zones(noise_shift)
+        body = ",\n".join(f"      {DEAD_W}'d{zones[count]}" for count in reversed(range(COUNT_MAX + 1)))
+        rows.append("    {\n" + body + "\n    }")
+    lines.append(",\n".join(rows))
+    lines += ["  };", "", "endpackage", ""]
     return "\n".join(lines)
 
 

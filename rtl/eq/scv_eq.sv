@@ -219,7 +219,7 @@ module scv_eq
   logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] held_state_level;
   logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] held_offset;
   logic          [NOISE_STATE_W-1:0]                    noise_floor;
-  logic          [NOISE_STATE_W-1:0]                    dead_zone;
+  logic          [NOISE_COUNT_W-1:0]                    noise_count;
   logic          [ NUM_BRANCHES-1:0][NOISE_STATE_W-1:0] fresh_offset;
   scv_cell_val_t [ NUM_BRANCHES-1:0]                    y_3;
   scv_chan_val_t [ NUM_BRANCHES-1:0]                    h_3;
@@ -248,6 +248,7 @@ module scv_eq
       .lookup_valid    (in_fire),
       .lookup_carrier  (in_cell.hdr.carrier),
       .state           (noise_state),
+      .count           (noise_count),
       .capture_valid   (valid_q[3]),
       .capture_y       (y_3),
       .capture_h       (h_3),
@@ -264,7 +265,6 @@ module scv_eq
       .held_state_level(held_state_level),
       .held_offset     (held_offset),
       .floor_level     (noise_floor),
-      .dead_zone       (dead_zone),
       .fresh_offset    (fresh_offset)
   );
 
@@ -283,12 +283,13 @@ module scv_eq
   ) u_weight (
       .clk         (clk),
       .rst_n       (rst_n),
+      .noise_shift (cfg.noise_shift),
       .state_valid (valid_q[2]),
       .state       (noise_state),
+      .count       (noise_count),
       .level       (held_state_level),
       .offset      (held_offset),
       .floor_level (noise_floor),
-      .dead_zone   (dead_zone),
       .weigh_valid (valid_q[3]),
       .weigh_init  (init_q[3]),
       .fresh_offset(fresh_offset),

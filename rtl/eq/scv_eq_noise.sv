@@ -8,9 +8,9 @@
 // equalized cell lies closer to its own point decides the sent point (each
 // branch its own in a symbol that starts afresh), and every branch's state
 // moves by a power-of-two share of the log difference to |Y_b - H_b d|^2
-// before the word is written back. The share starts at a half after the states
-// start afresh and falls to 2^-noise_shift, so the first symbols are averaged
-// almost plainly.
+// before the word is written back. The word also counts the measurements the
+// states hold. The share starts at a half on the second measurement and falls
+// to 2^-noise_shift, so the first measurements are averaged almost plainly.
 module scv_eq_noise
   import scv_pkg::*;
   import scv_eq_noise_pkg::*;
@@ -21,38 +21,37 @@ module scv_eq_noise
     localparam int unsigned DEPTH   = CARRIERS_8K,
     localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic          [             3:0]              noise_shift,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic          [              3:0]              noise_shift,
     // Lookup when the cell is taken, states two cycles later
-    input  logic                                          lookup_valid,
-    input  logic          [   CARRIER_W-1:0]              lookup_carrier,
-    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] state,
+    input  logic                                           lookup_valid,
+    input  logic          [    CARRIER_W-1:0]              lookup_carrier,
+    output logic          [ NUM_BRANCHES-1:0][STATE_W-1:0] state,
+    output logic          [NOISE_COUNT_W-1:0]              count,
     // Cell capture, three cycles after the lookup
-    input  logic                                          capture_valid,
-    input  scv_cell_val_t [NUM_BRANCHES-1:0]              capture_y,
-    input  scv_chan_val_t [NUM_BRANCHES-1:0]              capture_h,
+    input  logic                                           capture_valid,
+    input  scv_cell_val_t [ NUM_BRANCHES-1:0]              capture_y,
+    input  scv_chan_val_t [ NUM_BRANCHES-1:0]              capture_h,
     // conj(H) Y and |H|^2 of every branch
-    input  logic          [NUM_BRANCHES-1:0][  NUM_W-1:0] capture_num_re,
-    input  logic          [NUM_BRANCHES-1:0][  NUM_W-1:0] capture_num_im,
-    input  logic          [NUM_BRANCHES-1:0][  DEN_W-1:0] capture_pow,
+    input  logic          [ NUM_BRANCHES-1:0][  NUM_W-1:0] capture_num_re,
+    input  logic          [ NUM_BRANCHES-1:0][  NUM_W-1:0] capture_num_im,
+    input  logic          [ NUM_BRANCHES-1:0][  DEN_W-1:0] capture_pow,
     // The tag is read for the constellation only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  scv_cell_hdr_t                                 capture_hdr,
+    input  scv_cell_hdr_t                                  capture_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                          capture_init,
-    output logic                                          ready,
-    output logic                                          busy,
-    output logic                                          writing,
-    // Branch levels, offsets, weight floor and dead zone, frozen at each
-    // symbol start
-    input  logic                                          symbol_start,
-    input  logic                                          symbol_init,
-    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] held_state_level,
-    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] held_offset,
-    output logic          [     STATE_W-1:0]              floor_level,
-    output logic          [     STATE_W-1:0]              dead_zone,
-    output logic          [NUM_BRANCHES-1:0][STATE_W-1:0] fresh_offset
+    input  logic                                           capture_init,
+    output logic                                           ready,
+    output logic                                           busy,
+    output logic                                           writing,
+    // Branch levels, offsets and weight floor, frozen at each symbol start
+    input  logic                                           symbol_start,
+    input  logic                                           symbol_init,
+    output logic          [ NUM_BRANCHES-1:0][STATE_W-1:0] held_state_level,
+    output logic          [ NUM_BRANCHES-1:0][STATE_W-1:0] held_offset,
+    output logic          [      STATE_W-1:0]              floor_level,
+    output logic          [ NUM_BRANCHES-1:0][STATE_W-1:0] fresh_offset
 );
 
   localparam int unsigned SCALE_W = 12;
@@ -90,17 +89,10 @@ module scv_eq_noise
   // until LIVE_CELLS of its measured cells have entered the means, because the
   // first few cells of a plain average scatter by several dB.
   localparam int unsigned LIVE_CELLS = 32;
-  // Rises of one branch over the other within the dead zone are taken as
-  // scatter. It starts at 12 dB on states of a single measurement and shrinks
-  // as they average, toward 128 + 384 / 2^S, which keeps about one carrier in
-  // a thousand of plain noise past it.
-  localparam int unsigned DEAD_FRESH = 512;
-  localparam int unsigned DEAD_FLOOR = 128;
-  localparam int unsigned DEAD_SPAN = 384;
   // A branch whose level offset exceeds DECIDE_OFFSET_MAX (12 dB) never
   // decides for the other
   localparam int unsigned DECIDE_OFFSET_MAX = 512;
-  localparam int unsigned AGE_W = 15;
+  localparam int unsigned WORD_W = NUM_BRANCHES * STATE_W + NOISE_COUNT_W;
 
   typedef struct packed {
     logic [SCALE_W-1:0]     scale;
@@ -114,6 +106,7 @@ module scv_eq_noise
     logic [NUM_BRANCHES-1:0][NUM_W-1:0]   num_im;
     logic [NUM_BRANCHES-1:0][DEN_W-1:0]   pow;
     logic [NUM_BRANCHES-1:0][STATE_W-1:0] state;
+    logic [NOISE_COUNT_W-1:0]             count;
     logic [ADDR_W-1:0]                    carrier;
     scv_cell_type_e                       kind;
     scv_const_e                           constel;
@@ -125,16 +118,17 @@ module scv_eq_noise
 
   // What a branch item carries past its decision
   typedef struct packed {
-    logic                   pilot;
-    logic                   barred;
-    logic                   no_channel;
-    logic [LOG_POW_W-1:0]   log_pow;
-    logic                   init;
-    logic                   first;
-    logic                   last;
-    logic [ADDR_W-1:0]      carrier;
-    logic [STATE_W-1:0]     old;
-    logic [SCALE_LOG_W-1:0] scale_log;
+    logic                     pilot;
+    logic                     barred;
+    logic                     no_channel;
+    logic [LOG_POW_W-1:0]     log_pow;
+    logic                     init;
+    logic                     first;
+    logic                     last;
+    logic [ADDR_W-1:0]        carrier;
+    logic [STATE_W-1:0]       old;
+    logic [NOISE_COUNT_W-1:0] count;
+    logic [SCALE_LOG_W-1:0]   scale_log;
   } item_t;
 
   // Grid scale K = round(256 sqrt(mean power)) and C = round(128 log2 of the
@@ -171,13 +165,14 @@ module scv_eq_noise
     return (constel == CONST_QAM64) ? 2'd3 : (constel == CONST_QAM16) ? 2'd1 : 2'd0;
   endfunction
 
-  // State RAM, one word per carrier with both branches
-  logic                                 ram_en;
-  logic                                 ram_we;
-  logic [      ADDR_W-1:0]              ram_addr;
-  logic [NUM_BRANCHES-1:0][STATE_W-1:0] ram_wdata;
-  logic                                 write_valid;
-  logic [      ADDR_W-1:0]              write_addr;
+  // State RAM, one word per carrier with both branches and the count
+  logic              ram_en;
+  logic              ram_we;
+  logic [ADDR_W-1:0] ram_addr;
+  logic [WORD_W-1:0] ram_wdata;
+  logic [WORD_W-1:0] ram_rdata;
+  logic              write_valid;
+  logic [ADDR_W-1:0] write_addr;
 
   assign ram_en   = lookup_valid || write_valid;
   assign ram_we   = write_valid;
@@ -185,19 +180,22 @@ module scv_eq_noise
 
   scv_ram_sp #(
       .DEPTH(DEPTH),
-      .WIDTH(NUM_BRANCHES * STATE_W)
+      .WIDTH(WORD_W)
   ) u_state_ram (
       .clk  (clk),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),
       .wdata(ram_wdata),
-      .rdata(state)
+      .rdata(ram_rdata)
   );
 
+  assign {count, state} = ram_rdata;
+
   // The state word is valid only in the cycle two after its read
-  logic [             1:0]              lookup_q;
-  logic [NUM_BRANCHES-1:0][STATE_W-1:0] state_q;
+  logic [              1:0]              lookup_q;
+  logic [ NUM_BRANCHES-1:0][STATE_W-1:0] state_q;
+  logic [NOISE_COUNT_W-1:0]              count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,6 +208,7 @@ module scv_eq_noise
   always_ff @(posedge clk) begin
     if (lookup_q[1]) begin
       state_q <= state;
+      count_q <= count;
     end
   end
 
@@ -235,6 +234,7 @@ module scv_eq_noise
       cell_1.num_im  <= capture_num_im;
       cell_1.pow     <= capture_pow;
       cell_1.state   <= state_q;
+      cell_1.count   <= count_q;
       cell_1.carrier <= ADDR_W'(capture_hdr.carrier);
       cell_1.kind    <= capture_hdr.kind;
       cell_1.constel <= capture_hdr.tag.cfg.constel;
@@ -321,6 +321,7 @@ module scv_eq_noise
     item_in.last       = cell_3.last;
     item_in.carrier    = cell_3.carrier;
     item_in.old        = cell_3.state[item_branch];
+    item_in.count      = cell_3.count;
     item_in.scale_log  = item_grid.scale_log;
   end
 
@@ -766,76 +767,25 @@ module scv_eq_noise
     end
   end
 
-  // Symbols since the states started afresh, and the share they move by
-  // The share is 2^-s with s the bit length of the symbols counted, at most
-  // noise_shift, so the states average almost plainly over their first
-  // symbols instead of carrying their first measurement for many symbols.
-  logic [ AGE_W-1:0] state_age;
-  logic              age_hold;
+  // Share of the state step, from the measurements the states hold
+  // The share is 2^-s with s the bit length of the count, at most
+  // noise_shift, and noise_shift once the count has saturated.
+  logic [STEP_W-1:0] count_shift_12;
   logic [STEP_W-1:0] update_shift;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_age <= '0;
-      age_hold  <= 1'b1;
-    end else if (symbol_start) begin
-      if (symbol_init) begin
-        state_age <= '0;
-        age_hold  <= 1'b1;
-      end else if (age_hold) begin
-        state_age <= AGE_W'(1);
-        age_hold  <= 1'b0;
-      end else if (state_age != '1) begin
-        state_age <= state_age + 1'b1;
-      end
-    end
-  end
-
-  logic [STEP_W-1:0] age_shift;
-
   always_comb begin
-    age_shift = noise_shift;
-    for (int i = int'(AGE_W) - 1; i >= 0; i--) begin
-      if (state_age < AGE_W'(1 << i) && STEP_W'(i) < noise_shift) begin
-        age_shift = STEP_W'(i);
+    count_shift_12 = noise_shift;
+    if (item_q[12].count != '1) begin
+      for (int i = int'(NOISE_COUNT_W); i >= 0; i--) begin
+        if (32'(item_q[12].count) < (1 << i) && STEP_W'(i) < noise_shift) begin
+          count_shift_12 = STEP_W'(i);
+        end
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      update_shift <= '0;
-    end else begin
-      update_shift <= age_shift;
-    end
-  end
-
-  // Dead zone of the rises
-  // It is DEAD_FRESH for the first symbol weighed by states, those of a
-  // symbol that started afresh, and every later symbol moves it by the share
-  // the states moved by toward DEAD_FLOOR + DEAD_SPAN / 2^noise_shift.
-  logic        [STATE_W-1:0] dead_target;
-  logic signed [  STATE_W:0] dead_delta;
-  logic signed [  STATE_W:0] dead_step;
-  // The zone stays between its target and DEAD_FRESH, so the sign bit is dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [  STATE_W:0] dead_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign dead_target = STATE_W'(DEAD_FLOOR + (DEAD_SPAN >> noise_shift));
-  assign dead_delta = $signed({1'b0, dead_target}) - $signed({1'b0, dead_zone});
-  assign dead_step = (update_shift == '0) ? dead_delta :
-      (dead_delta + ((STATE_W + 1)'(1) <<< (update_shift - STEP_W'(1)))) >>> update_shift;
-  assign dead_next = $signed({1'b0, dead_zone}) + dead_step;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dead_zone <= STATE_W'(DEAD_FRESH);
-    end else if (symbol_start && (symbol_init || age_hold)) begin
-      dead_zone <= STATE_W'(DEAD_FRESH);
-    end else if (symbol_start) begin
-      dead_zone <= dead_next[STATE_W-1:0];
-    end
+  always_ff @(posedge clk) begin
+    update_shift <= count_shift_12;
   end
 
   always_ff @(posedge clk) begin
@@ -843,11 +793,12 @@ module scv_eq_noise
   end
 
   // Move the average, or start it; the word is written with branch 1
-  logic        [NUM_BRANCHES-1:0][STATE_W-1:0] state_14;
-  logic                                        branch_13;
-  logic signed [       LEVEL_W:0]              delta_13;
-  logic signed [       LEVEL_W:0]              step_13;
-  logic        [     STATE_W-1:0]              new_13;
+  logic        [ NUM_BRANCHES-1:0][STATE_W-1:0] state_14;
+  logic        [NOISE_COUNT_W-1:0]              count_14;
+  logic                                         branch_13;
+  logic signed [        LEVEL_W:0]              delta_13;
+  logic signed [        LEVEL_W:0]              step_13;
+  logic        [      STATE_W-1:0]              new_13;
 
   assign branch_13 = item_branch_q[13];
   assign delta_13 = (LEVEL_W + 1)'(level_13) - (LEVEL_W + 1)'({1'b0, item_q[13].old});
@@ -867,6 +818,19 @@ module scv_eq_noise
   always_ff @(posedge clk) begin
     if (item_valid_q[13]) begin
       state_14[branch_13] <= new_13;
+    end
+  end
+
+  // Measurements held, counted once per carrier
+  always_ff @(posedge clk) begin
+    if (item_valid_q[13] && branch_13) begin
+      if (item_q[13].init) begin
+        count_14 <= NOISE_COUNT_W'(1);
+      end else if (item_q[13].pilot || item_q[13].count == '1) begin
+        count_14 <= item_q[13].count;
+      end else begin
+        count_14 <= item_q[13].count + 1'b1;
+      end
     end
   end
 
@@ -929,7 +893,7 @@ module scv_eq_noise
 
   assign write_valid = item_valid_q[14] && item_branch_q[14];
   assign write_addr  = item_q[14].carrier;
-  assign ram_wdata   = state_14;
+  assign ram_wdata   = {count_14, state_14};
   assign writing     = write_valid;
   assign busy        = (|valid_q) || second || (|item_valid_q);
 
@@ -965,9 +929,8 @@ module scv_eq_noise
       held_offset
   ));
 
-  a_dead_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dead_zone >= STATE_W'(DEAD_FLOOR) && dead_zone <= STATE_W'(DEAD_FRESH));
+  a_count_written :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> count_14 != '0);
 
   a_lookup_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,12 +1,12 @@
 // Branch weights of one cell from its noise states
 //
 // Each branch's weight is 2^-(r / 128), with r taken in two stages from the
-// carrier's states and the branch levels frozen at the symbol start. The first
-// stage takes how far each state has risen above its own branch level and
-// forms the two candidates that compare the rises of the branches. The second
-// clips them and picks the largest excess, so a branch that has risen above the
-// other is not weighed above it while their offsets lie close, and one that
-// has risen past the dead zone is weighed down by the rest of its rise.
+// carrier's states, its measurement count and the branch levels frozen at the
+// symbol start. The first stage takes how far each state stands from its own
+// branch level and compares the branches beyond the dead zone of the count,
+// so the scatter of states that hold few measurements stays out of the
+// weights. The second adds the largest of these to the branch offset and
+// weighs a state far above the lower level down on its own.
 module scv_eq_weight
   import scv_pkg::*;
   import scv_eq_noise_pkg::*;
@@ -14,32 +14,28 @@ module scv_eq_weight
     parameter  int unsigned STATE_W = 12,
     localparam int unsigned INT_W   = STATE_W - NOISE_FRAC
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    // States, two cycles after the lookup
-    input  logic                                      state_valid,
-    input  logic [NUM_BRANCHES-1:0][     STATE_W-1:0] state,
-    // Branch levels, offsets, floor and dead zone of the symbol
-    input  logic [NUM_BRANCHES-1:0][     STATE_W-1:0] level,
-    input  logic [NUM_BRANCHES-1:0][     STATE_W-1:0] offset,
-    input  logic [     STATE_W-1:0]                   floor_level,
-    input  logic [     STATE_W-1:0]                   dead_zone,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic [              3:0]                   noise_shift,
+    // States and count, two cycles after the lookup
+    input  logic                                       state_valid,
+    input  logic [ NUM_BRANCHES-1:0][     STATE_W-1:0] state,
+    input  logic [NOISE_COUNT_W-1:0]                   count,
+    // Branch levels, offsets and floor of the symbol
+    input  logic [ NUM_BRANCHES-1:0][     STATE_W-1:0] level,
+    input  logic [ NUM_BRANCHES-1:0][     STATE_W-1:0] offset,
+    input  logic [      STATE_W-1:0]                   floor_level,
     // A symbol that starts afresh takes the fresh offsets alone
-    input  logic                                      weigh_valid,
-    input  logic                                      weigh_init,
-    input  logic [NUM_BRANCHES-1:0][     STATE_W-1:0] fresh_offset,
-    output logic [NUM_BRANCHES-1:0][NOISE_GAIN_W-1:0] gain,
-    output logic [NUM_BRANCHES-1:0][       INT_W-1:0] shift
+    input  logic                                       weigh_valid,
+    input  logic                                       weigh_init,
+    input  logic [ NUM_BRANCHES-1:0][     STATE_W-1:0] fresh_offset,
+    output logic [ NUM_BRANCHES-1:0][NOISE_GAIN_W-1:0] gain,
+    output logic [ NUM_BRANCHES-1:0][       INT_W-1:0] shift
 );
 
-  // Candidates span the sum of four state-sized terms
+  // Candidates span the difference of two state-sized differences
   localparam int unsigned CAND_W = STATE_W + 4;
   localparam int signed STATE_MAX = (1 << STATE_W) - 1;
-  // The third term weighs a branch down by at most EQUAL_SPAN less the
-  // distance of its offset below the other's. On the scatter of the states it
-  // then costs a clean carrier at most a third of its CSI, and offsets
-  // EQUAL_SPAN or more apart leave a rise to the second term.
-  localparam int signed EQUAL_SPAN = 2 << NOISE_FRAC;
 
   typedef logic signed [CAND_W-1:0] cand_t;
 
@@ -47,59 +43,35 @@ module scv_eq_weight
     return cand_t'({1'b0, value});
   endfunction
 
-  // Top of the third term, once per symbol
-  // The offsets are in place when the first cell's candidates are formed, so
-  // the top registered from them is ready for that cell's weights.
-  cand_t                                 reach     [NUM_BRANCHES];
-  logic  [NUM_BRANCHES-1:0][STATE_W-1:0] equal_top;
+  // Dead zone of the count
+  logic [NOISE_DEAD_W-1:0] dead;
+  logic                    deep_ok;
 
-  always_comb begin
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      reach[b] = (widen(offset[b]) <<< 1) + cand_t'(EQUAL_SPAN) - widen(offset[1-b]);
-      if (reach[b] > widen(offset[1-b])) begin
-        reach[b] = widen(offset[1-b]);
-      end
-      if (reach[b] < widen(offset[b])) begin
-        reach[b] = widen(offset[b]);
-      end
-    end
-  end
+  assign dead    = NOISE_DEAD[noise_shift][count];
+  assign deep_ok = count >= NOISE_COUNT_W'(NOISE_DEEP_COUNT);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      equal_top <= '0;
-    end else begin
-      for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-        equal_top[b] <= STATE_W'(reach[b]);
-      end
-    end
-  end
-
-  // Rise over the own level, and the candidates
-  // step uses the rise over the other branch beyond the dead zone, and equal
-  // weighs the branch down toward the other branch's offset, as far as
-  // equal_top, as its rise over the other branch approaches the difference of
-  // the offsets.
+  // Distance from the own level, and the candidates
+  // rise is floored at 0 and compared beyond the dead zone, and apart takes
+  // the whole difference beyond twice the dead zone once the states have
+  // averaged enough.
   logic  [NUM_BRANCHES-1:0][STATE_W-1:0] rise;
-  cand_t                                 apart  [NUM_BRANCHES];
-  cand_t                                 step_3 [NUM_BRANCHES];
-  cand_t                                 equal_3[NUM_BRANCHES];
-  cand_t                                 over_3 [NUM_BRANCHES];
+  cand_t                                 from_level[NUM_BRANCHES];
+  cand_t                                 step_3    [NUM_BRANCHES];
+  cand_t                                 apart_3   [NUM_BRANCHES];
+  cand_t                                 over_3    [NUM_BRANCHES];
 
   always_comb begin
     for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
       rise[b] = (state[b] > level[b]) ? state[b] - level[b] : '0;
-    end
-    for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-      apart[b] = widen(rise[b]) - widen(rise[1-b]);
+      from_level[b] = widen(state[b]) - widen(level[b]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (state_valid) begin
       for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-        step_3[b]  <= apart[b] + widen(offset[b]) - widen(dead_zone);
-        equal_3[b] <= (apart[b] <<< 1) + (widen(offset[b]) <<< 1) - widen(offset[1-b]);
+        step_3[b]  <= widen(rise[b]) - widen(rise[1-b]) - cand_t'(dead);
+        apart_3[b] <= deep_ok ? from_level[b] - from_level[1-b] - (cand_t'(dead) <<< 1) : '0;
         over_3[b]  <= widen(state[b]) - widen(floor_level);
       end
     end
@@ -109,18 +81,17 @@ module scv_eq_weight
   always_ff @(posedge clk) begin
     if (weigh_valid) begin
       for (int b = 0; b < int'(NUM_BRANCHES); b++) begin
-        cand_t               held;
-        cand_t               level_step;
+        cand_t               beyond;
         cand_t               excess;
         logic  [STATE_W-1:0] value;
-        held = equal_3[b];
-        if (held < widen(offset[b])) begin
-          held = widen(offset[b]);
-        end else if (held > widen(equal_top[b])) begin
-          held = widen(equal_top[b]);
+        beyond = (step_3[b] > apart_3[b]) ? step_3[b] : apart_3[b];
+        if (beyond < 0) begin
+          beyond = '0;
         end
-        level_step = (step_3[b] > over_3[b]) ? step_3[b] : over_3[b];
-        excess = (level_step > held) ? level_step : held;
+        excess = widen(offset[b]) + beyond;
+        if (over_3[b] > excess) begin
+          excess = over_3[b];
+        end
         if (weigh_init) begin
           value = fresh_offset[b];
         end else if (excess > cand_t'(STATE_MAX)) begin
@@ -136,13 +107,9 @@ module scv_eq_weight
 
 `ifndef SYNTHESIS
   // Assertions
-  // Only the branch with the lower offset can be pulled toward the other's
-  a_equal_top :
+  a_dead_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    weigh_valid |-> equal_top[0] >= offset[0] && equal_top[1] >= offset[1]
-      && (equal_top[0] == offset[0] || equal_top[1] == offset[1])
-      && (equal_top[0] == offset[0] || equal_top[0] <= offset[1])
-      && (equal_top[1] == offset[1] || equal_top[1] <= offset[0]));
+    state_valid |-> dead >= NOISE_DEAD_W'(NOISE_DEAD_FLOOR) && dead <= NOISE_DEAD_W'(NOISE_DEAD_FRESH));
 
   a_stage_order :
   assert property (@(posedge clk) disable iff (!rst_n) state_valid |=> weigh_valid);

@@ -22,7 +22,9 @@ LIVE_CELLS = 32
 DEAD_FRESH = 512
 DEAD_FLOOR = 128
 DEAD_SPAN = 384
-EQUAL_SPAN = 256
+COUNT_MAX = 31
+# Rises below the own level count once the states hold this many measurements
+DEEP_COUNT = 4
 DECIDE_OFFSET_MAX = 512
 # A cell's level of branch 0 (1) reaches the live branch levels of a cell
 # accepted 17 (18) or more cycles after it
@@ -206,25 +208,29 @@ def deciding_branch(row, offset):
     return 1 if score[1] < score[0] else 0
 
 
-def weights(state, levels, floor, offset, dead, init):
+def weights(state, levels, floor, offset, count, noise_shift, init):
     """Gain and shift per branch from the excess r of doc/interface.rst (noise tracking)."""
     if init:
         excess = list(offset)
     else:
+        dead = dead_zone(count, noise_shift)
         rise = [max(v - level, 0) for v, level in zip(state, levels)]
         excess = []
         for b in range(2):
             other = 1 - b
-            step = rise[b] - rise[other] + offset[b] - dead
-            top = max(offset[b], min(offset[other], EQUAL_SPAN + 2 * offset[b] - offset[other]))
-            equal = min(max(2 * (rise[b] - rise[other]) + 2 * offset[b] - offset[other], offset[b]), top)
-            excess.append(min(max(step, state[b] - floor, equal), STATE_MAX))
+            over = max(rise[b] - rise[other] - dead, 0)
+            if count >= DEEP_COUNT:
+                apart = (state[b] - levels[b]) - (state[other] - levels[other])
+                over = max(over, apart - 2 * dead)
+            excess.append(min(max(offset[b] + over, state[b] - floor), STATE_MAX))
     return [GAIN[e & 127] for e in excess], [e >> NOISE_FRAC for e in excess]
 
 
-def update_shift(age, noise_shift):
-    """States move by 2^-s, s the bit length of the symbols since they started afresh, at most S."""
-    return min(age.bit_length(), noise_shift)
+def update_shift(count, noise_shift):
+    """States move by 2^-s, s the bit length of the carrier's measurement count, at most S."""
+    if count >= COUNT_MAX:
+        return noise_shift
+    return min(count.bit_length(), noise_shift)
 
 
 def moved(value, target, shift):
@@ -232,6 +238,17 @@ def moved(value, target, shift):
     if shift == 0:
         return target
     return value + ((target - value + (1 << (shift - 1))) >> shift)
+
+
+def dead_zone(count, noise_shift):
+    """Dead zone of the rises for states of count measurements."""
+    settled = DEAD_FLOOR + (DEAD_SPAN >> noise_shift)
+    if count >= COUNT_MAX:
+        return settled
+    zone = DEAD_FRESH
+    for before in range(1, count):
+        zone = moved(zone, settled, update_shift(before, noise_shift))
+    return zone
 
 
 class BranchMeans:
@@ -313,23 +330,13 @@ def reference(rows, noise_shift, fire, small=False):
     held = [0, 0]
     levels_held = [0, 0]
     state_levels = [0, 0]
-    dead = DEAD_FRESH
-    age = 0
-    state_shift = 0
+    counts = {}
     for r, accepted in zip(rows, fire):
         if r["first"]:
             init = bool(r["restart"]) or after_restart or not ready
             after_restart = bool(r["restart"])
             if init:
                 ready = False
-                age = 0
-            elif age == 0:
-                age = 1
-                dead = DEAD_FRESH
-            else:
-                dead = moved(dead, DEAD_FLOOR + (DEAD_SPAN >> noise_shift), state_shift)
-                age += 1
-            state_shift = update_shift(age, noise_shift)
             means.settle()
             levels_held = means.levels()
             state_levels = means.state_levels()
@@ -341,7 +348,8 @@ def reference(rows, noise_shift, fire, small=False):
         live_ready = means.started and means.count >= LIVE_CELLS
         fresh = offsets(means.levels()) if live_ready else held
         st = state.get(r["carrier"], [0, 0])
-        gain, shift = weights(st, state_levels, floor, fresh if init else held, dead, init)
+        count = counts.get(r["carrier"], 0)
+        gain, shift = weights(st, state_levels, floor, fresh if init else held, count, noise_shift, init)
         num = 0
         den = 0
         for b in range(2):
@@ -381,8 +389,12 @@ def reference(rows, noise_shift, fire, small=False):
             elif r["kind"] in (KIND_SP, KIND_CP):
                 new.append(st[b])
             else:
-                new.append(moved(st[b], level, state_shift))
+                new.append(moved(st[b], level, update_shift(count, noise_shift)))
         pilot = r["kind"] in (KIND_SP, KIND_CP)
+        if init:
+            counts[r["carrier"]] = 1
+        elif not pilot:
+            counts[r["carrier"]] = min(count + 1, COUNT_MAX)
         for b in range(2):
             means.add(accepted + LIVE_LAG[b], b, pilot, bool(r["first"]), levels_now[b], new[b])
         state[r["carrier"]] = new
