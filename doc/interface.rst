@@ -2372,8 +2372,8 @@ the position of the leading one of P = e\ :sub:`re`\ :sup:`2` +
 e\ :sub:`im`\ :sup:`2`, f the seven bits below it and T(f) = round(128
 log2(1 + (f + 0.5)/128)). P = 0 gives l = 0, and l is clamped to 0 to 4095.
 
-A symbol starts the states afresh (N = l, and m = 1 on every carrier,
-pilots included) when its own tag or the tag of the symbol before it has the
+A symbol starts the states afresh (N = l, and m = 1 on every carrier, pilots
+included, whose borrowed level counts as their first measurement) when its own tag or the tag of the symbol before it has the
 restart flag, after a reset, and after a symbol that started afresh was cut
 short. The symbol with the restart flag is the first stored symbol of a fill,
 which leaves chest before an impulse response from a complete pilot grid
@@ -2387,7 +2387,8 @@ In every later symbol a measured cell moves each state by
 N = N + floor((l - N + 2\ :sup:`s-1`) / 2\ :sup:`s`) (s = 0 takes l) and then
 counts m up by one, up to 31. A pilot cell keeps its states and its count.
 Here s is the bit length of m before the cell, at most S =
-``CFG_CHEST.NOISE_SHIFT``, and s is S once m has reached 31. The states
+``CFG_CHEST.NOISE_SHIFT``, and s is S once m has reached 31 (which matters
+only for S above 5). The states
 therefore average almost plainly over their first measurements (the second
 takes the mean of two, the third and fourth move by a quarter) and then by
 2\ :sup:`-S`. The count is kept per carrier because a scattered pilot skips
@@ -2432,7 +2433,8 @@ either rise. The excess of branch b is
     e\ :sub:`b` = max(q\ :sub:`b` - D, v\ :sub:`b` - 2 D, 0),
 
 where D = D(m) is the dead zone for the carrier's count m (the count read with
-the states, before the cell counts up). The term v\ :sub:`b` - 2 D is left out
+the states, before the cell counts up). Every cell, pilots included, is
+weighed by its own carrier's states and count. The term v\ :sub:`b` - 2 D is left out
 while m is below 4. D(1) is 512, and each further measurement moves it as it
 moved the states, toward D\ :sub:`inf` = 128 + floor(384 / 2\ :sup:`S`):
 D(m + 1) = D(m) + floor((D\ :sub:`inf` - D(m) + 2\ :sup:`s-1`) /
@@ -2461,11 +2463,11 @@ lies about 16 dB (680) above branch 0's, so o\ :sub:`1` is about 648 and branch
   0.83 (in log2) below the log of the mean power. When an interferer raises the
   states of both branches, this term lowers the carrier's CSI.
 * q\ :sub:`b` - D follows a branch's rise over the other branch beyond the dead
-  zone, which keeps the scatter of the states out of the weights. For states
-  of m measurements in plain noise, the rise of one branch over the other
-  passes D(m) on at most about one carrier in a thousand. So a single
-  measurement needs a rise of 512 (12 dB), and an average of 31 one of 176 at
-  S = 3. A rise inside the dead zone is not followed at all, so the scatter of
+  zone, which keeps the scatter of the states out of the weights. In plain
+  noise at S = 3 the rise of one branch over the other passes D(m) on about
+  one carrier in a thousand for counts of 2 to 4, and on fewer as the states
+  average further (about one in 10,000 from 12 measurements on). A single
+  measurement needs a rise of 512 (12 dB), and an average of 31 one of 176. A rise inside the dead zone is not followed at all, so the scatter of
   the states weighs a clean carrier down only on those few carriers, and there
   only by the small part of the rise beyond D.
 * v\ :sub:`b` - 2 D also sees a state of the other branch that lies below its
@@ -2473,8 +2475,9 @@ lies about 16 dB (680) above branch 0's, so o\ :sub:`1` is about 648 and branch
   measurement scatters far further below its mean than above it (one
   measurement in 30 lies 4 log2 units below). From four measurements on the
   states have averaged enough for the whole difference to be used beyond twice
-  the dead zone, which again is passed on at most about one carrier in a
-  thousand of plain noise. It matters on a carrier whose noise lies well below
+  the dead zone. Together the two terms are passed on about 2.6 carriers in a
+  thousand of plain noise at a count of 4, one in a thousand at 6 and fewer
+  after. It matters on a carrier whose noise lies well below
   its branch's level on both branches, where an interferer on one branch lifts
   that state only to about its level. For example, with the noise of carrier
   k 8 dB (340) below both levels and a tone 9 dB above it on branch 0,
