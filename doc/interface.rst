@@ -2435,7 +2435,8 @@ either rise. The excess of branch b is
 where D = D(m) is the dead zone for the carrier's count m (the count read with
 the states, before the cell counts up). Every cell, pilots included, is
 weighed by its own carrier's states and count. The term v\ :sub:`b` - 2 D is left out
-while m is below 4. D(1) is 512, and each further measurement moves it as it
+while m is below 4, and while the offsets lie 256 or more apart
+(abs(o\ :sub:`b` - o\ :sub:`c`) >= 256). D(1) is 512, and each further measurement moves it as it
 moved the states, toward D\ :sub:`inf` = 128 + floor(384 / 2\ :sup:`S`):
 D(m + 1) = D(m) + floor((D\ :sub:`inf` - D(m) + 2\ :sup:`s-1`) /
 2\ :sup:`s`), with s the step that a cell counted m takes (D(m + 1) =
@@ -2482,7 +2483,12 @@ lies about 16 dB (680) above branch 0's, so o\ :sub:`1` is about 648 and branch
   that state only to about its level. For example, with the noise of carrier
   k 8 dB (340) below both levels and a tone 9 dB above it on branch 0,
   q\ :sub:`0` is 170, inside the dead zone, while v\ :sub:`0` is 510, and with
-  D = 176 branch 0 is weighed down by 158.
+  D = 176 branch 0 is weighed down by 158. With the other branch's level
+  6 dB or more above, that branch adds little to the sum, and the term would
+  mostly lower the CSI of the carrier on the scatter of its states. With one
+  antenna dead, for example, the dead branch's state lies far below its level
+  on a few carriers of every symbol, and the live branch would be weighed
+  down there.
 
 For example, a CW interferer 9 dB above branch 0's noise on carrier k, with
 branch 1's level 2.6 dB (about 110) above branch 0's, raises the state of

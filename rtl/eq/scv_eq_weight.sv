@@ -36,6 +36,9 @@ module scv_eq_weight
   // Candidates span the difference of two state-sized differences
   localparam int unsigned CAND_W = STATE_W + 4;
   localparam int signed STATE_MAX = (1 << STATE_W) - 1;
+  // With the other branch's level this far above, the whole difference would
+  // lower the CSI on the scatter of a branch that adds little to the sum.
+  localparam int unsigned DEEP_SPAN = 2 << NOISE_FRAC;
 
   typedef logic signed [CAND_W-1:0] cand_t;
 
@@ -47,8 +50,9 @@ module scv_eq_weight
   logic [NOISE_DEAD_W-1:0] dead;
   logic                    deep_ok;
 
-  assign dead    = NOISE_DEAD[noise_shift][count];
-  assign deep_ok = count >= NOISE_COUNT_W'(NOISE_DEEP_COUNT);
+  assign dead = NOISE_DEAD[noise_shift][count];
+  assign deep_ok = count >= NOISE_COUNT_W'(NOISE_DEEP_COUNT)
+      && offset[0] < STATE_W'(DEEP_SPAN) && offset[1] < STATE_W'(DEEP_SPAN);
 
   // Distance from the own level, and the candidates
   // rise is floored at 0 and compared beyond the dead zone, and apart takes

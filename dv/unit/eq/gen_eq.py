@@ -23,8 +23,10 @@ DEAD_FRESH = 512
 DEAD_FLOOR = 128
 DEAD_SPAN = 384
 COUNT_MAX = 31
-# Rises below the own level count once the states hold this many measurements
+# Rises below the own level count once the states hold this many measurements,
+# and while the branch offsets lie less than DEEP_SPAN apart
 DEEP_COUNT = 4
+DEEP_SPAN = 256
 DECIDE_OFFSET_MAX = 512
 # A cell's level of branch 0 (1) reaches the live branch levels of a cell
 # accepted 17 (18) or more cycles after it
@@ -219,7 +221,7 @@ def weights(state, levels, floor, offset, count, noise_shift, init):
         for b in range(2):
             other = 1 - b
             over = max(rise[b] - rise[other] - dead, 0)
-            if count >= DEEP_COUNT:
+            if count >= DEEP_COUNT and abs(offset[b] - offset[other]) < DEEP_SPAN:
                 apart = (state[b] - levels[b]) - (state[other] - levels[other])
                 over = max(over, apart - 2 * dead)
             excess.append(min(max(offset[b] + over, state[b] - floor), STATE_MAX))
