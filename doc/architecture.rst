@@ -401,8 +401,8 @@ Memories
    * - chest power-delay profile, 4096 x 16, two bins per word in one
        ``fakeram7_2048x39`` (80 kbit of macro)
      - 66 kbit
-   * - eq noise tracking, 2 x 6817 x 12
-     - 164 kbit
+   * - eq noise tracking, 6817 x 29 (two 12-bit states and a 5-bit count)
+     - 198 kbit
    * - refill one-symbol buffer, 6817 x 117 (cells and channel estimates of
        both branches) in 12 ``fakeram7_2048x39``, record queue 512 x 56,
        rings 3 x 22 x 134 in 9 ``fakeregfile_32x46``, twiddle tables 3 x 256

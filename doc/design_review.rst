@@ -283,7 +283,7 @@ Where the covering test does not exist yet, the row says so.
      - weights follow each carrier's tracked noise over its whole range, with
        only a scatter floor below the branch mean
      - ``unit-eq-hit-csi`` and ``top-tones_branch0_2k_g32`` pass.
-       ``unit-eq-cw`` (8.89 dB against 8.20 dB with plain combining, 3 dB
+       ``unit-eq-cw`` (8.98 dB against 8.20 dB with plain combining, 3 dB
        gain asked), ``top-cw_branch0_2k`` and ``top-bad_cw_2k`` fail (see the
        README's known issues)
    * - N5
