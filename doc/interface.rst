@@ -2434,10 +2434,10 @@ either rise. The excess of branch b is
 
 where D = D(m) is the dead zone for the carrier's count m (the count read with
 the states, before the cell counts up). Every cell, pilots included, is
-weighed by its own carrier's states and count. The term v\ :sub:`b` - 2 D is left out
-while m is below 4, and while the offsets lie 256 or more apart
-(abs(o\ :sub:`b` - o\ :sub:`c`) >= 256). D(1) is 512, and each further measurement moves it as it
-moved the states, toward D\ :sub:`inf` = 128 + floor(384 / 2\ :sup:`S`):
+weighed by its own carrier's states and count. The term v\ :sub:`b` - 2 D is
+left out while m is below 4, and while the offsets lie 256 or more apart
+(abs(o\ :sub:`b` - o\ :sub:`c`) >= 256). D(1) is 512, and each further
+measurement moves it as it moved the states, toward D\ :sub:`inf` = 128 + floor(384 / 2\ :sup:`S`):
 D(m + 1) = D(m) + floor((D\ :sub:`inf` - D(m) + 2\ :sup:`s-1`) /
 2\ :sup:`s`), with s the step that a cell counted m takes (D(m + 1) =
 D\ :sub:`inf` when s is 0), and D(31) = D\ :sub:`inf`. At S = 3 the counts 1
@@ -2468,8 +2468,9 @@ lies about 16 dB (680) above branch 0's, so o\ :sub:`1` is about 648 and branch
   noise at S = 3 the rise of one branch over the other passes D(m) on about
   one carrier in a thousand for counts of 2 to 4, and on fewer as the states
   average further (about one in 10,000 from 12 measurements on). A single
-  measurement needs a rise of 512 (12 dB), and an average of 31 one of 176. A rise inside the dead zone is not followed at all, so the scatter of
-  the states weighs a clean carrier down only on those few carriers, and there
+  measurement needs a rise of 512 (12 dB), and an average of 31 one of 176.
+  A rise inside the dead zone is not followed at all, so the scatter of the
+  states weighs a clean carrier down only on those few carriers, and there
   only by the small part of the rise beyond D.
 * v\ :sub:`b` - 2 D also sees a state of the other branch that lies below its
   own level. The rises are taken no lower than 0 because the log of a single
@@ -2478,8 +2479,8 @@ lies about 16 dB (680) above branch 0's, so o\ :sub:`1` is about 648 and branch
   states have averaged enough for the whole difference to be used beyond twice
   the dead zone. Together the two terms are passed on about 2.6 carriers in a
   thousand of plain noise at a count of 4, one in a thousand at 6 and fewer
-  after. It matters on a carrier whose noise lies well below
-  its branch's level on both branches, where an interferer on one branch lifts
+  after. It matters on a carrier whose noise lies well below its branch's
+  level on both branches, where an interferer on one branch lifts
   that state only to about its level. For example, with the noise of carrier
   k 8 dB (340) below both levels and a tone 9 dB above it on branch 0,
   q\ :sub:`0` is 170, inside the dead zone, while v\ :sub:`0` is 510, and with
@@ -2494,8 +2495,8 @@ For example, a CW interferer 9 dB above branch 0's noise on carrier k, with
 branch 1's level 2.6 dB (about 110) above branch 0's, raises the state of
 branch 0 by about 510 and leaves branch 1's at its level. With a count of 1
 (D = 512) branch 0 weighs 1 and branch 1 2\ :sup:`-78/128`. From a count of 2
-on, branch 0 is weighed down by 510 - D, by 334 once D has settled
-at 176 (S = 3). A CW interferer 30 dB above the noise on carrier k of branch 0,
+on, branch 0 is weighed down by 510 - D, by 334 once D has settled at 176
+(S = 3). A CW interferer 30 dB above the noise on carrier k of branch 0,
 with both branches at one level, raises that state by about 1276, so r is
 1276 - D and branch 0 weighs 2\ :sup:`-8.6` on carrier k once D has settled.
 
