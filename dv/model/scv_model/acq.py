@@ -943,14 +943,18 @@ def fade_draw(checks, seed):
     The branch alternates from branch 1, and each pair of trials takes the
     next of the parts of the fade range in the order top, bottom, second from
     the top, second from the bottom and so on, with the fade drawn inside it.
+    The top and bottom parts take the ends of the range themselves, so that
+    the first four trials fade each branch by exactly the largest and the
+    smallest fade.
     """
     index = seed - checks.get("first_seed", 1)
     parts = checks["fade_parts"]
     step = (index // 2) % parts
     part = parts - 1 - step // 2 if step % 2 == 0 else step // 2
     rng = np.random.default_rng(np.random.SeedSequence([seed, 0xFAD]))
+    within = 1.0 if part == parts - 1 else 0.0 if part == 0 else float(rng.uniform(0, 1))
     low, high = checks["fade"]
-    return 1 - index % 2, round(low + (high - low) * (part + float(rng.uniform(0, 1))) / parts, 2)
+    return 1 - index % 2, round(low + (high - low) * (part + within) / parts, 2)
 
 
 def generate(name, folder, seed, reference=False):

@@ -98,8 +98,8 @@ def faded_against_dead(first_seed, trials, rate_ppm):
     signal 16 to 25 dB weaker. Each trial runs the draw twice, as drawn and
     with the faded antenna's signal removed, on the same noise. The faded
     branch alternates and the fade is drawn in eight parts of the range,
-    taken from both ends inwards, so the first four trials have each branch
-    near 25 dB and near 16 dB. The offset and the stream start are drawn as
+    taken from both ends inwards, with the end parts at the ends themselves,
+    so the first four trials fade each branch by 25 dB and by 16 dB. The offset and the stream start are drawn as
     for the dead-antenna sets.
     """
     return timed(

@@ -169,10 +169,10 @@ def check_against_reference(checker):
 
 # Case 3: a faded antenna against the same draw with that antenna dead
 
-# A symbol's soft values of 0 may reach the 99th percentile of a Poisson count
-# whose mean is 1.3 times what the QPSK metric gives at the symbol's MER with
-# every CSI value 15 % below the mean of 64, the allowances of the zero-soft
-# and BER rows of the model cases
+# A symbol's bit errors, a soft value of 0 counted as half an error, may reach
+# the 99th percentile of a Poisson count whose mean is 1.3 times what the QPSK
+# metric gives at the symbol's MER with every CSI value 15 % below the mean of
+# 64, the allowances of the zero-soft and BER rows of the model cases
 ZERO_CSI = 0.85 * 64
 ZERO_RATIO = 1.3
 # With either antenna dead, carriers up to 2.5 from the ADC's 0 Hz read a CSI
@@ -181,8 +181,8 @@ ZERO_RATIO = 1.3
 ZERO_DC_REACH = 3
 
 
-def qpsk_zero_share(mer_db, csi, soft4):
-    """Share of QPSK soft values that round to 0 at a MER and one CSI value.
+def qpsk_soft_shares(mer_db, csi, soft4):
+    """Shares of QPSK soft values that round to 0 and that take the wrong sign, at a MER and one CSI value.
 
     On the grid of spacing 2 the points lie at +-1 on each axis, and at a MER
     M (a power ratio) with the error spread evenly over the cells the
@@ -192,7 +192,8 @@ def qpsk_zero_share(mer_db, csi, soft4):
     """
     edge = 0.5 * 64.0 / (csi * (2.0 if soft4 else 1.0))
     sigma = 10 ** (-mer_db / 20)
-    return float(special.ndtr((edge - 1) / sigma) - special.ndtr((-edge - 1) / sigma))
+    zero = special.ndtr((edge - 1) / sigma) - special.ndtr((-edge - 1) / sigma)
+    return float(zero), float(special.ndtr((-edge - 1) / sigma))
 
 
 def rate_readings(folder):
@@ -232,10 +233,10 @@ def against_dead(checker, folder, faded, spec, first_cycle=0):
     Every delivered symbol's MER on the monitor must reach that of the same
     transmitted symbol in the dead run less spec["mer_db"]. The largest RATE
     reading of the whole run may exceed the dead run's largest magnitude by
-    spec["rate_ppm"] at most, because no clock offset is sent. The soft
-    values of 0 of every delivered symbol are held to the QPSK metric at the
-    symbol's own MER (see ZERO_CSI), the carriers next to the ADC's 0 Hz
-    left out. Returns the misses, one line each, and the notes, with times in
+    spec["rate_ppm"] at most, because no clock offset is sent. The bit
+    errors of every delivered symbol, a soft value of 0 as half an error, are
+    held to the QPSK metric at the symbol's own MER (see ZERO_CSI), the
+    carriers next to the ADC's 0 Hz left out. Returns the misses, one line each, and the notes, with times in
     periods from first_cycle.
     """
     misses, notes = [], []
@@ -255,12 +256,17 @@ def against_dead(checker, folder, faded, spec, first_cycle=0):
         if tx not in own:
             misses.append(f"symbol {tx}: delivered without a monitor symbol")
             continue
-        carriers = soft_carriers(model, tx, checker.odd(occ[0, 0]))
+        odd = checker.odd(occ[0, 0])
+        carriers = soft_carriers(model, tx, odd)
         away = away_from_dc(model, tx, carriers, ZERO_DC_REACH)
-        zero = occ[:, 3:5].reshape(-1) == 0
+        values = occ[:, 3:5].reshape(-1)
+        zero = values == 0
         zeros = int(np.sum(zero & away))
+        wrong = int(np.sum(away & ~zero & ((values < 0) != (model.bits(tx, odd)[0] == 1))))
+        errors = wrong + 0.5 * zeros
         mer = sent_mer_db(model, own[tx], tx)
-        predicted = int(away.sum()) * qpsk_zero_share(mer, ZERO_CSI, checker.soft4)
+        zero_share, wrong_share = qpsk_soft_shares(mer, ZERO_CSI, checker.soft4)
+        predicted = int(away.sum()) * (wrong_share + 0.5 * zero_share)
         allowed = percentile_count(ZERO_RATIO * predicted)
         dead = reference.get(tx)
         dead_mer = sent_mer_db(model, dead, tx) if dead is not None else None
@@ -270,24 +276,25 @@ def against_dead(checker, folder, faded, spec, first_cycle=0):
             if len(dead_values) == len(carriers):
                 dead_zeros = int(np.sum((dead_values == 0) & away))
         text = (f"{tx}: {mer:.2f} dB" + (f" against {dead_mer:.2f} dB dead" if dead_mer is not None else "")
-                + f", {zeros} zeros of {int(away.sum())} (allowed {allowed}, "
-                + (f"dead run {dead_zeros}" if dead_zeros is not None else "not delivered dead")
-                + f", {int(np.sum(zero & ~away))} more next to 0 Hz)")
+                + f", {zeros} zeros and {wrong} wrong signs of {int(away.sum())} (allowed {allowed} errors, "
+                + (f"dead run {dead_zeros} zeros" if dead_zeros is not None else "not delivered dead")
+                + f", {int(np.sum(zero & ~away))} more zeros next to 0 Hz)")
         rows.append(text)
         if dead_mer is None:
             misses.append(f"symbol {tx}: not on the dead run's monitor, so its MER cannot be compared")
         elif mer < dead_mer - spec["mer_db"]:
             misses.append(f"symbol {tx}: MER {mer:.2f} dB, dead run {dead_mer:.2f} dB, limit "
                           f"{dead_mer - spec['mer_db']:.2f} dB")
-        if zeros > allowed:
+        if errors > allowed:
             csi = dict(zip(own[tx][:, 1].tolist(), own[tx][:, 7].tolist()))
             hit = sorted(set(carriers[zero & away].tolist()))
-            misses.append(f"symbol {tx}: {zeros} soft values of 0 in {int(away.sum())} at {mer:.2f} dB, the "
-                          f"metric predicts {predicted:.1e} (allowed {allowed})"
-                          + (f", dead run {dead_zeros}" if dead_zeros is not None else "")
+            misses.append(f"symbol {tx}: {errors:g} bit errors ({zeros} soft values of 0 as half errors, {wrong} "
+                          f"wrong signs) in {int(away.sum())} at {mer:.2f} dB, the metric predicts "
+                          f"{predicted:.1e} (allowed {allowed})"
+                          + (f", dead run {dead_zeros} zeros" if dead_zeros is not None else "")
                           + "; carrier:CSI " + " ".join(f"{k}:{csi.get(k, '?')}" for k in hit)
                           + f", symbol mean {own[tx][own[tx][:, 2] == 0, 7].mean():.1f}")
-    notes.append("delivered symbols (transmitted symbol: MER, soft values of 0 away from 0 Hz): "
+    notes.append("delivered symbols (transmitted symbol: MER, soft values away from 0 Hz): "
                  + "; ".join(rows))
 
     # RATE over the whole run

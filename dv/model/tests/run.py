@@ -556,13 +556,16 @@ def checker_faded_against_dead():
     expect(misses("RATE"), "RATE of 5 ppm not found")
     np.savetxt(os.path.join(folder, "rate.txt"), [[1000, 0]], fmt="%d")
 
-    # zeros on one delivered symbol, and more cell error on another
+    # zeros or wrong signs on one delivered symbol, and more cell error on another
     delivered = sorted(check_channel.delivered_by_count(checker), key=lambda pair: pair[1])
     expect(len(delivered) >= 3, "emulated run delivers too few symbols")
     rows = np.nonzero(checker.hp[:, 0] == delivered[1][0][0, 0])[0][::100]
+    sent = checker.hp[rows, 3].copy()
     checker.hp[rows, 3] = 0
     expect(misses("soft values of 0"), "zero soft values on one symbol not found")
-    checker.hp[rows, 3] = 3
+    checker.hp[rows, 3] = -sent
+    expect(misses("wrong signs"), "wrong signs on one symbol not found")
+    checker.hp[rows, 3] = sent
     # 20 LSB per axis against about 14 of the noise at 28 dB
     occ = check_diversity.first_occurrences(checker)[delivered[2][1]]
     rng = np.random.default_rng(4)
