@@ -24,10 +24,13 @@ STATE_UNIT = 128
 STATE_FLOOR = 512
 BRANCH_DEAD_ZONE = 32
 EXCESS_MAX = 4095
-# Dead zone of a branch's rise over the other, in the first symbol weighed by states
+# Dead zone of a branch's rise over the other, for states of a single measurement
 RISE_DEAD_ZONE = 512
-# A branch is pulled toward the other's offset by at most this less the distance between them
-EQUAL_SPAN = 256
+# Each carrier counts the measurements its states hold up to this, where the
+# dead zone reaches its settled value
+COUNT_MAX = 31
+# The rise without its floor at 0 is followed from this many measurements on
+UNFLOORED_COUNT = 4
 # The deciding branch is never one whose level offset exceeds
 # DECIDE_OFFSET_MAX while the other has a channel
 DECIDE_OFFSET_MAX = 512
@@ -504,26 +507,28 @@ class Receiver:
         """Per-carrier, per-branch noise states in the log domain, and the combining they give.
 
         A symbol is combined with the states left by the one before it. A
-        branch's excess over the lower branch level is the largest of its
-        state's excess beyond STATE_FLOOR, its offset plus its rise over the
-        other branch beyond a dead zone, and its offset pulled toward the
-        other branch's as it rises, by at most EQUAL_SPAN less the distance of
-        the offsets. Rises are taken against each branch's mean of its new
-        states. Data and TPS residuals against the deciding
-        branch's decisions then move the states by 2^-s of the log2
-        difference, with s the bit length of the symbols since the fresh
-        start, at most noise_shift. The branch means restart with every
-        symbol, so the levels and offsets held for a symbol are the means
-        over the whole symbol before it. The restart symbol and the one after
-        it take their own levels, because the restart symbol's estimate comes
-        from an incomplete pilot grid. Such a symbol is weighed by the branch
-        offsets alone, those held from the symbol before until
-        HELD_OFFSET_CELLS measured cells have entered the means and then
-        those of the means as they stand when each cell enters, and its pilot
-        carriers take the level measured last below them. The deciding branch
-        is the one with the lower l' - log2 P, its residual level l' against
-        its own decision over its channel power P, branch 0 on a tie, and it
-        is never a branch whose offset exceeds DECIDE_OFFSET_MAX.
+        branch's excess over the lower branch level is the larger of its
+        state's excess beyond STATE_FLOOR and its offset plus its rise over
+        the other branch beyond the carrier's dead zone (or, from
+        UNFLOORED_COUNT measurements on, that difference without the floor of
+        the rises at 0 beyond twice the dead zone). Rises are taken against
+        each branch's mean of its new states. Data and TPS residuals against
+        the deciding branch's decisions then move the states by 2^-s of the
+        log2 difference, with s the bit length of the carrier's count of
+        measurements, at most noise_shift, and count that carrier up. Pilots
+        keep their states and count. The branch means restart with every
+        symbol, so the levels and offsets held for a symbol are the means over
+        the whole symbol before it. The restart symbol and the one after it
+        take their own levels, because the restart symbol's estimate comes
+        from an incomplete pilot grid. Such a symbol sets every count to 1 and
+        is weighed by the branch offsets alone, those held from the symbol
+        before until HELD_OFFSET_CELLS measured cells have entered the means
+        and then those of the means as they stand when each cell enters, and
+        its pilot carriers take the level measured last below them. The
+        deciding branch is the one with the lower l' - log2 P, its residual
+        level l' against its own decision over its channel power P, branch 0
+        on a tie, and it is never a branch whose offset exceeds
+        DECIDE_OFFSET_MAX.
         """
         B, S, K = Y.shape
         x = np.empty((S, K), dtype=complex)
@@ -537,11 +542,13 @@ class Receiver:
         scale = 1.0 / np.mean(np.abs(Y) ** 2, axis=(1, 2))
         fresh_symbols = set(restarts) | {r + 1 for r in restarts}
         state = None
+        count = np.ones(K, dtype=np.int64)
+        steps = np.array([state_shift(m, self.noise_shift) for m in range(COUNT_MAX + 1)])
+        zones = np.array([self.rise_dead_zone(max(m, 1), self.noise_shift) for m in range(COUNT_MAX + 1)])
         mean = np.full(B, floor_level)
         state_level = np.full(B, floor_level)
         last_level = np.full(B, floor_level)
         lag = [-(-cycles // CELL_CYCLES) for cycles in MEAN_LAG_CYCLES]
-        since = 0
         for s in range(S):
             fresh = state is None or s in fresh_symbols
             data = data_mask[s]
@@ -577,13 +584,12 @@ class Receiver:
             cells = level[:, measured]
 
             if fresh:
-                since = 0
                 track = self.restarted_means(cells)
 
                 # each carrier sees the means over the measured cells at least lag carriers below it
                 carriers = np.arange(K)
-                count = np.cumsum(measured)
-                seen_cells = np.stack([np.where(carriers >= lag[b], count[np.maximum(carriers - lag[b], 0)], 0)
+                entered = np.cumsum(measured)
+                seen_cells = np.stack([np.where(carriers >= lag[b], entered[np.maximum(carriers - lag[b], 0)], 0)
                                        for b in range(B)])
                 seen = np.stack([track[b, np.maximum(seen_cells[b] - 1, 0)] for b in range(B)])
                 held = self.offsets(mean)[:, None]
@@ -591,10 +597,7 @@ class Receiver:
                 weight = 2.0 ** -np.where(live, self.offsets(seen), held)
                 mean = state_level = track[:, -1]
             else:
-                since += 1
-                shift = min(since.bit_length(), self.noise_shift)
-                dead_zone = self.rise_dead_zone(since, self.noise_shift)
-                weight = 2.0 ** -self.excess(state, mean, state_level, dead_zone)
+                weight = 2.0 ** -self.excess(state, mean, state_level, zones[count], count >= UNFLOORED_COUNT)
                 mean = self.restarted_means(cells)[:, -1]
             weight = weight * scale[:, None]
             weights[s] = weight
@@ -606,9 +609,11 @@ class Receiver:
                 below = np.maximum.accumulate(np.where(measured, np.arange(K), -1))
                 carried = np.where(below >= 0, level[:, np.maximum(below, 0)], last_level[:, None])
                 state = np.where(measured, level, carried)
+                count = np.ones(K, dtype=np.int64)
             else:
-                moved = state + (level - state) / 2.0 ** shift
+                moved = state + (level - state) / 2.0 ** steps[count]
                 state = np.where(measured, moved, state)
+                count = np.where(measured, np.minimum(count + 1, COUNT_MAX), count)
                 state_level = self.restarted_means(state[:, measured])[:, -1]
             last_level = cells[:, -1]
         return x, combined, weights
@@ -619,35 +624,41 @@ class Receiver:
         return np.maximum(levels - levels.min(axis=0) - BRANCH_DEAD_ZONE / STATE_UNIT, 0.0)
 
     @staticmethod
-    def rise_dead_zone(since, shift_max):
-        """Dead zone of the rises, in state units, in symbol since of the states after a fresh start.
+    def rise_dead_zone(count, shift_max):
+        """Dead zone of the rises, in state units, for states holding count measurements.
 
         It starts at RISE_DEAD_ZONE and steps toward its settled value as the
-        states stepped in the symbol before.
+        states stepped with each measurement before, and it is the settled
+        value from COUNT_MAX measurements on.
         """
         settled = STATE_UNIT + (3 * STATE_UNIT) // 2 ** shift_max
+        if count >= COUNT_MAX:
+            return settled
         zone = RISE_DEAD_ZONE
-        for before in range(1, since):
-            shift = min(before.bit_length(), shift_max)
+        for before in range(1, count):
+            shift = state_shift(before, shift_max)
             zone = settled if shift == 0 else zone + (settled - zone + 2 ** (shift - 1)) // 2 ** shift
         return zone
 
     @classmethod
-    def excess(cls, state, levels, state_levels, dead_zone):
+    def excess(cls, state, levels, state_levels, dead_zone, unfloored):
         """Excess of each branch and carrier over the lower branch level, in log2 units.
 
         state holds the states (branches by carriers), levels the branch means
-        and state_levels the means of the states, all in log2 units, and
-        dead_zone is in state units.
+        and state_levels the means of the states, all in log2 units. dead_zone
+        holds each carrier's dead zone in state units, and unfloored marks
+        the carriers whose difference of rises is also taken without the
+        floor at 0.
         """
         unit = float(STATE_UNIT)
         offset = cls.offsets(levels)[:, None]
-        rise = np.maximum(state - state_levels[:, None], 0.0)
+        zone = np.broadcast_to(np.asarray(dead_zone, dtype=float), state.shape[1:]) / unit
+        above = state - state_levels[:, None]
+        rise = np.maximum(above, 0.0)
         over = rise - rise[::-1]
-        top = np.maximum(offset, np.minimum(offset[::-1], EQUAL_SPAN / unit + 2 * offset - offset[::-1]))
-        pull = np.minimum(np.maximum(2 * over + 2 * offset - offset[::-1], offset), top)
-        excess = np.maximum.reduce([state - levels.min() - STATE_FLOOR / unit,
-                                    offset + over - dead_zone / unit, pull])
+        apart = np.where(unfloored, above - above[::-1] - 2 * zone, 0.0)
+        beyond = np.maximum.reduce([over - zone, apart, np.zeros_like(over)])
+        excess = np.maximum(state - levels.min() - STATE_FLOOR / unit, offset + beyond)
         return np.minimum(excess, EXCESS_MAX / unit)
 
     @staticmethod
@@ -665,6 +676,11 @@ class Receiver:
             gain = 2.0 ** -min(int(n).bit_length(), MEAN_SHIFT)
             track[:, n] = track[:, n - 1] + (cells[:, n] - track[:, n - 1]) * gain
         return track
+
+def state_shift(count, shift_max):
+    """Step of a noise state as the shift of 2^-s, for a carrier whose states hold count measurements."""
+    return shift_max if count >= COUNT_MAX else min(int(count).bit_length(), shift_max)
+
 
 def combine(Y, H, weight):
     """Maximal-ratio combining over the branch axis (first axis) with per-carrier branch weights."""

@@ -197,28 +197,34 @@ def fill_start_set():
 def noise_weight_examples():
     # the examples of Noise tracking, in state units of 1/128 log2
     from scv_model.rx import Receiver
-    zones = [Receiver.rise_dead_zone(m, 3) for m in range(1, 400)]
-    expect(zones[:3] == [512, 344, 302], f"dead zone starts {zones[:3]}")
-    expect(all(a >= b for a, b in zip(zones, zones[1:])) and 176 <= zones[-1] <= 180,
-           f"dead zone settles at {zones[-1]}")
-    expect({Receiver.rise_dead_zone(m, 0) for m in range(1, 20)} == {512}, "dead zone with S = 0")
+    zones = [Receiver.rise_dead_zone(m, 3) for m in range(1, 32)]
+    expect(zones[:8] == [512, 344, 302, 271, 259, 249, 240, 232], f"dead zone starts {zones[:8]}")
+    expect(all(a >= b for a, b in zip(zones, zones[1:])) and zones[29:] == [180, 176],
+           f"dead zone ends {zones[29:]}")
+    expect(Receiver.rise_dead_zone(400, 3) == 176, "dead zone beyond the largest count")
+    expect({Receiver.rise_dead_zone(m, 0) for m in range(1, 40)} == {512}, "dead zone with S = 0")
 
-    def excess(states, levels, dead_zone):
+    def excess(states, levels, count):
+        zone = Receiver.rise_dead_zone(count, 3)
         got = Receiver.excess(np.array(states, dtype=float)[:, None] / 128, np.array(levels) / 128,
-                              np.array(levels) / 128, dead_zone)
+                              np.array(levels) / 128, [zone], np.array([count >= 4]))
         return np.round(got[:, 0] * 128).tolist()
 
     # plain noise weighs by the offsets alone, 16 dB apart
-    expect(excess([0, 680], [0, 680], 176) == [0, 648], "plain noise")
+    expect(excess([0, 680], [0, 680], 31) == [0, 648], "plain noise")
     # a 9 dB tone on branch 0, branch 1 110 above
-    expect(excess([510, 110], [0, 110], 512) == [78, 78], "tone in the first symbol")
-    expect(excess([510, 110], [0, 110], 176) == [334, 78], "tone once the dead zone has fallen")
+    expect(excess([510, 110], [0, 110], 1) == [0, 78], "tone in a single measurement")
+    expect(excess([510, 110], [0, 110], 2) == [166, 78], "tone in the second measurement")
+    expect(excess([510, 110], [0, 110], 31) == [334, 78], "tone once the dead zone has settled")
     # a 30 dB tone on branch 0, both branches at one level
-    expect(excess([1276, 0], [0, 0], 176) == [1100, 0], "strong tone")
-    # scatter of a single measurement beside a branch 16 dB down, and a rise
-    # beside a branch 5 dB down, pulled by no more than 256 less the offsets
-    expect(excess([360, 680], [0, 680], 512) == [0, 648], "scatter beside a faded branch")
-    expect(excess([200, 200], [0, 200], 512) == [88, 168], "rise beside a weaker branch")
+    expect(excess([1276, 0], [0, 0], 31) == [1100, 0], "strong tone")
+    # a 9 dB tone on a carrier whose noise lies 8 dB below both levels, seen
+    # only by the difference without the floor, from four measurements on
+    expect(excess([1170, 660], [1000, 1000], 31) == [158, 0], "tone below the level")
+    expect(excess([1170, 660], [1000, 1000], 3) == [0, 0], "tone below the level, three measurements")
+    # scatter of single measurements beside a branch 16 dB down or 5 dB down
+    expect(excess([360, 680], [0, 680], 1) == [0, 648], "scatter beside a faded branch")
+    expect(excess([200, 200], [0, 200], 1) == [0, 168], "rise beside a weaker branch")
 
 
 def small_case(mode, constel, alpha=0, symbols=None, snr=40.0, **channel):
