@@ -29,8 +29,10 @@ RISE_DEAD_ZONE = 512
 # Each carrier counts the measurements its states hold up to this, where the
 # dead zone reaches its settled value
 COUNT_MAX = 31
-# The rise without its floor at 0 is followed from this many measurements on
+# The rise without its floor at 0 is followed from this many measurements on,
+# and only while the branch offsets lie less than UNFLOORED_SPAN apart
 UNFLOORED_COUNT = 4
+UNFLOORED_SPAN = 256
 # The deciding branch is never one whose level offset exceeds
 # DECIDE_OFFSET_MAX while the other has a channel
 DECIDE_OFFSET_MAX = 512
@@ -510,8 +512,9 @@ class Receiver:
         branch's excess over the lower branch level is the larger of its
         state's excess beyond STATE_FLOOR and its offset plus its rise over
         the other branch beyond the carrier's dead zone (or, from
-        UNFLOORED_COUNT measurements on, that difference without the floor of
-        the rises at 0 beyond twice the dead zone). Rises are taken against
+        UNFLOORED_COUNT measurements on and with the offsets less than
+        UNFLOORED_SPAN apart, that difference without the floor of the rises
+        at 0 beyond twice the dead zone). Rises are taken against
         each branch's mean of its new states. Data and TPS residuals against
         the deciding branch's decisions then move the states by 2^-s of the
         log2 difference, with s the bit length of the carrier's count of
@@ -648,7 +651,7 @@ class Receiver:
         and state_levels the means of the states, all in log2 units. dead_zone
         holds each carrier's dead zone in state units, and unfloored marks
         the carriers whose difference of rises is also taken without the
-        floor at 0.
+        floor at 0 while the offsets lie less than UNFLOORED_SPAN apart.
         """
         unit = float(STATE_UNIT)
         offset = cls.offsets(levels)[:, None]
@@ -656,7 +659,8 @@ class Receiver:
         above = state - state_levels[:, None]
         rise = np.maximum(above, 0.0)
         over = rise - rise[::-1]
-        apart = np.where(unfloored, above - above[::-1] - 2 * zone, 0.0)
+        close = np.abs(offset - offset[::-1]) < UNFLOORED_SPAN / unit
+        apart = np.where(unfloored & close, above - above[::-1] - 2 * zone, 0.0)
         beyond = np.maximum.reduce([over - zone, apart, np.zeros_like(over)])
         excess = np.maximum(state - levels.min() - STATE_FLOOR / unit, offset + beyond)
         return np.minimum(excess, EXCESS_MAX / unit)

@@ -222,6 +222,9 @@ def noise_weight_examples():
     # only by the difference without the floor, from four measurements on
     expect(excess([1170, 660], [1000, 1000], 31) == [158, 0], "tone below the level")
     expect(excess([1170, 660], [1000, 1000], 3) == [0, 0], "tone below the level, three measurements")
+    # the other branch's state far below its level, with the offsets 168 and 648 apart
+    expect(excess([100, -400], [0, 200], 31) == [348, 168], "state below the level of a close branch")
+    expect(excess([100, 80], [0, 680], 31) == [0, 648], "state below the level of a dead branch")
     # scatter of single measurements beside a branch 16 dB down or 5 dB down
     expect(excess([360, 680], [0, 680], 1) == [0, 648], "scatter beside a faded branch")
     expect(excess([200, 200], [0, 200], 1) == [0, 168], "rise beside a weaker branch")
