@@ -1224,22 +1224,66 @@ and presync's frequency is not used again until the next search. The
 handover at lock likewise moves no frequency.
 
 Postsync forms the combined CPE by summing the continual-pilot products of
-both branches before taking the angle, so each branch counts with its pilot
-power. A branch that carries mostly noise is weighed down further. When the
-summed products of a branch have the leading one of their magnitude d >= 2
-bits below that of the other branch, they enter the combined sums of the same
-symbol scaled by 2\ :sup:`-d` (at most 2\ :sup:`-15`). For example, an antenna
-that receives only noise, raised to the target level by the AGC, sums to about
-a twelfth of a live branch over the 45 continual pilots of a DVB-T 2K map and
-enters with 2\ :sup:`-3` or 2\ :sup:`-4`. This holds for the first pair after
-a restart as well, which in 2K with an integer offset of 0 gives the first
-rate preload. At equal weights the noise of a dead antenna alone can turn that
-pair's slope past the preload threshold of 512, and the pilot-store fill would
-then start at a wrong rate. With one branch dead and no timing error, every
-valid slope must stay below 512 in magnitude (``unit-postsync``, scenario
-``2k_dead``). The pilot phase slope and the pilot correlation of the lock rule
-come from the same weighted sums. The preloads, the entry test of "Delivery"
-and the jump flag below take the combined CPE.
+both branches before taking the angle, each branch at a weight that follows
+its own noise. The AGC levels every branch to the same power, so a faded
+antenna reaches nearly the pilot power of a clean one while its noise stands
+higher by the depth of the fade, and the weight must come from the noise.
+Postsync measures it from the two symbols that the products compare. For
+branch b, let y be the continual pilots of this symbol and p those of the
+previous one, as cells after the rescale and the timing ramp. The pilot pass
+sums per quarter band q (the quarters of the span below)
+
+* Z\ :sub:`q` = sum of y conj(p) / 64, each component rounded (halves
+  upward) before it is summed,
+* P = sum of abs(y)\ :sup:`2` / 64 + sum of abs(p)\ :sup:`2` / 64 over the
+  whole list, each term rounded the same way.
+
+After the pass the CORDIC takes the magnitudes abs(Z\ :sub:`q`) and the
+magnitude of P as a real vector, so all of them carry the CORDIC gain of about
+1.6468. With Q the sum of the four quarter magnitudes, postsync forms
+
+* S = 2Q, N = P - 2Q (1 where P - 2Q < 1), R = P + 2Q,
+* the level v\ :sub:`b` = L(S) - L(N) - L(R) in eighths of an octave, where
+  L(x) = 8m + f for x >= 1 with its leading one at bit m and f the three bits
+  below it (0 where bits run out), and L(0) = 0,
+* d\ :sub:`b` = max(v) - v\ :sub:`b` and the shift s\ :sub:`b` = 0 for
+  d\ :sub:`b` < 8, otherwise floor((d\ :sub:`b` + 4) / 8) up to 15.
+
+The quarter sums of branch b enter the combined sums of the same symbol as
+Z\ :sub:`q` shifted right arithmetically by s\ :sub:`b`. Here N is the noise of
+the pair, the sum of abs(y - p e\ :sup:`jφ`)\ :sup:`2` / 64 with the best
+phase φ of each quarter. For pilots of amplitude a and noise power σ\ :sup:`2`, S / (N R)
+is proportional to a\ :sup:`2` / (σ\ :sup:`2` (2a\ :sup:`2` + σ\ :sup:`2`)),
+the mean of the products over their noise power, which is their maximal-ratio
+weight. The branch with the higher level always keeps its full weight, and two
+branches with equal noise keep equal weights unless their measured levels lie
+an octave or more apart. For example, with noise 30 dB below the clean
+antenna's signal on both antennas, a branch 25 dB down enters with about
+2\ :sup:`-8`, one 16 dB down with about 2\ :sup:`-5`, and an antenna that
+receives only noise with about 2\ :sup:`-11`. The weights come from the symbol
+itself, so they hold for the first pair after a restart as well, which in 2K
+with an integer offset of 0
+gives the first rate preload. At equal weights the noise of a faded or dead
+antenna can turn that pair's slope past the preload threshold of 512, and the
+pilot-store fill would then start at a wrong rate. The pilot phase slope and
+the pilot correlation of the lock rule come from the same weighted sums. The
+preloads, the entry test of "Delivery" and the jump flag below take the
+combined CPE.
+
+A timing slope that the ramp leaves in turns the products within each quarter
+band, and that turn counts as noise in N. The weights therefore move towards
+equal while the slope is large. For example, 100 ppm in 2K at guard 1/4 turns
+a quarter band by 0.05 turn before the first preload, which reads like noise
+23 dB below the pilots.
+
+Two cases check the weights (``unit-postsync``). With one branch dead and no
+timing error, every valid slope must stay below 512 in magnitude (scenario
+``2k_dead``). With noise 30 dB below the clean signal on both antennas and one
+antenna 25 dB down (branch 1) or 16 dB down (branch 0), every valid slope and
+drift must lie within one standard deviation of the clean branch alone (over
+400 noise draws) of what the clean branch alone gives on the same draw, widened
+by the bench's rounding tolerance (64 for the slope, 28 for the 2K drift)
+(scenario ``2k_faded``).
 
 Every CPE that postsync reports (``cpe`` of each branch and ``cpe_combined``)
 is the phase at the band centre, carrier (K - 1)/2. A pilot sum turns with the

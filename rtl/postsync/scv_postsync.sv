@@ -70,18 +70,19 @@ module scv_postsync
   localparam int unsigned NUM_VECTORS = NUM_BRANCHES + 7;
   localparam int signed SEARCH_RANGE = 128;
   localparam int unsigned WEIGHT_W = 4;
-  // Steps of the weight wait: the weights are taken once the last branch
-  // magnitude has passed its leading-one registers, and the combined angles
-  // start after the weighted quarter and half sums have settled
-  localparam logic [2:0] WEIGH_AT = 3'd2;
-  localparam logic [2:0] WEIGH_END = 3'd6;
+  // Steps of the weight wait: the weights are taken once the last noise
+  // magnitude has passed the log registers, and the combined angles start
+  // after the weighted quarter and half sums have settled
+  localparam logic [3:0] WEIGH_AT = 4'd6;
+  localparam logic [3:0] WEIGH_END = 4'd10;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_SETUP,
     ST_SEARCH,
     ST_PILOT,
     ST_ANGLES,
+    ST_NOISE,
     ST_WEIGH,
     ST_DRAIN,
     ST_FINISH
@@ -252,6 +253,7 @@ module scv_postsync
   logic signed [NUM_BRANCHES-1:0][   SUM_W-1:0]            cpe_im;
   logic signed [NUM_BRANCHES-1:0][         3:0][SUM_W-1:0] branch_quarter_re;
   logic signed [NUM_BRANCHES-1:0][         3:0][SUM_W-1:0] branch_quarter_im;
+  logic        [NUM_BRANCHES-1:0][   SUM_W-1:0]            pair_power;
   logic                                                    pilot_done;
   logic                                                    drain_done;
   logic        [NUM_BRANCHES-1:0][WEIGHT_W-1:0]            weight_shift;
@@ -312,6 +314,7 @@ module scv_postsync
       .cpe_im        (cpe_im),
       .quarter_re    (branch_quarter_re),
       .quarter_im    (branch_quarter_im),
+      .pair_power    (pair_power),
       .pilot_done    (pilot_done),
       .drain_done    (drain_done),
       .sp_phase      (sp_phase),
@@ -357,6 +360,8 @@ module scv_postsync
   logic                                       vector_done;
   logic signed [      VEC_W-1:0]              vector_re;
   logic signed [      VEC_W-1:0]              vector_im;
+  logic signed [      VEC_W-1:0]              estimate_re;
+  logic signed [      VEC_W-1:0]              estimate_im;
   logic        [    ANGLE_W-1:0]              vector_angle;
   logic        [        VEC_W:0]              vector_magnitude;
   logic        [NUM_VECTORS-1:0][ANGLE_W-1:0] angles;
@@ -420,6 +425,10 @@ module scv_postsync
         vector_im = VEC_W'($signed(quarter_im[q]));
       end
     end
+    if (state == ST_NOISE) begin
+      vector_re = estimate_re;
+      vector_im = estimate_im;
+    end
   end
 
 
@@ -457,7 +466,7 @@ module scv_postsync
   logic                        drain_any;
   logic                        frame_ok;
   logic        [          2:0] finish_wait;
-  logic        [          2:0] weigh_step;
+  logic        [          3:0] weigh_step;
 
   // Pairing with the previous symbol
   // The stores hold the last window taken here. That need not be the window
@@ -571,44 +580,116 @@ module scv_postsync
   endfunction
 
   // Branch weights of the combined pilot sums
-  // A branch whose whole-band pilot vector has its leading one d >= 2 bits
-  // below that of the strongest branch enters the combined sums of the same
-  // symbol scaled by 2^-d, so the noise of a dead or deeply faded antenna
-  // does not turn the combined CPE and slope. Branches closer than that keep
-  // equal weights. The weights come from the symbol itself and not from the
-  // one before, because the first pair after a restart has no symbol before
-  // it, and a dead antenna at full weight turns that pair's slope past the
-  // rate preload threshold.
-  localparam int unsigned MSB_W = $clog2(VEC_W + 1);
+  // Each branch enters the combined sums at a weight that follows its noise,
+  // so an antenna that the AGC has raised from a deep fade or from noise alone
+  // cannot turn the combined CPE and slope. For the pilots y of this symbol
+  // and p of the previous one, the noise is N = P - 2C with P the power of
+  // both and C the sum of the quarter-band product magnitudes, and the
+  // products of a branch are best weighed by C / (N (P + 2C)). We compare
+  // these in eighths of an octave and shift a branch down by the nearest
+  // whole octave below the best one, once it lies an octave or more below.
+  // The weights come from the symbol itself, because the first pair after a
+  // restart has no symbol before it and sets the first rate preload.
+  localparam int unsigned EST_W = VEC_W + 4;
+  localparam int unsigned LOG_W = $clog2(EST_W) + 3;
+  localparam int unsigned LEVEL_W = LOG_W + 2;
+  localparam int unsigned ITEMS = 5;
 
-  logic [NUM_BRANCHES-1:0][VEC_W:0] branch_magnitude;
-  logic [NUM_BRANCHES-1:0][MSB_W-1:0] branch_msb;
-  logic [MSB_W-1:0] strongest_msb;
+  logic        [    BRANCH_W-1:0]                         estimate_branch;
+  logic        [             2:0]                         estimate_item;
+  logic                                                   estimate_next;
+  logic        [NUM_BRANCHES-1:0][  EST_W-1:0]            coherent;
+  logic        [NUM_BRANCHES-1:0][    VEC_W:0]            power_magnitude;
+  logic        [NUM_BRANCHES-1:0][  EST_W-1:0]            signal_level;
+  logic        [NUM_BRANCHES-1:0][  EST_W-1:0]            noise_level;
+  logic        [NUM_BRANCHES-1:0][  EST_W-1:0]            total_level;
+  logic        [NUM_BRANCHES-1:0][        2:0][LOG_W-4:0] level_msb;
+  logic        [NUM_BRANCHES-1:0][        2:0][EST_W-1:0] level_value;
+  logic        [NUM_BRANCHES-1:0][        2:0][LOG_W-1:0] level_log;
+  logic signed [NUM_BRANCHES-1:0][LEVEL_W-1:0]            branch_level;
+  logic signed [     LEVEL_W-1:0]                         best_level;
 
-  function automatic logic [MSB_W-1:0] leading_one(logic [VEC_W:0] value);
-    logic [MSB_W-1:0] position;
+  // Vectors of the noise pass: four quarter sums, then the pilot power of
+  // both symbols. The power goes through the CORDIC as a real vector, so it
+  // carries exactly the gain of the magnitudes it is compared with.
+  always_ff @(posedge clk) begin
+    estimate_re <= '0;
+    estimate_im <= '0;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (32'(estimate_branch) == b) begin
+        for (int q = 0; q < 4; q++) begin
+          if (32'(estimate_item) == q) begin
+            estimate_re <= VEC_W'($signed(branch_quarter_re[b][q]));
+            estimate_im <= VEC_W'($signed(branch_quarter_im[b][q]));
+          end
+        end
+        if (32'(estimate_item) == ITEMS - 1) begin
+          estimate_re <= VEC_W'(pair_power[b]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (est_clear) begin
+        coherent[b] <= '0;
+      end else if (state == ST_NOISE && vector_done && 32'(estimate_branch) == b) begin
+        if (32'(estimate_item) == ITEMS - 1) begin
+          power_magnitude[b] <= vector_magnitude;
+        end else begin
+          coherent[b] <= coherent[b] + EST_W'(vector_magnitude);
+        end
+      end
+    end
+  end
+
+  function automatic logic [LOG_W-4:0] leading_one(logic [EST_W-1:0] value);
+    logic [LOG_W-4:0] position;
     position = '0;
-    for (int i = 0; i <= VEC_W; i++) begin
+    for (int i = 0; i < EST_W; i++) begin
       if (value[i]) begin
-        position = MSB_W'(i);
+        position = (LOG_W - 3)'(i);
       end
     end
     return position;
   endfunction
 
+  // Noise and weight, free running on the registered magnitudes
   always_ff @(posedge clk) begin
-    logic [MSB_W-1:0] strongest;
-    strongest = '0;
+    logic [EST_W-1:0] twice;
+    logic [EST_W-1:0] pair;
+    logic signed [LEVEL_W-1:0] best;
     for (int b = 0; b < NUM_BRANCHES; b++) begin
-      if (state == ST_ANGLES && vector_done && 32'(vector_index) == b) begin
-        branch_magnitude[b] <= vector_magnitude;
+      twice = coherent[b] << 1;
+      pair  = EST_W'(power_magnitude[b]);
+      signal_level[b] <= twice;
+      noise_level[b] <= (pair > twice) ? pair - twice : EST_W'(1);
+      total_level[b] <= pair + twice;
+
+      level_value[b][0] <= signal_level[b];
+      level_value[b][1] <= noise_level[b];
+      level_value[b][2] <= total_level[b];
+      for (int v = 0; v < 3; v++) begin
+        level_msb[b][v] <= leading_one(
+            v == 0 ? signal_level[b] : v == 1 ? noise_level[b] : total_level[b]
+        );
+        level_log[b][v] <= {
+          level_msb[b][v],
+          3'((level_value[b][v] << (EST_W - 1 - int'(level_msb[b][v]))) >> (EST_W - 4))
+        };
       end
-      branch_msb[b] <= leading_one(branch_magnitude[b]);
-      if (branch_msb[b] > strongest) begin
-        strongest = branch_msb[b];
+
+      branch_level[b] <= LEVEL_W'(level_log[b][0]) - LEVEL_W'(level_log[b][1])
+                       - LEVEL_W'(level_log[b][2]);
+    end
+    best = branch_level[0];
+    for (int b = 1; b < NUM_BRANCHES; b++) begin
+      if (branch_level[b] > best) begin
+        best = branch_level[b];
       end
     end
-    strongest_msb <= strongest;
+    best_level <= best;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -616,14 +697,14 @@ module scv_postsync
       weight_shift <= '0;
     end else if (state == ST_WEIGH && weigh_step == WEIGH_AT) begin
       for (int b = 0; b < NUM_BRANCHES; b++) begin
-        logic [MSB_W-1:0] below;
-        below = strongest_msb - branch_msb[b];
-        if (below < MSB_W'(2)) begin
+        logic [LEVEL_W-1:0] below;
+        below = LEVEL_W'(best_level - branch_level[b]);
+        if (below < LEVEL_W'(8)) begin
           weight_shift[b] <= '0;
-        end else if (below > MSB_W'((1 << WEIGHT_W) - 1)) begin
+        end else if (below >= LEVEL_W'(8 * (1 << WEIGHT_W) - 4)) begin
           weight_shift[b] <= '1;
         end else begin
-          weight_shift[b] <= WEIGHT_W'(below);
+          weight_shift[b] <= WEIGHT_W'((below + LEVEL_W'(4)) >> 3);
         end
       end
     end
@@ -672,6 +753,9 @@ module scv_postsync
       frame_ok        <= 1'b0;
       finish_wait     <= '0;
       weigh_step      <= '0;
+      estimate_branch <= '0;
+      estimate_item   <= '0;
+      estimate_next   <= 1'b0;
       sym_release     <= 1'b0;
       result          <= '0;
     end else begin
@@ -752,9 +836,11 @@ module scv_postsync
               total_magnitude <= vector_magnitude;
             end
             if (32'(vector_index) == NUM_BRANCHES - 1) begin
-              vector_index <= vector_index + 1'b1;
-              weigh_step   <= '0;
-              state        <= ST_WEIGH;
+              vector_index    <= vector_index + 1'b1;
+              estimate_branch <= '0;
+              estimate_item   <= '0;
+              estimate_next   <= 1'b1;
+              state           <= ST_NOISE;
             end else if (32'(vector_index) == NUM_VECTORS - 1) begin
               for (int b = 0; b < NUM_BRANCHES; b++) begin
                 cpe_abs[b] <= cp_prev_ok ? cpe_abs[b] + (RAMP_W'(angles[b]) << (RAMP_W - ANGLE_W))
@@ -770,6 +856,25 @@ module scv_postsync
             end else begin
               vector_index <= vector_index + 1'b1;
               vector_start <= 1'b1;
+            end
+          end
+        end
+
+        // The input register takes a cycle to follow the counters
+        ST_NOISE: begin
+          estimate_next <= 1'b0;
+          vector_start  <= estimate_next;
+          if (vector_done) begin
+            if (32'(estimate_item) != ITEMS - 1) begin
+              estimate_item <= estimate_item + 1'b1;
+              estimate_next <= 1'b1;
+            end else if (32'(estimate_branch) != NUM_BRANCHES - 1) begin
+              estimate_branch <= estimate_branch + 1'b1;
+              estimate_item   <= '0;
+              estimate_next   <= 1'b1;
+            end else begin
+              weigh_step <= '0;
+              state      <= ST_WEIGH;
             end
           end
         end
@@ -931,6 +1036,17 @@ module scv_postsync
 
   a_drain_done_awaited :
   assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> state == ST_DRAIN);
+
+  // The noise magnitudes have passed the whole log pipeline when the weights
+  // are taken
+  a_weights_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == ST_WEIGH && weigh_step == WEIGH_AT)
+    |-> coherent == $past(
+      coherent, 6
+  ) && power_magnitude == $past(
+      power_magnitude, 6
+  ));
 
   // The strongest branch always keeps its full weight
   a_strongest_unweighted :

@@ -1,7 +1,8 @@
 // Differential products of the continual pilots (CPE and the phase slope) and
-// of the TPS cells against the same carriers of the previous symbol, and the
-// scattered-pilot power per pattern. Pilots and TPS cells are stored after
-// the timing ramp, so both products see the same reference frame.
+// of the TPS cells against the same carriers of the previous symbol, the
+// continual-pilot power of both symbols, and the scattered-pilot power per
+// pattern. Pilots and TPS cells are stored after the timing ramp, so both
+// products see the same reference frame.
 module scv_ps_pilots
   import scv_pkg::*;
 #(
@@ -26,6 +27,7 @@ module scv_ps_pilots
     output logic signed   [                NUM_BRANCHES-1:0][SUM_W-1:0]            cpe_im,
     output logic signed   [                NUM_BRANCHES-1:0][      3:0][SUM_W-1:0] quarter_re,
     output logic signed   [                NUM_BRANCHES-1:0][      3:0][SUM_W-1:0] quarter_im,
+    output logic          [                NUM_BRANCHES-1:0][SUM_W-1:0]            pair_power,
     output logic                                                                   pilot_done,
     output logic                                                                   drain_done,
     output logic          [                             1:0]                       sp_phase,
@@ -102,11 +104,13 @@ module scv_ps_pilots
     item_s[1] <= item_s[0];
   end
 
-  // Products y * conj(prev)
+  // Products y * conj(prev) and |y|^2
   logic signed [NUM_BRANCHES-1:0][PROD_W-1:0] rr;
   logic signed [NUM_BRANCHES-1:0][PROD_W-1:0] ii;
   logic signed [NUM_BRANCHES-1:0][PROD_W-1:0] ir;
   logic signed [NUM_BRANCHES-1:0][PROD_W-1:0] ri;
+  logic signed [NUM_BRANCHES-1:0][PROD_W-1:0] square_re;
+  logic signed [NUM_BRANCHES-1:0][PROD_W-1:0] square_im;
   flags_t                                     prod_item;
   logic                                       prod_valid;
 
@@ -116,6 +120,8 @@ module scv_ps_pilots
       ii[b] <= item_s[1].y[b].im * prev_y[b].im;
       ir[b] <= item_s[1].y[b].im * prev_y[b].re;
       ri[b] <= item_s[1].y[b].re * prev_y[b].im;
+      square_re[b] <= item_s[1].y[b].re * item_s[1].y[b].re;
+      square_im[b] <= item_s[1].y[b].im * item_s[1].y[b].im;
     end
     prod_item <= '{
         pilot: item_s[1].pilot,
@@ -128,6 +134,7 @@ module scv_ps_pilots
   // Complex sum per branch
   logic signed [NUM_BRANCHES-1:0][PROD_W:0] z_re;
   logic signed [NUM_BRANCHES-1:0][PROD_W:0] z_im;
+  logic signed [NUM_BRANCHES-1:0][PROD_W:0] z_power;
   flags_t                                   z_item;
   logic                                     z_valid;
 
@@ -135,6 +142,7 @@ module scv_ps_pilots
     for (int b = 0; b < NUM_BRANCHES; b++) begin
       z_re[b] <= (PROD_W + 1)'($signed(rr[b])) + (PROD_W + 1)'($signed(ii[b]));
       z_im[b] <= (PROD_W + 1)'($signed(ir[b])) - (PROD_W + 1)'($signed(ri[b]));
+      z_power[b] <= (PROD_W + 1)'($signed(square_re[b])) + (PROD_W + 1)'($signed(square_im[b]));
     end
     z_item <= prod_item;
   end
@@ -170,31 +178,45 @@ module scv_ps_pilots
     end
   end
 
-  // CPE and quarter-band accumulation per branch. The branches are weighed
-  // only after the pass, when their whole-band magnitudes are known.
+  // CPE, quarter-band and power accumulation per branch. The branches are
+  // weighed only after the pass, from their noise. The terms are rounded
+  // because the noise is the small difference of the power and the quarter
+  // magnitudes, and a floor would bias it by up to a quarter at 30 dB SNR.
+  localparam logic signed [SUM_W-1:0] HALF_DROP = SUM_W'(1) <<< (DROP - 1);
+
   logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] term_re;
   logic signed [NUM_BRANCHES-1:0][SUM_W-1:0] term_im;
+  logic        [NUM_BRANCHES-1:0][SUM_W-1:0] term_power;
+  logic        [NUM_BRANCHES-1:0][SUM_W-1:0] power;
+  logic        [NUM_BRANCHES-1:0][SUM_W-1:0] stored_power;
 
   always_comb begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin
-      term_re[b] = SUM_W'($signed(z_re[b]) >>> DROP);
-      term_im[b] = SUM_W'($signed(z_im[b]) >>> DROP);
+      term_re[b]    = (SUM_W'($signed(z_re[b])) + HALF_DROP) >>> DROP;
+      term_im[b]    = (SUM_W'($signed(z_im[b])) + HALF_DROP) >>> DROP;
+      term_power[b] = (SUM_W'($signed(z_power[b])) + HALF_DROP) >>> DROP;
     end
   end
 
+  // The store holds the pilots of the last pilot pass, so the power of that
+  // pass, kept at the next clear, is the power of the stored pilots.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpe_re     <= '0;
-      cpe_im     <= '0;
-      quarter_re <= '0;
-      quarter_im <= '0;
-      pilot_done <= 1'b0;
+      cpe_re       <= '0;
+      cpe_im       <= '0;
+      quarter_re   <= '0;
+      quarter_im   <= '0;
+      power        <= '0;
+      stored_power <= '0;
+      pilot_done   <= 1'b0;
     end else if (clear) begin
-      cpe_re     <= '0;
-      cpe_im     <= '0;
-      quarter_re <= '0;
-      quarter_im <= '0;
-      pilot_done <= 1'b0;
+      cpe_re       <= '0;
+      cpe_im       <= '0;
+      quarter_re   <= '0;
+      quarter_im   <= '0;
+      power        <= '0;
+      stored_power <= power;
+      pilot_done   <= 1'b0;
     end else begin
       pilot_done <= 1'b0;
       if (z_valid && z_item.pilot) begin
@@ -203,11 +225,18 @@ module scv_ps_pilots
           cpe_im[b] <= cpe_im[b] + term_im[b];
           quarter_re[b][z_item.quarter] <= quarter_re[b][z_item.quarter] + term_re[b];
           quarter_im[b][z_item.quarter] <= quarter_im[b][z_item.quarter] + term_im[b];
+          power[b] <= power[b] + term_power[b];
         end
       end
       if (comb_valid && comb_pilot) begin
         pilot_done <= comb_last;
       end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      pair_power[b] = power[b] + stored_power[b];
     end
   end
 

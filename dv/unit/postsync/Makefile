@@ -13,13 +13,15 @@ SCENARIOS       = 2k 2k_resync 8k_slip 2k_rate 8k_rate 8k_edge
 SMALL_SCENARIOS = 2k_small 8k_small
 
 test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/obj_small/V$(TB_TOP) \
-      $(foreach s,$(SCENARIOS) 2k_dead $(SMALL_SCENARIOS),$(DATA)_$(s)/stim.txt)
+      $(foreach s,$(SCENARIOS) 2k_dead 2k_faded $(SMALL_SCENARIOS),$(DATA)_$(s)/stim.txt)
 	set -e; for s in $(SCENARIOS); do \
 	  echo "postsync scenario $$s"; \
 	  $(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +data=$(DATA)_$$s; \
 	done; \
 	echo "postsync scenario 2k_dead"; \
 	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +data=$(DATA)_2k_dead +noise_branch=1; \
+	echo "postsync scenario 2k_faded"; \
+	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +data=$(DATA)_2k_faded +faded; \
 	for s in $(SMALL_SCENARIOS); do \
 	  echo "postsync scenario $$s"; \
 	  $(BUILD)/obj_small/V$(TB_TOP) $(SIM_ARGS_COMMON) +data=$(DATA)_$$s +warmup_cells=6 +buf_latency=1; \

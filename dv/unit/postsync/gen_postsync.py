@@ -15,11 +15,19 @@ CP_LIST = {"2k": 64, "8k": 256, "2k_small": 2, "8k_small": 4}
 JUMP_FLOOR = 256
 JUMP_START = 512
 JUMP_MARGIN = 64
-# Branch weights: CORDIC magnitude gain, largest weight shift, and the margin
-# in log2 within which the model cannot tell the block's leading one
-CORDIC_GAIN = 1.646760
+# Branch weights: CORDIC stages, largest weight shift, and how far the block's
+# noise N = P - 2C may lie from the model's, in LSB of the magnitudes, because
+# its rotated cells and the CORDIC's truncation of them differ from the model's.
+# Every weight pair within these margins gives a candidate set of results, and
+# the block must match one of them.
+CORDIC_STAGES = 18
 WEIGHT_MAX = 15
-MSB_MARGIN = 0.03
+NOISE_MARGIN = 48
+LEVEL_MARGIN = 0.0005
+# Faded scenario: noise 30 dB below the clean signal on both antennas, one
+# antenna's signal A dB down, and the AGC levelling that branch again
+FADE_SNR_DB = 30.0
+FADE_DRAWS = 400
 # Timing slip per symbol of a 200 ppm clock offset at 8K, guard 1/4
 SLIP_200PPM = 200e-6 * (8192 + 2048)
 # Slope in turns up to which the band-centre CPE must match the applied phase
@@ -49,16 +57,62 @@ def wrap(turns):
     return (turns + 0.5) % 1.0 - 0.5
 
 
-def weight_shifts(msbs):
-    """Shift of each branch from the leading ones of its pilot-vector magnitude."""
-    strongest = max(msbs)
-    return tuple(0 if strongest - m < 2 else min(strongest - m, WEIGHT_MAX) for m in msbs)
+def log_eighths(x):
+    """Leading-one position in eighths, with the three bits below it as the fraction."""
+    v = max(int(x), 0)
+    if v == 0:
+        return 0
+    m = v.bit_length() - 1
+    return 8 * m + (((v << 3) >> m) & 7)
 
 
-def block_magnitude(pilots, prev):
-    """Whole-band pilot vector of one branch as the block forms it from its cells."""
-    z = np.round(pilots) * np.conj(np.round(prev))
-    return CORDIC_GAIN * abs(np.sum(np.floor(z.real / 64)) + 1j * np.sum(np.floor(z.imag / 64)))
+def cordic_magnitude(re, im):
+    """Magnitude of the block's vectoring CORDIC, with its gain and truncation."""
+    x, y = (-re, -im) if re < 0 else (re, im)
+    for step in range(CORDIC_STAGES):
+        if y >= 0:
+            x, y = x + (y >> step), y - (x >> step)
+        else:
+            x, y = x - (y >> step), y + (x >> step)
+    return x
+
+
+def branch_terms(pilots, prev, quarter):
+    """Quarter magnitudes C and pilot power P of both symbols, as the block sums them."""
+    y, p = np.round(pilots), np.round(prev)
+    z = y * np.conj(p)
+    coherent = 0
+    for q in range(4):
+        zq = z[quarter == q]
+        coherent += cordic_magnitude(int(np.sum(rnd(zq.real / 64))), int(np.sum(rnd(zq.imag / 64))))
+    power = np.sum(rnd(np.abs(y) ** 2 / 64)) + np.sum(rnd(np.abs(p) ** 2 / 64))
+    return coherent, cordic_magnitude(int(power), 0)
+
+
+def branch_level(coherent, power, noise_shift=0.0, scale=1.0):
+    signal = 2 * coherent * scale
+    total = (power + 2 * coherent) * scale
+    noise = power - 2 * coherent + noise_shift
+    noise = noise if noise >= 1 else 1
+    return log_eighths(signal) - log_eighths(noise) - log_eighths(total)
+
+
+def weight_shifts(levels):
+    """Shift of each branch from its level against the best branch's, in eighths of an octave."""
+    best = max(levels)
+    return tuple(0 if best - v < 8 else min((best - v + 4) >> 3, WEIGHT_MAX) for v in levels)
+
+
+def weight_options(terms):
+    """Nominal shifts, and every shift pair within the margins of the block's magnitudes."""
+    nominal = weight_shifts([branch_level(c, p) for c, p in terms])
+    ranges = []
+    for c, p in terms:
+        levels = [branch_level(c, p, d, s) for d in (-NOISE_MARGIN, 0, NOISE_MARGIN)
+                  for s in (1 - LEVEL_MARGIN, 1, 1 + LEVEL_MARGIN)]
+        ranges.append(range(min(levels), max(levels) + 1))
+    options = {weight_shifts((a, b)) for a in ranges[0] for b in ranges[1]}
+    return nominal, options
 
 
 def centroid_ratio(carriers, kc):
@@ -127,8 +181,11 @@ class Scenario:
             self.channels = [np.sinc(offsets * EDGE_PPM) * g for g in (1.0, 0.7j)]
         # A dead antenna: branch 1 carries only noise, levelled like a signal
         self.dead = name == "2k_dead"
+        self.faded = name == "2k_faded"
         if self.dead:
             self.channels[1] = np.zeros(self.cmap.carriers, dtype=complex)
+        if name == "2k_faded":
+            self.channels = [np.full(self.cmap.carriers, g) for g in (1.0, np.exp(2j))]
         self.tps_state = np.ones(len(self.cmap.tps_list))
         # Symbol plan: true integer offset, tag offset, search flags, timing
         self.plan = []
@@ -136,13 +193,24 @@ class Scenario:
         # gap: windows the framer counted but never handed over before this one.
         # flush: 1 before the handover, the window framed after the flush
         # unless stale, and 2 during the drain of this window.
+        # fade: (branch, dB) of a faded antenna, whose noise is that of the other
         def add(true, tag_offset, search, wide=0, restart=0, move=0, drift=37, slip=0.0, jump=0.0,
-                turn=None, gap=0, flush=0, stale=0):
+                turn=None, gap=0, flush=0, stale=0, fade=None):
             self.plan.append(dict(true=true, tag_offset=tag_offset, search=search, wide=wide,
                                   restart=restart, move=move, drift=drift, slip=slip, jump=jump,
-                                  turn=turn, gap=gap, flush=flush, stale=stale))
+                                  turn=turn, gap=gap, flush=flush, stale=stale, fade=fade))
 
-        if name == "2k_dead":
+        if name == "2k_faded":
+            # Branch 1 at 5 dB SNR from the first pair of an acquisition on,
+            # then branch 0 16 dB down after a restart
+            add(64, 0, 1, restart=1, drift=0, fade=(1, 25.0))
+            add(64, 0, 1, drift=0, fade=(1, 25.0))
+            for _ in range(6):
+                add(64, 64, 0, fade=(1, 25.0))
+            add(64, 64, 0, restart=1, fade=(0, 16.0))
+            for _ in range(5):
+                add(64, 64, 0, fade=(0, 16.0))
+        elif name == "2k_dead":
             add(64, 0, 1, restart=1, drift=0)
             add(64, 0, 1, drift=0)
             for _ in range(6):
@@ -223,6 +291,21 @@ class Scenario:
             add(64, 0, 1, drift=0, slip=SLIP_200PPM)
             add(64, 64, 0, drift=0, slip=SLIP_200PPM)
 
+    def clean_scatter(self, drift_scale, sigma):
+        """Standard deviation of the slope and drift words of a clean flat branch alone."""
+        cm = self.cmap
+        kc = cm.carriers
+        pilots = 400.0 * np.array([cm.pilot_value(k) for k in cm.cp_list])
+        slopes, drifts = [], []
+        for _ in range(FADE_DRAWS):
+            noise = [self.rng.normal(0, sigma, (2, len(pilots))) for _ in range(2)]
+            y = pilots + noise[0][0] + 1j * noise[0][1]
+            p = pilots + noise[1][0] + 1j * noise[1][1]
+            z = y * np.conj(p)
+            slopes.append((slope_of(cm.cp_list, z, kc) + 32768) % 65536 - 32768)
+            drifts.append(span_of(cm.cp_list, z, kc) * 65536 * drift_scale)
+        return int(np.ceil(np.std(slopes))), int(np.ceil(np.std(drifts)))
+
     def run(self, out_dir):
         cm = self.cmap
         n, kc, c = cm.fft_size, cm.carriers, (cm.carriers - 1) // 2
@@ -236,6 +319,11 @@ class Scenario:
         slip = 0.0
         k = np.arange(kc)
         stim, cells_out, results, tps_out = [], [], [], []
+        quarter = quarters_of(cm.cp_list, kc)
+        weight_log = []
+        fade_noise = 10 ** (-FADE_SNR_DB / 10)
+        fade_sigma = 400.0 * np.sqrt(fade_noise / 2)
+        clean_scatter = self.clean_scatter(drift_scale, fade_sigma) if self.faded else (0, 0)
         cp_state = None          # (mode, applied offset, stored pilots per branch, count)
         tps_prev = None
         search_state = None      # (mode, tag offset, count)
@@ -279,9 +367,16 @@ class Scenario:
             exps = [ref - 4 + (m % 3), ref - 3 - (m % 2)] if m != 4 else [ref + 1, ref - 5]
             buffers = []
             for b in range(2):
-                y = 400.0 * tx * self.channels[b] * np.exp(1j * (ramp + common_phase + 0.3 * b))
+                level, agc = 1.0, 1.0
                 sigma = 280 if (self.dead and b == 1) else (5 if self.rate else 15)
+                if step["fade"] is not None:
+                    sigma = fade_sigma
+                    if b == step["fade"][0]:
+                        level = 10 ** (-step["fade"][1] / 20)
+                    agc = np.sqrt((1 + fade_noise) / (level ** 2 + fade_noise))
+                y = 400.0 * level * tx * self.channels[b] * np.exp(1j * (ramp + common_phase + 0.3 * b))
                 y += (self.rng.normal(0, sigma, kc) + 1j * self.rng.normal(0, sigma, kc))
+                y *= agc
                 buf = (self.rng.normal(0, 15, n) + 1j * self.rng.normal(0, 15, n))
                 bins = (k - c + step["true"]) % n
                 buf[bins] = y
@@ -313,28 +408,33 @@ class Scenario:
             combined_sure = True
             slope_word = 0
             span = 0.0
-            weights_sure = True
+            outcomes = []
+            clean_slope = clean_drift = -1
             if prev_ok:
                 products = [pilots[b] * np.conj(cp_state[2][b]) for b in range(2)]
-                # Weights of this symbol, from its own branch magnitudes. A
-                # magnitude next to a power of two leaves the block's leading
-                # one open, and the model is sure only when either choice
-                # gives the same shifts.
-                logs = [np.log2(max(block_magnitude(pilots[b], cp_state[2][b]), 1.0))
-                        for b in range(2)]
-                choices = [{int(np.floor(v))} | ({int(np.floor(v)) - 1, int(np.floor(v)) + 1}
-                           if abs(v - np.round(v)) < MSB_MARGIN else set()) for v in logs]
-                options = {weight_shifts((m0, m1)) for m0 in choices[0] for m1 in choices[1]}
-                shifts = weight_shifts([int(np.floor(v)) for v in logs])
-                weights_sure = len(options) == 1
+                # Weights of this symbol, from the noise of its own pilot
+                # pairs, and the other shift pairs within the margins of the
+                # block's magnitudes
+                terms = [branch_terms(pilots[b], cp_state[2][b], quarter) for b in range(2)]
+                shifts, options = weight_options(terms)
+                outcomes = [products[0] * 2.0 ** -o[0] + products[1] * 2.0 ** -o[1]
+                            for o in sorted(options)]
                 z = products[0] * 2.0 ** -shifts[0] + products[1] * 2.0 ** -shifts[1]
                 slope_word = slope_of(cm.cp_list, z, kc)
                 span = span_of(cm.cp_list, z, kc)
                 combined = np.angle(np.sum(z))
+                weight_log.append(shifts)
+                # The clean branch alone, whose scatter bounds the combined
+                # slope and drift when the other antenna is faded
+                if step["fade"] is not None:
+                    clean = products[1 - step["fade"][0]]
+                    clean_slope = slope_of(cm.cp_list, clean, kc)
+                    clean_drift = int(np.clip(rnd(span_of(cm.cp_list, clean, kc) * 65536 * drift_scale),
+                                              -32767, 32767)) % 65536
                 # A sum that the timing ramp has mostly cancelled turns with
                 # the rounding of every product
                 energy = sum(np.sum(np.abs(p)) for p in products)
-                combined_sure = weights_sure and abs(np.sum(z)) >= energy / 4
+                combined_sure = abs(np.sum(z)) >= energy / 4
             for b in range(2):
                 if prev_ok:
                     increments[b] = np.angle(np.sum(pilots[b] * np.conj(cp_state[2][b])))
@@ -361,8 +461,24 @@ class Scenario:
                     tps_out.append((count, int(np.floor(value / 4)), int(i == len(cm.tps_list) - 1)))
             tps_prev = tps_now if fresh else None
             turn = 1 << 16
+
             # Reported CPEs are the phase at the band centre: the slope's share
             # at the pilot centroid comes off the angle of each pilot sum
+            def words(zo):
+                slope = slope_of(cm.cp_list, zo, kc)
+                signed = (slope + turn // 2) % turn - turn // 2
+                share = signed * ratio / turn
+                drift = int(np.clip(rnd(span_of(cm.cp_list, zo, kc) * turn * drift_scale),
+                                    -32767, 32767)) % turn
+                angle = np.angle(np.sum(zo)) / (2 * np.pi)
+                return (slope, drift, int(rnd((angle - share) * turn)) % turn,
+                        int(rnd(angle * turn)) % turn,
+                        *[int(rnd((increments[b] / (2 * np.pi) - share) * turn)) % turn
+                          for b in range(2)])
+
+            def distance(a, b):
+                return abs((a - b + turn // 2) % turn - turn // 2)
+
             slope_signed = (slope_word + turn // 2) % turn - turn // 2
             drift_word = int(np.clip(rnd(span * turn * drift_scale), -32767, 32767)) % turn
             share = slope_signed * ratio / turn
@@ -370,6 +486,16 @@ class Scenario:
                          for b in range(2)] if prev_ok else [0, 0]
             centre_word = int(rnd((combined / (2 * np.pi) - share) * turn)) % turn if prev_ok else 0
             checked_word = centre_word if combined_sure else -1
+            # Results of the other weight pairs the model cannot tell apart
+            candidates = []
+            combined_spread = 0
+            if prev_ok:
+                nominal = words(z)
+                for zo in outcomes:
+                    other = words(zo)
+                    combined_spread = max(combined_spread, distance(other[3], nominal[3]))
+                    if other != nominal and other not in candidates:
+                        candidates.append(other)
             # The applied common phase, where the linear rule holds
             truth_word = -1
             drift_truth = -1
@@ -386,21 +512,25 @@ class Scenario:
             # The jump rule compares the angles of the pilot sums as they are
             combined_word = int(rnd(combined / (2 * np.pi) * turn)) % turn
             # Common-phase jump on the combined CPE, modulo one turn: -1 where
-            # the model cannot call it to the LSB
+            # the model cannot call it to the LSB. The weight candidates move
+            # the jump by up to the spread of this angle and the one before,
+            # and the running mean by a quarter of that per symbol.
             jumped = 0
             if prev_ok:
-                jump_sure = jump_sure and weights_sure
                 # The first symbol after a restart has no CPE to compare with
                 if jump_state:
-                    previous, running = jump_state
+                    previous, running, previous_spread, running_spread = jump_state
                     jump = abs((combined_word - previous + turn // 2) % turn - turn // 2)
                     limit = JUMP_FLOOR + 3 * running
                     jumped = int(jump > limit)
-                    jump_sure = jump_sure and abs(jump - limit) > JUMP_MARGIN
+                    margin = JUMP_MARGIN + combined_spread + previous_spread + 3 * running_spread
+                    jump_sure = jump_sure and abs(jump - limit) > margin
                     running += (min(jump, limit) - running) >> 2
+                    running_spread = (3 * running_spread + combined_spread + previous_spread) / 4
                 else:
                     running = JUMP_START
-                jump_state = (combined_word, running)
+                    running_spread = 0
+                jump_state = (combined_word, running, combined_spread, running_spread)
                 if not jump_sure:
                     jumped = -1
             else:
@@ -414,24 +544,32 @@ class Scenario:
             counts = cm.sp.sum(axis=1)
             if counts.min() < 0.9 * counts.max():
                 expected_phase = -1
-            if not weights_sure:
-                slope_word = -1
-                drift_word = -1
             # A flush in the drain leaves the cells and the TPS cells as they
             # are, but the result reads as unpaired
             paired = prev_ok
             if step["flush"] == 2:
                 paired = int_valid = False
                 cpe_words, slope_word, drift_word, checked_word = [0, 0], 0, 0, 0
+                candidates = []
                 truth_word = drift_truth = -1
                 fence = count
                 cp_state = search_state = tps_prev = jump_state = None
                 jump_sure = True
                 drift_acc = 0
+            if step["flush"] == 2 or not prev_ok:
+                clean_slope = clean_drift = -1
             results.append((count, cpe_words[0], cpe_words[1], int(int_valid), applied, expected_phase,
                             slope_word, int(paired), jumped, checked_word, truth_word, drift_word,
-                            drift_tol, drift_truth, drift_truth_tol))
+                            drift_tol, drift_truth, drift_truth_tol, clean_slope,
+                            SLOPE_TOL + clean_scatter[0], clean_drift, drift_tol + clean_scatter[1],
+                            len(candidates))
+                           + tuple(w if i != 2 or combined_sure else -1
+                                   for other in candidates for i, w in enumerate(
+                                       (other[0], other[1], other[2], other[4], other[5]))))
 
+        if self.faded:
+            print(f"clean-branch scatter: slope {clean_scatter[0]}, drift {clean_scatter[1]}; "
+                  f"weight shifts {weight_log}")
         with open(os.path.join(out_dir, "stim.txt"), "w") as f:
             f.write(f"{len(stim)}\n")
             for count, sp_phase, win, step, restart, drift, exps, buffers, frame_count in stim:
@@ -472,7 +610,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--scenario", choices=["2k", "2k_dead", "2k_resync", "8k_slip", "2k_rate",
+    parser.add_argument("--scenario", choices=["2k", "2k_dead", "2k_faded", "2k_resync", "8k_slip", "2k_rate",
                                                      "8k_rate", "8k_edge", "2k_small", "8k_small"],
                         default="2k")
     args = parser.parse_args()

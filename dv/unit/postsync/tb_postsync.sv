@@ -422,6 +422,8 @@ package tb_postsync_pkg;
     int tps_received;
     int truth_checks;
     int quiet_slopes;
+    int clean_checks;
+    int candidate_picks;
     int tfd;
     int noise_branch = -1;
 
@@ -440,6 +442,15 @@ package tb_postsync_pkg;
       return (d > 32768) ? 65536 - d : d;
     endfunction
 
+    function bit results_match(int slope, int drift, int drift_tol, int combined, int cpe0,
+                               int cpe1);
+      return (slope < 0 || wrap_distance(int'(vif.result.slope), slope) <= SLOPE_TOL) &&
+          (drift < 0 || wrap_distance(int'(vif.result.drift), drift) <= drift_tol) &&
+          (combined < 0 || wrap_distance(int'(vif.result.cpe_combined), combined) <= CPE_TOL) &&
+          wrap_distance(int'(vif.result.cpe[0]), cpe0) <= cpe_tolerance(0) &&
+          wrap_distance(int'(vif.result.cpe[1]), cpe1) <= cpe_tolerance(1);
+    endfunction
+
     task run();
       fd  = $fopen({dir, "/exp_results.txt"}, "r");
       tfd = $fopen({dir, "/exp_tps.txt"}, "r");
@@ -451,12 +462,15 @@ package tb_postsync_pkg;
         if (vif.result.valid) begin
           int count, cpe0, cpe1, int_valid, offset, sp_phase, slope, slope_valid, jumped;
           int cpe_combined, truth, drift, drift_tol, drift_truth, drift_truth_tol;
+          int clean_slope, clean_slope_tol, clean_drift, clean_drift_tol;
+          int candidates;
+          int candidate[5];
           int cpe_error[2];
           logic signed [INT_OFS_W-1:0] got_offset;
           got_offset = vif.result.int_offset;
           void'($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               count,
               cpe0,
               cpe1,
@@ -471,8 +485,39 @@ package tb_postsync_pkg;
               drift,
               drift_tol,
               drift_truth,
-              drift_truth_tol
+              drift_truth_tol,
+              clean_slope,
+              clean_slope_tol,
+              clean_drift,
+              clean_drift_tol,
+              candidates
           ));
+          // Other results the model allows, one set for each branch weight
+          // pair it cannot tell from its own. The first set that matches as a
+          // whole takes the place of the model's.
+          for (int i = 0; i < candidates; i++) begin
+            void'($fscanf(
+                fd,
+                "%d %d %d %d %d",
+                candidate[0],
+                candidate[1],
+                candidate[2],
+                candidate[3],
+                candidate[4]
+            ));
+            if (!results_match(
+                    slope, drift, drift_tol, cpe_combined, cpe0, cpe1
+                ) && results_match(
+                    candidate[0], candidate[1], drift_tol, candidate[2], candidate[3], candidate[4]
+                )) begin
+              slope = candidate[0];
+              drift = candidate[1];
+              cpe_combined = candidate[2];
+              cpe0 = candidate[3];
+              cpe1 = candidate[4];
+              candidate_picks++;
+            end
+          end
           sb.check(jumped < 0 || int'(vif.result.jumped) == jumped, $sformatf(
                    "symbol %0d jumped got %0d expected %0d", count, vif.result.jumped, jumped));
           sb.check(int'(vif.result.slope_valid) == slope_valid, $sformatf(
@@ -488,6 +533,22 @@ package tb_postsync_pkg;
                      "symbol %0d slope %0d with branch %0d dead", count, $signed(vif.result.slope),
                      noise_branch));
             quiet_slopes++;
+          end
+          // With the other antenna faded, the slope and the drift must stay
+          // within the scatter of the clean branch alone
+          if (clean_slope >= 0) begin
+            logic signed [PHASE_W-1:0] got_slope, got_drift, alone_slope, alone_drift;
+            got_slope   = vif.result.slope;
+            got_drift   = vif.result.drift;
+            alone_slope = PHASE_W'(clean_slope);
+            alone_drift = PHASE_W'(clean_drift);
+            sb.check(wrap_distance(int'(got_slope), clean_slope) <= clean_slope_tol, $sformatf(
+                     "symbol %0d slope %0d, clean branch alone %0d (bound %0d)", count, got_slope,
+                     alone_slope, clean_slope_tol));
+            sb.check(wrap_distance(int'(got_drift), clean_drift) <= clean_drift_tol, $sformatf(
+                     "symbol %0d drift %0d, clean branch alone %0d (bound %0d)", count, got_drift,
+                     alone_drift, clean_drift_tol));
+            clean_checks++;
           end
           // The drift is the span at an outer quarter-band spacing of N/2, so
           // it follows the applied timing slip whatever the pilot list
@@ -659,6 +720,7 @@ module tb_postsync;
   int warmup_cells;
   int buf_latency;
   int noise_branch;
+  bit faded;
   TableDriver tables;
   CellMonitor cells;
   ResultMonitor results;
@@ -669,6 +731,7 @@ module tb_postsync;
     if (!$value$plusargs("warmup_cells=%d", warmup_cells)) warmup_cells = 300;
     if (!$value$plusargs("buf_latency=%d", buf_latency)) buf_latency = 3;
     if (!$value$plusargs("noise_branch=%d", noise_branch)) noise_branch = -1;
+    faded = $test$plusargs("faded");
     sb = new();
     fft = new(vif, sb, dir);
     fft.latency = buf_latency;
@@ -757,12 +820,13 @@ module tb_postsync;
     sb.check(results.received == results.expected, $sformatf(
              "results received %0d of %0d", results.received, results.expected));
     sb.check(noise_branch < 0 || results.quiet_slopes > 0, "no slope judged with a dead branch");
+    sb.check(!faded || results.clean_checks > 0, "no slope compared with the clean branch alone");
     sb.check(results.tps_received == results.tps_expected, $sformatf(
              "TPS cells received %0d of %0d", results.tps_received, results.tps_expected));
     $display(
-        "postsync: %0d symbols, %0d cells, %0d TPS cells, %0d CPEs against the applied phase, largest cell error %0d LSB, longest table wait %0d, %0d cycles",
+        "postsync: %0d symbols, %0d cells, %0d TPS cells, %0d CPEs against the applied phase, %0d results from other weights, largest cell error %0d LSB, longest table wait %0d, %0d cycles",
         fft.symbols_done, cells.received, results.tps_received, results.truth_checks,
-        cells.max_error, tables.max_wait, cycles);
+        results.candidate_picks, cells.max_error, tables.max_wait, cycles);
     if (sb.errors != 0) begin
       $fatal(1, "postsync: FAIL, %0d of %0d checks failed", sb.errors, sb.checks);
     end
