@@ -380,6 +380,16 @@ against the previous ones (``jumped`` in the postsync result, a frequency step
 inside its window) counts for neither lock nor loss, while a bad one counts
 towards loss whether it jumped or not.
 
+The first result of a fill compares its window with the window framed before
+the fill, and the second result compares the first window of the fill. Either
+can therefore pair with a window that holds no signal, and its noise would then
+set a mean that every later noise window passes. So the first two symbols of a
+fill are judged once more when the result of the next symbol arrives. A symbol
+whose correlation is below a quarter of the next symbol's fails the pilot test
+after the fact, and the mean starts again from the next symbol. Such a failure
+ends the run of good symbols for lock, but it does not count towards loss, so
+a lock already declared on that symbol stays.
+
 The specification limit is valid soft bits within 14 symbols for 2K blind
 acquisition at 15 dB SNR, with up to +-64 carrier spacings and +-100 ppm of
 offset. A failed attempt retries with the integer search widened to +-129
@@ -572,6 +582,14 @@ In tracking a symbol is refused only on its own evidence, which is one of:
   interference (see "Window placement");
 * one of the three symbols before it or one of the three after it failed the
   pilot test, because chest interpolates its pilots from those symbols.
+
+A symbol that fails the pilot test after the fact (see "Acquisition
+timeline") refuses the same span, from the three symbols before it to the
+three after it. For example, when the window before the first window F of a
+fill holds no signal, F fails with the result of F + 1, the verdicts of F + 1
+to F + 3 are refused, and F + 4 is the first symbol that can leave. When F
+itself holds no signal, F + 1 fails with the result of F + 2, and F + 2 to
+F + 4 are refused (``unit-ctrl``, scenario ``fill_after_quiet``).
 
 The state of the frequency and timing loops plays no part, because chest
 absorbs what the loops leave. Under the fading of use case 1 at least 95 % of
@@ -1262,13 +1280,12 @@ antenna's signal on both antennas, a branch 25 dB down enters with about
 2\ :sup:`-8`, one 16 dB down with about 2\ :sup:`-5`, and an antenna that
 receives only noise with about 2\ :sup:`-11`. The weights come from the symbol
 itself, so they hold for the first pair after a restart as well, which in 2K
-with an integer offset of 0
-gives the first rate preload. At equal weights the noise of a faded or dead
-antenna can turn that pair's slope past the preload threshold of 512, and the
-pilot-store fill would then start at a wrong rate. The pilot phase slope and
-the pilot correlation of the lock rule come from the same weighted sums. The
-preloads, the entry test of "Delivery" and the jump flag below take the
-combined CPE.
+with an integer offset of 0 gives the first rate preload. At equal weights the
+noise of a faded or dead antenna can turn that pair's slope past the preload
+threshold of 512, and the pilot-store fill would then start at a wrong rate.
+The pilot phase slope and the pilot correlation of the lock rule come from the
+same weighted sums. The preloads, the entry test of "Delivery" and the jump
+flag below take the combined CPE.
 
 A timing slope that the ramp leaves in turns the products within each quarter
 band, and that turn counts as noise in N. The weights therefore move towards

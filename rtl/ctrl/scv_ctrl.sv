@@ -155,6 +155,7 @@ module scv_ctrl
   // Lock detector outputs
   logic lock_measure;
   logic lock_good;
+  logic lock_prior_bad;
   logic lock_ready;
   logic lock_loss;
 
@@ -257,6 +258,7 @@ module scv_ctrl
       .result        (postsync_result),
       .measure       (lock_measure),
       .pilots_good   (lock_good),
+      .prior_bad     (lock_prior_bad),
       .lock_ready    (lock_ready),
       .loss          (lock_loss)
   );
@@ -279,6 +281,7 @@ module scv_ctrl
       .judge            (lock_measure),
       .judge_count      (postsync_result.count),
       .judge_good       (lock_good),
+      .judge_prior_bad  (lock_prior_bad),
       .judge_jumped     (postsync_result.jumped),
       .judge_slope_valid(postsync_result.slope_valid),
       .judge_slope      (postsync_result.slope),

@@ -9,8 +9,9 @@
 // after the second, which only finishes the first. Chest
 // interpolates a symbol's pilots from LOOK_AHEAD symbols on either side, so a
 // failed pilot test also withdraws the verdicts before it and refuses the ones
-// after it. The deinterleaver reads a verdict with the first cell of a symbol
-// and again with its last, and only that second read is final.
+// after it, also when the test fails a result later at the start of a fill.
+// The deinterleaver reads a verdict with the first cell of a symbol and again
+// with its last, and only that second read is final.
 module scv_ctrl_deliver
   import scv_pkg::*;
 #(
@@ -34,6 +35,7 @@ module scv_ctrl_deliver
     input logic                        judge,
     input logic        [SYM_CNT_W-1:0] judge_count,
     input logic                        judge_good,
+    input logic                        judge_prior_bad,
     input logic                        judge_jumped,
     input logic                        judge_slope_valid,
     input logic signed [  PHASE_W-1:0] judge_slope,
@@ -67,6 +69,7 @@ module scv_ctrl_deliver
   logic                    pending_q;
   logic [   SYM_CNT_W-1:0] pending_count_q;
   logic                    pending_pilots_q;
+  logic                    pending_prior_bad_q;
   logic                    pending_jumped_q;
   logic                    pending_entry_q;
   logic                    pending_first_q;
@@ -91,23 +94,25 @@ module scv_ctrl_deliver
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q          <= 1'b0;
-      pending_count_q    <= '0;
-      pending_pilots_q   <= 1'b0;
-      pending_jumped_q   <= 1'b0;
-      pending_entry_q    <= 1'b0;
-      pending_first_q    <= 1'b0;
-      pending_straddle_q <= 1'b0;
-      pending_again_q    <= 1'b0;
+      pending_q           <= 1'b0;
+      pending_count_q     <= '0;
+      pending_pilots_q    <= 1'b0;
+      pending_prior_bad_q <= 1'b0;
+      pending_jumped_q    <= 1'b0;
+      pending_entry_q     <= 1'b0;
+      pending_first_q     <= 1'b0;
+      pending_straddle_q  <= 1'b0;
+      pending_again_q     <= 1'b0;
     end else begin
-      pending_q          <= judge && !clear;
-      pending_count_q    <= judge_count;
-      pending_pilots_q   <= judge_good;
-      pending_jumped_q   <= judge_jumped;
-      pending_entry_q    <= entry_ok;
-      pending_first_q    <= fill_valid_q && judge_count == fill_count_q;
-      pending_straddle_q <= judge_straddle;
-      pending_again_q    <= judge_again;
+      pending_q           <= judge && !clear;
+      pending_count_q     <= judge_count;
+      pending_pilots_q    <= judge_good;
+      pending_prior_bad_q <= judge_prior_bad;
+      pending_jumped_q    <= judge_jumped;
+      pending_entry_q     <= entry_ok;
+      pending_first_q     <= fill_valid_q && judge_count == fill_count_q;
+      pending_straddle_q  <= judge_straddle;
+      pending_again_q     <= judge_again;
     end
   end
 
@@ -121,12 +126,14 @@ module scv_ctrl_deliver
   logic [VERDICT_W-1:0] write_index;
 
   assign write = pending_q;
-  assign clean = pending_pilots_q && !pending_jumped_q && !pending_first_q && after_bad_q == '0;
+  assign clean = pending_pilots_q && !pending_prior_bad_q && !pending_jumped_q && !pending_first_q
+               && after_bad_q == '0;
   assign good = clean && (entered_q || (pending_entry_q && !pending_straddle_q));
   assign bad = !pending_pilots_q;
   assign defer = write && !entered_q && pending_straddle_q && pending_again_q;
   assign resolve = write && deferred_q && deferred_clean_q && pending_entry_q
-                && !pending_straddle_q && pending_count_q == deferred_count_q + 1'b1;
+                && !pending_straddle_q && !pending_prior_bad_q
+                && pending_count_q == deferred_count_q + 1'b1;
   assign write_index = pending_count_q[VERDICT_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -164,11 +171,18 @@ module scv_ctrl_deliver
       end
 
       // A failed pilot test closes the span around it
+      if (write && pending_prior_bad_q) begin
+        for (int i = 1; i <= LOOK_AHEAD + 1; i++) begin
+          verdict_q[write_index-VERDICT_W'(i)] <= 1'b0;
+        end
+      end
       if (write && bad) begin
         after_bad_q <= SPAN_W'(LOOK_AHEAD);
         for (int i = 1; i <= LOOK_AHEAD; i++) begin
           verdict_q[write_index-VERDICT_W'(i)] <= 1'b0;
         end
+      end else if (write && pending_prior_bad_q) begin
+        after_bad_q <= SPAN_W'(LOOK_AHEAD - 1);
       end else if (write && after_bad_q != '0) begin
         after_bad_q <= after_bad_q - 1'b1;
       end
@@ -176,7 +190,11 @@ module scv_ctrl_deliver
         verdict_q[write_index] <= good;
       end
 
-      // The entry bounds end with the first symbol passed while locked
+      // The entry bounds end with the first symbol passed while locked. A
+      // symbol that fails after the fact has not passed.
+      if (write && pending_prior_bad_q) begin
+        entered_q <= 1'b0;
+      end
       if (((write && good) || resolve) && locked) begin
         entered_q <= 1'b1;
       end
@@ -223,6 +241,23 @@ module scv_ctrl_deliver
     end
   end
 
+  // Verdicts written a cycle earlier
+  logic [VERDICT_W-1:0] written_index_q;
+  logic [VERDICT_W-1:0] prior_index_q;
+  logic                 prior_closed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_index_q <= '0;
+      prior_index_q   <= '0;
+      prior_closed_q  <= 1'b0;
+    end else begin
+      written_index_q <= write_index;
+      prior_index_q   <= write_index - 1'b1;
+      prior_closed_q  <= write && pending_prior_bad_q && !clear && !restart;
+    end
+  end
+
   assign read_lead = judged_count_q - read_count;
 
   // Assertions
@@ -238,6 +273,11 @@ module scv_ctrl_deliver
   a_frame_not_judge :
   assert property (@(posedge clk) disable iff (!rst_n)
     frame && write |-> frame_index != write_index);
+
+  a_prior_bad_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prior_closed_q |-> !verdict_q[written_index_q] && !verdict_q[prior_index_q]
+                       && after_bad_q != '0);
 
   a_cleared_closed :
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> verdict_q == '0);

@@ -9,9 +9,11 @@
 // frequency step) counts for neither, while a bad one always counts towards
 // loss, so noise windows with random phases still end the lock. Results of
 // windows framed before the fill are not judged, because their pilots were
-// taken before the integer offset was known. The delivery verdict takes the
-// pilot correlation alone, because presync's reports drift against the
-// results, and a single missed pair would withdraw seven symbols.
+// taken before the integer offset was known. The first two windows of a fill
+// are judged once more against the result after them, because either can
+// pair with a window without signal. The delivery verdict takes the pilot
+// correlation alone, because presync's reports drift against the results,
+// and a single missed pair would withdraw seven symbols.
 module scv_ctrl_lock
   import scv_pkg::*;
 #(
@@ -43,6 +45,8 @@ module scv_ctrl_lock
 
     output logic measure,
     output logic pilots_good,
+    // The previous result failed the pilot test after the fact
+    output logic prior_bad,
     output logic lock_ready,
     output logic loss
 );
@@ -61,6 +65,9 @@ module scv_ctrl_lock
   logic [  TIMER_W-1:0] result_timer_q;
   logic [  TIMER_W-1:0] quiet_timer_q;
   logic                 quiet_over_q;
+  logic [ METRIC_W-1:0] prior_metric_q;
+  logic [SYM_CNT_W-1:0] prior_count_q;
+  logic                 prior_open_q;
 
   function automatic logic [COUNT_W-1:0] count_up(logic [COUNT_W-1:0] value);
     return (&value) ? value : value + 1'b1;
@@ -76,18 +83,32 @@ module scv_ctrl_lock
   logic [  COUNT_W-1:0] loss_count;
   logic                 stalled;
 
-  assign cp_threshold = cp_ref_q >> 2;
-  assign cp_good = !cp_ref_valid_q || (result.cp_metric >= cp_threshold);
-  assign symbol_good = cp_good && (!locked || guard_miss_q < 2'd2);
+  logic [  COUNT_W-1:0] good_run;
+
   assign age = result.count - first_q;
   assign lock_count = (lock_symbols == '0) ? COUNT_W'(1) : lock_symbols;
   assign loss_count = (loss_symbols == '0) ? COUNT_W'(1) : loss_symbols;
-
   assign measure = track && result.valid && !age[SYM_CNT_W-1];
+
+  // Look-back over the start of a fill
+  // The first result of a fill compares its window with the one framed
+  // before the fill, and the second result compares the first window of the
+  // fill. When that earlier window holds no signal, the result sets or joins
+  // a reference that every later noise window passes, and no failed pilot
+  // test refuses the symbols around the empty window. A result of the first
+  // two windows below a quarter of the next one therefore fails after the
+  // fact, and the reference starts again from the next one.
+  assign prior_bad = measure && prior_open_q && result.count == prior_count_q + 1'b1
+                   && prior_metric_q < (result.cp_metric >> 2);
+
+  assign cp_threshold = cp_ref_q >> 2;
+  assign cp_good = !cp_ref_valid_q || prior_bad || (result.cp_metric >= cp_threshold);
+  assign symbol_good = cp_good && (!locked || guard_miss_q < 2'd2);
   assign counted = measure && !(symbol_good && result.jumped);
   assign pilots_good = cp_good;
   assign stalled = locked && quiet_over_q;
-  assign lock_ready = counted && symbol_good && count_up(good_q) >= lock_count && !stalled;
+  assign good_run = prior_bad ? COUNT_W'(1) : count_up(good_q);
+  assign lock_ready = counted && symbol_good && good_run >= lock_count && !stalled;
   assign loss = track && ((measure && !symbol_good && count_up(
       bad_q
   ) >= loss_count) || (!result.valid && result_timer_q >= result_limit) || stalled);
@@ -106,6 +127,9 @@ module scv_ctrl_lock
       result_timer_q <= '0;
       quiet_timer_q  <= '0;
       quiet_over_q   <= 1'b0;
+      prior_metric_q <= '0;
+      prior_count_q  <= '0;
+      prior_open_q   <= 1'b0;
     end else begin
       result_timer_q <= result.valid ? '0 : ((&result_timer_q) ? result_timer_q
                                                                : result_timer_q + 1'b1);
@@ -155,16 +179,27 @@ module scv_ctrl_lock
       // Pilot correlation against its running reference
       if (counted) begin
         if (symbol_good) begin
-          good_q <= count_up(good_q);
+          good_q <= good_run;
           bad_q <= '0;
           cp_ref_valid_q <= 1'b1;
-          cp_ref_q       <= cp_ref_valid_q
+          cp_ref_q       <= (cp_ref_valid_q && !prior_bad)
                           ? cp_ref_q - (cp_ref_q >> 3) + (result.cp_metric >> 3)
                           : result.cp_metric;
         end else begin
           good_q <= '0;
           bad_q  <= count_up(bad_q);
         end
+      end else if (prior_bad) begin
+        good_q         <= '0;
+        cp_ref_valid_q <= 1'b1;
+        cp_ref_q       <= result.cp_metric;
+      end
+
+      // Results of the first two windows wait for the next one
+      if (measure) begin
+        prior_metric_q <= result.cp_metric;
+        prior_count_q  <= result.count;
+        prior_open_q   <= cp_good && age < SYM_CNT_W'(2);
       end
 
       // Fresh start with the first window of the pilot-store fill
@@ -173,6 +208,7 @@ module scv_ctrl_lock
         bad_q          <= '0;
         guard_miss_q   <= '0;
         cp_ref_valid_q <= 1'b0;
+        prior_open_q   <= 1'b0;
         first_q        <= start_count;
       end
     end
@@ -182,6 +218,10 @@ module scv_ctrl_lock
   // Assertions
   a_lock_not_loss :
   assert property (@(posedge clk) disable iff (!rst_n) !(lock_ready && loss));
+
+  a_prior_bad_young :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prior_bad |-> age == SYM_CNT_W'(1) || age == SYM_CNT_W'(2));
 
   a_measure_in_track :
   assert property (@(posedge clk) disable iff (!rst_n) measure |-> track && result.valid);

@@ -7,7 +7,8 @@ SRCS  := $(PKG_FILES) $(WRAP_FILES) $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl
          $(ROOT)/dv/unit/common/scv_tb_harness.sv $(CURDIR)/tb_ctrl.sv
 TESTS := acquisition search_timeout fft_timeout loss_relock starvation_gap tps_fifo resync \
          window_moves tuner_settle preload_fallback preload_gain \
-         entry_rule steep_chain reset_values tuner_relock lock_one dead_branch quiet_lock
+         entry_rule steep_chain reset_values tuner_relock lock_one dead_branch quiet_lock \
+         fill_after_quiet
 
 .PHONY: test clean
 

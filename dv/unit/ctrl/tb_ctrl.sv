@@ -88,6 +88,10 @@ package tb_ctrl_pkg;
     bit         dead_branch = 0;
     // Every symbol passes the pilot test with a jumped CPE, so none is delivered
     bit         jump_all = 0;
+    // A window without signal just before the first window of every fill,
+    // or the first window of every fill itself
+    bit         quiet_before_fill = 0;
+    bit         quiet_fill_start = 0;
   endclass
 
   typedef struct {
@@ -125,6 +129,8 @@ package tb_ctrl_pkg;
     longint          delivered_cycles         [$];
     int              open_while_unlocked           = 0;
     bit              bad_counts[int unsigned];
+    // Windows that held no signal
+    bit              quiet_counts[int unsigned];
     // Last postsync result handed to the DUT
     int              result_count                  = -1;
     int              result_slope                  = 0;
@@ -143,6 +149,19 @@ package tb_ctrl_pkg;
       if (drift > 32767.0) drift = 32767.0;
       if (drift < -32767.0) drift = -32767.0;
       return int'(drift);
+    endfunction
+
+    // Restart flag of the latest window framed with this count
+    function automatic bit restart_window(int unsigned count);
+      for (int i = windows.size() - 1; i >= 0; i--) begin
+        if (windows[i].count == count) return windows[i].restart;
+      end
+      return 0;
+    endfunction
+
+    function automatic bit quiet_window(int unsigned count);
+      return (chan.quiet_before_fill && restart_window(count + 1))
+          || (chan.quiet_fill_start && restart_window(count));
     endfunction
 
     // Carriers still to be found by the integer search
@@ -413,6 +432,9 @@ package tb_ctrl_pkg;
         void'(answer_due.pop_front());
         residual = w.residual_offset();
         aligned = w.chan.present && (win.int_offset == residual);
+        // A pair with a window without signal correlates like noise
+        if (w.quiet_window(win.count)) w.quiet_counts[win.count] = 1;
+        if (w.quiet_window(win.count) || w.quiet_window(win.count - 1)) aligned = 0;
         in_range = (residual - win.int_offset <= (vif.int_wide ? 129 : 128))
                 && (win.int_offset - residual <= (vif.int_wide ? 129 : 128));
         vif.postsync_result = '0;
@@ -565,6 +587,7 @@ package tb_ctrl_pkg;
       w.delivered.delete();
       w.delivered_cycles.delete();
       w.bad_counts.delete();
+      w.quiet_counts.delete();
     endtask
 
     function automatic longint symbol_cycles();
@@ -1619,6 +1642,49 @@ package tb_ctrl_pkg;
       wait_cycles(symbol_cycles() + 2);
     endtask
 
+    // A fill that starts next to a window without signal. The first result
+    // of the fill, or the second, pairs with that window, and the symbols
+    // within three of it must be refused. Delivery starts with the first
+    // symbol beyond that span, four after the fill start when the window
+    // before the fill was empty and five when the fill starts on it.
+    task automatic test_fill_after_quiet();
+      longint waited;
+      int     fill;
+      int     quiet;
+      for (int variant = 0; variant < 2; variant++) begin
+        $display("test: fill %0s a window without signal", variant == 0 ? "after" : "on");
+        restart_dut();
+        w.chan.present = 1;
+        w.chan.quiet_before_fill = (variant == 0);
+        w.chan.quiet_fill_start = (variant == 1);
+        vif.enable = 1'b1;
+        wait_locked(40 * symbol_cycles(), waited);
+        check(waited >= 0, "locked");
+        wait_cycles(12 * symbol_cycles());
+        fill = -1;
+        foreach (w.windows[i]) begin
+          if (w.windows[i].restart && fill < 0) fill = w.windows[i].count;
+        end
+        quiet = -1;
+        foreach (w.quiet_counts[c]) quiet = c;
+        check(fill >= 0 && quiet == fill - 1 + variant, $sformatf(
+              "window %0d without signal, fill from %0d", quiet, fill));
+        foreach (w.delivered[i]) begin
+          check(w.delivered[i] > quiet + 3 || w.delivered[i] + 3 < quiet, $sformatf(
+                "symbol %0d delivered within three of window %0d without signal", w.delivered[i],
+                quiet));
+        end
+        check(w.delivered.size() > 0, "symbols delivered");
+        if (w.delivered.size() > 0 && fill >= 0) begin
+          check(w.delivered[0] == fill + 4 + variant, $sformatf(
+                "first delivered symbol %0d, fill from %0d", w.delivered[0], fill));
+        end
+        check(vif.status.locked && vif.status.state == SEQ_TRACK, "tracking");
+      end
+      w.chan.quiet_before_fill = 0;
+      w.chan.quiet_fill_start = 0;
+    endtask
+
     task automatic monitor();
       forever begin
         @(negedge vif.clk);
@@ -1654,6 +1720,7 @@ package tb_ctrl_pkg;
       if (only == "" || only == "lock_one") test_lock_one();
       if (only == "" || only == "dead_branch") test_dead_branch();
       if (only == "" || only == "quiet_lock") test_quiet_lock();
+      if (only == "" || only == "fill_after_quiet") test_fill_after_quiet();
     endtask
   endclass
 endpackage
