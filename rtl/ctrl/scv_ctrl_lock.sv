@@ -91,13 +91,10 @@ module scv_ctrl_lock
   assign measure = track && result.valid && !age[SYM_CNT_W-1];
 
   // Look-back over the start of a fill
-  // The first result of a fill compares its window with the one framed
-  // before the fill, and the second result compares the first window of the
-  // fill. When that earlier window holds no signal, the result sets or joins
-  // a reference that every later noise window passes, and no failed pilot
-  // test refuses the symbols around the empty window. A result of the first
-  // two windows below a quarter of the next one therefore fails after the
-  // fact, and the reference starts again from the next one.
+  // The first two results of a fill pair with the window before the fill and
+  // with the fill's first window. When that window holds no signal, its noise
+  // sets a reference that later noise passes, so we judge both results again
+  // against the next one, and one below a quarter of it fails after the fact.
   assign prior_bad = measure && prior_open_q && result.count == prior_count_q + 1'b1
                    && prior_metric_q < (result.cp_metric >> 2);
 
@@ -182,7 +179,7 @@ module scv_ctrl_lock
           good_q <= good_run;
           bad_q <= '0;
           cp_ref_valid_q <= 1'b1;
-          cp_ref_q       <= (cp_ref_valid_q && !prior_bad)
+          cp_ref_q       <= cp_ref_valid_q
                           ? cp_ref_q - (cp_ref_q >> 3) + (result.cp_metric >> 3)
                           : result.cp_metric;
         end else begin
@@ -190,7 +187,9 @@ module scv_ctrl_lock
           bad_q  <= count_up(bad_q);
         end
       end else if (prior_bad) begin
-        good_q         <= '0;
+        good_q <= '0;
+      end
+      if (prior_bad) begin
         cp_ref_valid_q <= 1'b1;
         cp_ref_q       <= result.cp_metric;
       end
