@@ -229,9 +229,11 @@ Where the covering test does not exist yet, the row says so.
        to 846 and ctrl preloads the rate by -12.6 ppm with no clock offset,
        so the first delivered symbols lose 1.8 dB
      - serious
-     - postsync weighs the branches of the combined pilot sums by the same
-       symbol's branch magnitudes
-     - ``unit-postsync`` (``2k_dead``) and ``top-faded_against_dead_2k_g32``
+     - postsync weighs each branch of the combined pilot sums by its noise,
+       measured on the same pilot pair, so a faded antenna that its AGC has
+       raised enters low as well
+     - ``unit-postsync`` (``2k_dead``, ``2k_faded``),
+       ``top-faded_against_dead_2k_g32`` and ``top-sync_faded_dead_2k_g32``
    * - L6
      - the first rate preload takes the half-band centroids as N/2 apart and
        leaves out N/(N + Ng); with the 2K continual-pilot list of ETSI EN

@@ -642,7 +642,12 @@ been written.
 At the ports this means that no soft bit leaves while ``STATUS.LOCKED`` is 0,
 that the first symbol count of each fill never appears in ``tuser``, and that
 a symbol whose window, or the window of one of the three symbols on either
-side of it, holds no signal is never delivered.
+side of it, holds no signal is never delivered. Only windows from the one
+before the first window of the fill on count here, because no result of the
+fill pairs with an earlier window and the pilot store holds none of its
+pilots. For example, when a fill starts two windows after a window without
+signal, the second symbol of the fill can leave although it lies three
+windows after the empty one.
 
 Sequencer bound
 ~~~~~~~~~~~~~~~
