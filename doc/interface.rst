@@ -380,6 +380,16 @@ against the previous ones (``jumped`` in the postsync result, a frequency step
 inside its window) counts for neither lock nor loss, while a bad one counts
 towards loss whether it jumped or not.
 
+The first result of a fill compares its window with the window framed before
+the fill, and the second result compares the first window of the fill. Either
+can therefore pair with a window that holds no signal, and its noise would then
+set a mean that every later noise window passes. So the first two symbols of a
+fill are judged once more when the result of the next symbol arrives. A symbol
+whose correlation is below a quarter of the next symbol's fails the pilot test
+after the fact, and the mean starts again from the next symbol. Such a failure
+ends the run of good symbols for lock, but it does not count towards loss, so
+a lock already declared on that symbol stays.
+
 The specification limit is valid soft bits within 14 symbols for 2K blind
 acquisition at 15 dB SNR, with up to +-64 carrier spacings and +-100 ppm of
 offset. A failed attempt retries with the integer search widened to +-129
@@ -573,6 +583,14 @@ In tracking a symbol is refused only on its own evidence, which is one of:
 * one of the three symbols before it or one of the three after it failed the
   pilot test, because chest interpolates its pilots from those symbols.
 
+A symbol that fails the pilot test after the fact (see "Acquisition
+timeline") refuses the same span, from the three symbols before it to the
+three after it. For example, when the window before the first window F of a
+fill holds no signal, F fails with the result of F + 1, the verdicts of F + 1
+to F + 3 are refused, and F + 4 is the first symbol that can leave. When F
+itself holds no signal, F + 1 fails with the result of F + 2, and F + 2 to
+F + 4 are refused (``unit-ctrl``, scenario ``fill_after_quiet``).
+
 The state of the frequency and timing loops plays no part, because chest
 absorbs what the loops leave. Under the fading of use case 1 at least 95 % of
 the symbols after the first delivered one must leave.
@@ -624,7 +642,12 @@ been written.
 At the ports this means that no soft bit leaves while ``STATUS.LOCKED`` is 0,
 that the first symbol count of each fill never appears in ``tuser``, and that
 a symbol whose window, or the window of one of the three symbols on either
-side of it, holds no signal is never delivered.
+side of it, holds no signal is never delivered. Only windows from the one
+before the first window of the fill on count here, because no result of the
+fill pairs with an earlier window and the pilot store holds none of its
+pilots. For example, when a fill starts two windows after a window without
+signal, the second symbol of the fill can leave although it lies three
+windows after the empty one.
 
 Sequencer bound
 ~~~~~~~~~~~~~~~
@@ -1224,22 +1247,65 @@ and presync's frequency is not used again until the next search. The
 handover at lock likewise moves no frequency.
 
 Postsync forms the combined CPE by summing the continual-pilot products of
-both branches before taking the angle, so each branch counts with its pilot
-power. A branch that carries mostly noise is weighed down further. When the
-summed products of a branch have the leading one of their magnitude d >= 2
-bits below that of the other branch, they enter the combined sums of the same
-symbol scaled by 2\ :sup:`-d` (at most 2\ :sup:`-15`). For example, an antenna
-that receives only noise, raised to the target level by the AGC, sums to about
-a twelfth of a live branch over the 45 continual pilots of a DVB-T 2K map and
-enters with 2\ :sup:`-3` or 2\ :sup:`-4`. This holds for the first pair after
-a restart as well, which in 2K with an integer offset of 0 gives the first
-rate preload. At equal weights the noise of a dead antenna alone can turn that
-pair's slope past the preload threshold of 512, and the pilot-store fill would
-then start at a wrong rate. With one branch dead and no timing error, every
-valid slope must stay below 512 in magnitude (``unit-postsync``, scenario
-``2k_dead``). The pilot phase slope and the pilot correlation of the lock rule
-come from the same weighted sums. The preloads, the entry test of "Delivery"
-and the jump flag below take the combined CPE.
+both branches before taking the angle, each branch at a weight that follows
+its own noise. The AGC levels every branch to the same power, so a faded
+antenna reaches nearly the pilot power of a clean one while its noise stands
+higher by the depth of the fade, and the weight must come from the noise.
+Postsync measures it from the two symbols that the products compare. For
+branch b, let y be the continual pilots of this symbol and p those of the
+previous one, as cells after the rescale and the timing ramp. The pilot pass
+sums per quarter band q (the quarters of the span below)
+
+* Z\ :sub:`q` = sum of y conj(p) / 64, each component rounded (halves
+  upward) before it is summed,
+* P = sum of abs(y)\ :sup:`2` / 64 + sum of abs(p)\ :sup:`2` / 64 over the
+  whole list, each term rounded the same way.
+
+After the pass the CORDIC takes the magnitudes abs(Z\ :sub:`q`) and the
+magnitude of P as a real vector, so all of them carry the CORDIC gain of about
+1.6468. With Q the sum of the four quarter magnitudes, postsync forms
+
+* S = 2Q, N = P - 2Q (1 where P - 2Q < 1), R = P + 2Q,
+* the level v\ :sub:`b` = L(S) - L(N) - L(R) in eighths of an octave, where
+  L(x) = 8m + f for x >= 1 with its leading one at bit m and f the three bits
+  below it (0 where bits run out), and L(0) = 0,
+* d\ :sub:`b` = max(v) - v\ :sub:`b` and the shift s\ :sub:`b` = 0 for
+  d\ :sub:`b` < 8, otherwise floor((d\ :sub:`b` + 4) / 8) up to 15.
+
+The quarter sums of branch b enter the combined sums of the same symbol as
+Z\ :sub:`q` shifted right arithmetically by s\ :sub:`b`. Here N is the noise of
+the pair, the sum of abs(y - p e\ :sup:`jφ`)\ :sup:`2` / 64 with the best
+phase φ of each quarter. For pilots of amplitude a and noise power σ\ :sup:`2`, S / (N R)
+is proportional to a\ :sup:`2` / (σ\ :sup:`2` (2a\ :sup:`2` + σ\ :sup:`2`)),
+the mean of the products over their noise power, which is their maximal-ratio
+weight. The branch with the higher level always keeps its full weight, and two
+branches with equal noise keep equal weights unless their measured levels lie
+an octave or more apart. For example, with noise 30 dB below the clean
+antenna's signal on both antennas, a branch 25 dB down enters with about
+2\ :sup:`-8`, one 16 dB down with about 2\ :sup:`-5`, and an antenna that
+receives only noise with about 2\ :sup:`-11`. The weights come from the symbol
+itself, so they hold for the first pair after a restart as well, which in 2K
+with an integer offset of 0 gives the first rate preload. At equal weights the
+noise of a faded or dead antenna can turn that pair's slope past the preload
+threshold of 512, and the pilot-store fill would then start at a wrong rate.
+The pilot phase slope and the pilot correlation of the lock rule come from the
+same weighted sums. The preloads, the entry test of "Delivery" and the jump
+flag below take the combined CPE.
+
+A timing slope that the ramp leaves in turns the products within each quarter
+band, and that turn counts as noise in N. The weights therefore move towards
+equal while the slope is large. For example, 100 ppm in 2K at guard 1/4 turns
+a quarter band by 0.05 turn before the first preload, which reads like noise
+23 dB below the pilots.
+
+Two cases check the weights (``unit-postsync``). With one branch dead and no
+timing error, every valid slope must stay below 512 in magnitude (scenario
+``2k_dead``). With noise 30 dB below the clean signal on both antennas and one
+antenna 25 dB down (branch 1) or 16 dB down (branch 0), every valid slope and
+drift must lie within one standard deviation of the clean branch alone (over
+400 noise draws) of what the clean branch alone gives on the same draw, widened
+by the bench's rounding tolerance (64 for the slope, 28 for the 2K drift)
+(scenario ``2k_faded``).
 
 Every CPE that postsync reports (``cpe`` of each branch and ``cpe_combined``)
 is the phase at the band centre, carrier (K - 1)/2. A pilot sum turns with the
