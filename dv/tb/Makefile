@@ -7,7 +7,10 @@ include $(TB_DIR)/../common.mk
 
 DUT         := rtl
 TOP_BUILD   := $(BUILD_ROOT)/top
-OBJ_DIR     := $(TOP_BUILD)/obj_$(DUT)
+# PROBE=1 adds the internal event log of scv_tb_probe (probe.txt in every run
+# folder), in a build and run folders of its own
+PROBE       ?=
+OBJ_DIR     := $(TOP_BUILD)/obj_$(DUT)$(if $(PROBE),_probe)
 SIM_BIN     := $(OBJ_DIR)/V$(TB_TOP)
 SIM_TIMEOUT ?= 1200
 GEN_TIMEOUT ?= 300
@@ -17,13 +20,14 @@ MODEL_ENV   := PYTHONPATH=$(ROOT)/dv/model
 # with every check kept, in a folder of its own (see long-%)
 LENGTH      ?= ci
 export SCV_LENGTH := $(LENGTH)
-RUNS        := $(TOP_BUILD)$(if $(filter long,$(LENGTH)),/long)
+RUNS        := $(TOP_BUILD)$(if $(filter long,$(LENGTH)),/long)$(if $(PROBE),/probe)
 RESULTS     := $(RUNS)/results_$(DUT)
 
 TESTS := $(shell sed -e 's/\#.*//' $(TB_DIR)/tests.txt | awk 'NF {print $$1}')
 
 TB_SOURCES := $(TB_DIR)/scv_tb_if.sv $(TB_DIR)/scv_tb_pkg.sv $(TB_DIR)/scv_tb_top.sv $(TB_DIR)/scv_tb_cov.sv
 TB_INCLUDES := $(TB_DIR)/scv_tb_chan.svh $(TB_DIR)/scv_tb_sync.svh $(TB_DIR)/scv_tb_disable.svh
+TB_PROBE    := $(if $(PROBE),$(TB_DIR)/scv_tb_probe.sv)
 
 # Link-time optimization lets the model inline the Verilator runtime's
 # assertion-control and random-value calls. A top-level test then takes about
@@ -45,9 +49,9 @@ DUT_DEPS    := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv $
 # training run is not a test, so its verdict is ignored and a missing profile
 # only costs speed.
 PROFILE_CASE := profile_2k
-PROFILE_DIR  := $(BUILD_ROOT)/top_profile
+PROFILE_DIR  := $(BUILD_ROOT)/top_profile$(if $(PROBE),_probe)
 VERILATE_TOP  = cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) $(TOP_CFLAGS) $(TOP_COVER) --timescale 1ps/1ps \
-                -Mdir $(OBJ_DIR) -CFLAGS -I$(ROOT)/sw -I$(TB_DIR) $(DUT_SOURCES) $(TB_SOURCES) $(TB_DIR)/fw.c
+                -Mdir $(OBJ_DIR) -CFLAGS -I$(ROOT)/sw -I$(TB_DIR) $(DUT_SOURCES) $(TB_SOURCES) $(TB_PROBE) $(TB_DIR)/fw.c
 
 # Every compile of the top-level bench reads or writes a profile, which the
 # object cache cannot key on, so it is bypassed
@@ -55,7 +59,7 @@ $(SIM_BIN): export OBJCACHE :=
 
 # A failed build leaves no binary behind, so no test can run a stale one.
 # The .f lists are relative to the repository root.
-$(SIM_BIN): $(TB_SOURCES) $(TB_INCLUDES) $(TB_DIR)/fw.c $(ROOT)/sw/scv_regs.h $(DUT_DEPS) $(THIS) \
+$(SIM_BIN): $(TB_SOURCES) $(TB_PROBE) $(TB_INCLUDES) $(TB_DIR)/fw.c $(ROOT)/sw/scv_regs.h $(DUT_DEPS) $(THIS) \
             $(TB_DIR)/../common.mk
 	@mkdir -p $(OBJ_DIR)
 	@rm -rf $@ $(OBJ_DIR)/*.gcda $(PROFILE_DIR)
@@ -75,8 +79,8 @@ build: $(SIM_BIN)
 test:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory -f $(THIS) build > $(TOP_BUILD)/build_$(DUT).log 2>&1 \
-	  || echo "testbench build failed, see $(TOP_BUILD)/build_$(DUT).log"
+	@$(MAKE) --no-print-directory -f $(THIS) build > $(TOP_BUILD)/build_$(DUT)$(if $(PROBE),_probe).log 2>&1 \
+	  || echo "testbench build failed, see $(TOP_BUILD)/build_$(DUT)$(if $(PROBE),_probe).log"
 	@$(MAKE) --no-print-directory -f $(THIS) -k $(addprefix result-,$(TESTS)) || true
 	@status=0; \
 	for name in $(TESTS); do \
@@ -87,8 +91,8 @@ test:
 
 test-%:
 	@mkdir -p $(TOP_BUILD)
-	@$(MAKE) --no-print-directory -f $(THIS) build > $(TOP_BUILD)/build_$(DUT).log 2>&1 \
-	  || echo "testbench build failed, see $(TOP_BUILD)/build_$(DUT).log"
+	@$(MAKE) --no-print-directory -f $(THIS) build > $(TOP_BUILD)/build_$(DUT)$(if $(PROBE),_probe).log 2>&1 \
+	  || echo "testbench build failed, see $(TOP_BUILD)/build_$(DUT)$(if $(PROBE),_probe).log"
 	@$(MAKE) --no-print-directory -f $(THIS) result-$*
 	@cat $(RESULTS)/$*
 	@grep -q ' PASS ' $(RESULTS)/$*
