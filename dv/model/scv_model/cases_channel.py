@@ -12,6 +12,11 @@ LEAD = 2000
 # Use case 1 channel: every path of every branch fades on its own
 MOBILE_DOPPLER_HZ = 40.0
 
+# A lock may go 16 periods without a delivery before it ends. A first window
+# on a late plateau edge is vetoed until chest has moved it, which takes
+# about nine periods, so these cases keep the watchdog one poll beyond that.
+LOCK_QUIET_PERIODS = 17
+
 # The interpolator's default spread thresholds, in samples of the 8K mode for either mode
 SPREAD = dict(zip(("spread_thr0", "spread_thr1", "spread_thr2"), FI_SPREAD_THR["8k"]))
 
@@ -69,7 +74,7 @@ def mobile(seed):
                 {"snr_db": 28.0, "paths": [[0.0, 0.0], [1638.4, 0.0]],
                  "doppler_hz": MOBILE_DOPPLER_HZ, "sco_ppm": 12.0},
                 run={"window_isi_free": 1, "after_first_pct": 95, "after_first_min": length(12, 30),
-                     "first_fill_refused": 1},
+                     "first_fill_refused": 1, "quiet_periods": LOCK_QUIET_PERIODS},
                 min_symbols=length(13, 31))
     out["seed"] = seed
     return out
@@ -131,7 +136,8 @@ CASES = {
     "path_move_8k_g4": case([segment("8k", "g4", QAM16, 16)],
                             {"paths": [[0.0, 0.0], [1500.0, -3.0]],
                              "fades": [fade(0, "8k", "g4", 10, 40)]},
-                            config=dict(SPREAD, fi_auto=1), run={"first_fill_refused": 1},
+                            config=dict(SPREAD, fi_auto=1),
+                            run={"first_fill_refused": 1, "quiet_periods": LOCK_QUIET_PERIODS},
                             min_symbols=4),
 
     # review S5: a -10 dB pre-echo 200 samples ahead of the main path
