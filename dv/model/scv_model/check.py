@@ -9,7 +9,7 @@ import numpy as np
 from . import check_channel, check_diversity, clean, fileio, tuner
 from . import params as P
 from .expect import Expected
-from .mapping import mer_against, mer_db
+from .mapping import mer_against, mer_db, nearest_point
 
 # tolerances, also given in README.rst
 SOFT_CLOSE_FRACTION = 0.99
@@ -410,6 +410,8 @@ class Checker:
         csi_ok = csi_total = 0
         skip = self.running_mean({tx for _, tx in use})
         per_symbol = []
+        # signal and error power over every cell of the block and of the model
+        pooled = np.zeros((2, 2))
         for occ, tx in use:
             result, s = self.model.result_of(tx)
             carriers = occ[:, 1]
@@ -420,6 +422,9 @@ class Checker:
             mer_rtl = mer_db(cells, seg.constel, seg.alpha)
             mer_model = mer_db(model, seg.constel, seg.alpha)
             per_symbol.append((mer_rtl, mer_model, mer_against(cells, model)))
+            for row, values in enumerate((cells, model)):
+                ideal = nearest_point(values, seg.constel, seg.alpha)
+                pooled[row] += (np.sum(np.abs(ideal) ** 2), np.sum(np.abs(values - ideal) ** 2))
             self.symbol_rows.append((int(occ[0, 0]), tx, mer_rtl, mer_model, per_symbol[-1][2],
                                      self.windows.get(tx, 0.0)))
             if tx not in skip:
@@ -433,6 +438,13 @@ class Checker:
         model_mer = np.mean([p[1] for p in per_symbol])
         versus = mer_against(np.concatenate(rtl), np.concatenate(ref))
         ok = versus >= model_mer + CELL_MARGIN_DB and abs(rtl_mer - model_mer) <= CELL_MER_DB
+        pooled_db = 10 * np.log10(pooled[:, 0] / np.maximum(pooled[:, 1], 1e-30))
+        # Use case 1 judges the MER of all delivered cells together as well,
+        # because a mean of per-symbol figures in dB hides a few poor symbols.
+        # Every delivered symbol must then be among them.
+        unplaced = sorted(delivered_tx - {tx for _, tx in use})
+        if self.model.run.get("after_first_pct", 0):
+            ok = ok and abs(pooled_db[0] - pooled_db[1]) <= CELL_MER_DB and not unplaced
         offsets = [self.windows[tx] for _, tx in use if tx in self.windows]
         where = f", window {min(offsets):+.3f}..{max(offsets):+.3f}" if offsets else ""
         centres = [self.model.result_of(tx)[0].centres[self.model.result_of(tx)[1]] for _, tx in use]
@@ -441,7 +453,9 @@ class Checker:
                   f"set {' '.join(str(v) for v in sets)}")
         self.report.add("equalized cells", ok,
                         f"MER RTL {rtl_mer:.2f} dB, model {model_mer:.2f} dB, RTL against model "
-                        f"{versus:.2f} dB over {len(use)} symbols{where}")
+                        f"{versus:.2f} dB over {len(use)} symbols, all cells together RTL {pooled_db[0]:.2f} dB, "
+                  f"model {pooled_db[1]:.2f} dB{where}"
+                  + (f", delivered without an aligned monitor symbol: {unplaced}" if unplaced else ""))
         fraction = csi_ok / csi_total if csi_total else 0.0
         self.report.add("CSI", csi_total > 0 and fraction >= CSI_FRACTION,
                         f"{fraction:.4f} of data cells within max(8, 15%) of the model")
