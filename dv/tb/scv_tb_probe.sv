@@ -17,7 +17,9 @@ module scv_tb_probe;
   final if (fd != 0) $fclose(fd);
 
   // Postsync results: count, jumped, slope valid, slope, combined CPE, pilot
-  // correlation, and the lock rule's running reference
+  // correlation, and the lock rule's running reference. Verilator prints a
+  // signed struct field here with stray bits above it, so scv_model.trace
+  // keeps the low 16 bits of the slope, the CPE and the window offset.
   always @(posedge scv_tb_top.clk) begin
     if (fd != 0 && scv_tb_top.dut.postsync_result.valid)
       $fdisplay(fd, "R %0t %0d %0d %0d %0d %0d %0d %0d", $time,
