@@ -154,8 +154,9 @@ Where the covering test does not exist yet, the row says so.
      - rotate the grid by the measured centre delay before frequency
        interpolation and back afterwards
      - ``unit-chest`` (window moved by 100 samples after acquisition) and
-       ``top-path_move_8k_g4`` (fails: the guard search times out three times
-       and nothing is delivered, see the README)
+       ``top-path_move_8k_g4`` (fails: the first search locks, but chest's
+       first targets follow images of the first path and nothing is
+       delivered, see the README)
    * - S2
      - searching for 2K while the channel carries 8K: no window is framed, so
        no boundary strobe comes and a commit of 8K or blind never applies
