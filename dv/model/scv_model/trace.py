@@ -3,11 +3,10 @@
 import argparse
 import os
 import sys
+import tempfile
 
 import numpy as np
 
-from . import fileio
-from . import params as P
 from .check import Checker, occurrences
 
 # CPE units of postsync: 2^-16 turn
@@ -87,20 +86,21 @@ class CutChecker(Checker):
     """A checker that also reads a run the testbench stopped early.
 
     The ADC log is padded to the case length with silence at the last tuner
-    words, so the model's symbols near the stop are not meaningful, and a
-    missing register file reads as empty.
+    words, so the model's symbols near the stop mean little there, and a
+    missing register file reads as empty. The run folder is left as it is.
     """
 
+    def path(self, name):
+        path = super().path(name)
+        if name == "regs.txt" and not os.path.exists(path):
+            self.empty = tempfile.NamedTemporaryFile(prefix="regs", suffix=".txt")
+            return self.empty.name
+        return path
+
     def load(self):
-        regs = self.path("regs.txt")
-        if not os.path.exists(regs):
-            self.cut_short = True
-            with open(regs, "w"):
-                pass
         super().load()
         samples = self.model.run["samples"]
         if len(self.driven) < samples:
-            self.cut_short = True
             pad = np.zeros((samples - len(self.driven), 7), dtype=self.driven.dtype)
             pad[:, 4:] = self.driven[-1, 4:]
             self.driven = np.vstack([self.driven, pad])
