@@ -205,6 +205,21 @@ class Trial:
             lines.append(f"{text:<50s} {bound if bound is not None else '-':>4}  {at}")
         return lines
 
+    def limit_periods(self):
+        """The acquisition limit in nominal symbol periods from the first sample, None without one.
+
+        The limit counts symbols as received, and a clock offset of eps makes
+        each one last 1 + eps nominal periods of the processing clock. The
+        tuner's settling time, where it applies, is added as it is.
+        """
+        limit = self.checks.get("acq_limit")
+        if not limit:
+            return None
+        limit *= 1 + self.model.genie.get("eps", 0.0)
+        if self.model.config.get("afc_tuner"):
+            limit += self.model.config["tuner_settle"] * 1024 / self.period(0)
+        return limit
+
     def judge(self):
         for name in self.checks["rows"]:
             rows = [r for r in self.report.rows if r[0] == name]
@@ -224,14 +239,12 @@ class Trial:
             self.first_count = valid[0][0]
             self.first = (valid[0][2] - self.first_sample) / period
             self.first_tx = valid[0][1]
-        limit = self.checks.get("acq_limit")
-        if limit and self.model.config.get("afc_tuner"):
-            limit += self.model.config["tuner_settle"] * 1024 / period
+        limit = self.limit_periods()
         if limit:
             if self.first is None:
                 self.problem("no valid symbol on the HP port")
             elif self.first > limit:
-                self.problem(f"first valid symbol after {self.first:.2f} symbol periods, limit {limit:.2f}")
+                self.problem(f"first valid symbol after {self.first:.3f} symbol periods, limit {limit:.3f}")
         if self.checks.get("no_slip"):
             self.check_slip(valid)
         if self.checks.get("clip"):

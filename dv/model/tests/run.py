@@ -833,6 +833,15 @@ def acquisition_checks():
                                       (30, 28, int(20 * period - 1024 + 9.2 * period), 1.0)])
     expect(not trial.problems, f"ACQ after a loss: {trial.problems}")
 
+    # the limit counts received symbols, which a clock offset stretches or shortens
+    for eps, tuner, first, good in ((-1e-4, 0, 13.9995, False), (-1e-4, 0, 13.998, True), (1e-4, 0, 14.001, True),
+                                    (1e-4, 0, 14.002, False), (0.0, 13, 14.1, True)):
+        trial.checks = {"acq_limit": 14}
+        trial.model.genie = {"eps": eps}
+        trial.model.config = {"afc_tuner": 1, "tuner_settle": tuner} if tuner else {}
+        limit = trial.limit_periods()
+        expect((first <= limit) == good, f"first valid symbol at {first} against a limit of {limit} at eps {eps}")
+
     # LOCKED set from cycle 50,000 to 90,000 in the polled trace
     trial.trace = [(1024, 0, 0), (50000, acq.LOCKED, 1), (90000, 0, 2)]
     trial.times = np.array([[3, 60000, 70000, 10]])
