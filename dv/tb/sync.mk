@@ -8,7 +8,7 @@ TRIAL_JOBS ?= $(if $(filter 1 2,$(shell nproc)),1,2)
 # TRIAL_ALL=1 runs every trial of a case, also once the trials run have decided it
 TRIAL_ALL  ?= 0
 # Cases whose README figure needs every trial
-FULL_CASES := sync_blind_2k sync_blind_2k_set2 sync_blind_2k_set3 sync_blind_2k_set4 \
+FULL_CASES := sync_blind_2k sync_blind_2k_set2 sync_blind_2k_set3 sync_blind_2k_set4 sync_blind_2k_cfg8k \
               sync_blind_2k_etsi_set1 sync_blind_2k_etsi_set2 sync_blind_2k_etsi_set3 \
               sync_dead_b1_2k_g32 sync_dead_b0_2k_g32
 

@@ -124,6 +124,16 @@ SYNC_CASES = {
         {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": length(4, 16), "need": length(4, 15), "locked": 1,
          "acq_register": 1, "symbol_errors": 1}),
 
+    # use case 2 with the shadow configuration at 8K, guard 1/32, so that no
+    # register holds the received mode. Its trials are the draws of the long
+    # run above, which leaves the mode at 2K.
+    "sync_blind_2k_cfg8k": timed(
+        case([segment("2k", "g16", QAM16, 17)], {"snr_db": 15.0}, config={"blind": 1, "mode": 1, "guard": 0},
+             min_symbols=1, lead=0, tail=0,
+             draw={"guard": 1, "freq_offset": 64.0, "sco_ppm": 100.0, "delay": -2560.0}),
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 16, "need": 15, "locked": 1, "acq_register": 1,
+         "symbol_errors": 1}),
+
     # use case 2 on a second set of seeds, with QPSK or 16-QAM drawn per trial
     "sync_blind_2k_set2": blind_set(17),
 
