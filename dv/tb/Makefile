@@ -22,7 +22,8 @@ RESULTS     := $(RUNS)/results_$(DUT)
 
 TESTS := $(shell sed -e 's/\#.*//' $(TB_DIR)/tests.txt | awk 'NF {print $$1}')
 
-TB_SOURCES := $(TB_DIR)/scv_tb_if.sv $(TB_DIR)/scv_tb_pkg.sv $(TB_DIR)/scv_tb_top.sv $(TB_DIR)/scv_tb_cov.sv
+TB_SOURCES := $(TB_DIR)/scv_tb_if.sv $(TB_DIR)/scv_tb_pkg.sv $(TB_DIR)/scv_tb_top.sv $(TB_DIR)/scv_tb_cov.sv \
+              $(TB_DIR)/scv_tb_probe.sv
 TB_INCLUDES := $(TB_DIR)/scv_tb_chan.svh $(TB_DIR)/scv_tb_sync.svh $(TB_DIR)/scv_tb_disable.svh
 
 # Link-time optimization lets the model inline the Verilator runtime's

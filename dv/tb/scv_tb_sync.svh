@@ -93,6 +93,30 @@ task scv_env::run_sync_case();
         end
       end
     end
+    // With +acq_log, STATUS, FREQ, RATE and INT_OFFSET every 256 cycles into
+    // acq_regs.txt whenever one of them changes. It is off by default, because
+    // its reads move the other polls by a few cycles.
+    if ($test$plusargs("acq_log")) begin
+      int          acq_fd;
+      int unsigned words[4];
+      int unsigned last[4] = '{default: 32'hFFFF_FFFF};
+      string       names[4] = '{"STATUS", "FREQ", "RATE", "INT_OFFSET"};
+      acq_fd = $fopen({dir, "/acq_regs.txt"}, "w");
+      if (acq_fd == 0) abort($sformatf("cannot write %s/acq_regs.txt", dir));
+      while (!adc.playing) #(CLK_PERIOD);
+      forever begin
+        #(256 * CLK_PERIOD);
+        if (!poll_enable) continue;
+        foreach (names[i]) apb.read(names[i], words[i]);
+        words[0] &= ~32'h800;
+        if (words != last) begin
+          $fdisplay(acq_fd, "%0d %0d %0d %0d %0d", now(), words[0], int'(words[1]), int'(words[2]),
+                    int'(words[3]));
+          $fflush(acq_fd);
+          last = words;
+        end
+      end
+    end
   join_none
   run_model_case();
 endtask
