@@ -1275,10 +1275,10 @@ magnitude of P as a real vector, so all of them carry the CORDIC gain of about
 The quarter sums of branch b enter the combined sums of the same symbol as
 Z\ :sub:`q` shifted right arithmetically by s\ :sub:`b`. Here N is the noise of
 the pair, the sum of abs(y - p e\ :sup:`jφ`)\ :sup:`2` / 64 with the best
-phase φ of each quarter. For pilots of amplitude a and noise power σ\ :sup:`2`, S / (N R)
-is proportional to a\ :sup:`2` / (σ\ :sup:`2` (2a\ :sup:`2` + σ\ :sup:`2`)),
-the mean of the products over their noise power, which is their maximal-ratio
-weight. The branch with the higher level always keeps its full weight, and two
+phase φ of each quarter. For pilots of amplitude a and noise power
+σ\ :sup:`2`, S / (N R) is proportional to
+a\ :sup:`2` / (σ\ :sup:`2` (2a\ :sup:`2` + σ\ :sup:`2`)), the mean of the
+products over their noise power, which is their maximal-ratio weight. The branch with the higher level always keeps its full weight, and two
 branches with equal noise keep equal weights unless their measured levels lie
 an octave or more apart. For example, with noise 30 dB below the clean
 antenna's signal on both antennas, a branch 25 dB down enters with about
