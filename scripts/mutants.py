@@ -175,6 +175,8 @@ def check(args):
 
 
 LINT_TIMEOUT = 300
+# Rows of one unit that share a copy folder and run one after another
+GROUP_ROWS = 3
 
 # Signs that the test failed to build: a Verilator compile error, or make failing on
 # the target that builds a simulation binary (V<top>) rather than on the run
@@ -291,10 +293,10 @@ def apply(args):
     return 0
 
 
-def run_row(row, tests):
-    """Apply one row to a fresh copy in its unit's folder and run its test.
+def run_row(row, tests, folder):
+    """Apply one row to a fresh copy in its group's folder and run its test.
     Returns (outcome, message, CPU seconds)."""
-    copy = os.path.join(ROOT, 'build', 'mutants', row['unit'])
+    copy = os.path.join(ROOT, 'build', 'mutants', folder)
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns('build', '.git'))
     found = apply_row(row, copy)
@@ -385,24 +387,35 @@ def run(args):
 
     # The rows of one unit run one after another in the same copy folder, so
     # Verilator writes the same file names into its code, and a testbench
-    # binary that the fault does not reach is linked from cached objects
+    # binary that the fault does not reach is linked from cached objects. A
+    # unit with many rows is split into groups of at most GROUP_ROWS, each in
+    # a folder of its own, so that its rows do not decide the phase's time
+    # on two cores.
     os.environ.setdefault('CCACHE_DIR', os.path.join(ROOT, 'build', 'ccache'))
     os.environ.setdefault('OPENBLAS_NUM_THREADS', '1')
     units = {}
     for row in selected:
         if not skipped(row):
             units.setdefault(row['unit'], []).append(row)
+    groups = []
+    for unit, rows_of_unit in units.items():
+        count = -(-len(rows_of_unit) // GROUP_ROWS)
+        for index in range(count):
+            groups.append((f'{unit}_{index}' if count > 1 else unit, rows_of_unit[index::count]))
     seconds = test_seconds()
-    order = sorted(units.values(), key=lambda group: -len(group) * seconds.get(group[0]['test'].split()[0], 60.0))
+    order = sorted(groups, key=lambda group: -len(group[1]) * seconds.get(group[1][0]['test'].split()[0], 60.0))
 
-    def run_unit(group):
-        return {row['id']: run_row(row, tests) for row in group}
+    def run_group(folder, group):
+        return {row['id']: run_row(row, tests, folder) for row in group}
 
     survivors, gone, unbuilt = [], [], []
     started = time.monotonic()
     total_cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {group[0]['unit']: pool.submit(run_unit, group) for group in order}
+        futures = {}
+        for folder, group in order:
+            future = pool.submit(run_group, folder, group)
+            futures.update({row['id']: future for row in group})
         for row in selected:
             if skipped(row):
                 # An equivalent mutant cannot be killed, so its run would only
@@ -415,7 +428,7 @@ def run(args):
                 else:
                     print(f"{row['id']} {row['unit']:9s} not run, {row['status']}", flush=True)
                 continue
-            outcome, message, cpu = futures[row['unit']].result()[row['id']]
+            outcome, message, cpu = futures[row['id']].result()[row['id']]
             total_cpu += cpu
             print(message, flush=True)
             if outcome == 'gone':

@@ -224,9 +224,11 @@ SYNC_CASES = {
              min_symbols=length(12, 20)),
         {"rows": SOFT_ROWS, "no_slip": 1, "converge": (WINDOW_STEP, 6, 3), "locked": 1}, window_reach=640),
     # known-mode 8K acquisition at a moderate offset, judged against the
-    # relock bound of 2 x 14 periods, with its timeline printed
+    # relock bound of 2 x 14 periods, with its timeline printed. The screen
+    # ends 22 symbols after the start, so there a first valid symbol later
+    # than about 20 periods fails the case although the bound is 28.
     "sync_known_8k": timed(
-        case([segment("8k", "g8", QAM16, 30)], {"freq_offset": 23.4, "sco_ppm": 40.0}, min_symbols=2),
+        case([segment("8k", "g8", QAM16, length(22, 30))], {"freq_offset": 23.4, "sco_ppm": 40.0}, min_symbols=2),
         {"rows": SOFT_ROWS, "acq_limit": 2 * ACQ_LIMIT, "locked": 1, "acq_register": 1}),
     "sync_8k_g4_117ppm": timed(
         case([segment("8k", "g4", QAM16, 16)], {"freq_offset": 64.2, "sco_ppm": 117.0}, min_symbols=2),
@@ -334,10 +336,11 @@ SYNC_CASES = {
     # because at 0 the testbench's 64-cycle poll never sees state 5. On a
     # block that pairs across the write, seed 310 moves RATE by about 45 ppm
     # and seed 313 takes the integer offset from the pair and delivers
-    # symbols with hundreds of zero soft values.
+    # symbols with hundreds of zero soft values. The screen runs seeds 310
+    # and 311, the long run seeds 309 to 313.
     "sync_resync_int_2k": timed(
         case([segment("2k", "g32", QAM64, 34)], {"snr_db": 32.0}, min_symbols=3),
-        {"rows": SOFT_ROWS, "resync": {"symbols": 3, "rate_ppm": 15.0}, "trials": 5, "first_seed": 309,
+        {"rows": SOFT_ROWS, "resync": {"symbols": 3, "rate_ppm": 15.0}, "trials": length(2, 5), "first_seed": length(310, 309),
          "arrival": float(P.symbol_len(0, 0)), "arrival_parts": 4, "fraction": (0.25, 0.75), "all_trials": 1,
          "locked": 1, "acq_register": 1, "symbol_errors": 1},
         resync_state=5, resync_delay_pct=40, rate_log=1),
