@@ -169,17 +169,18 @@ SYNC_CASES = {
     # trial. The signal is on air at enable, and each trial starts the stream
     # at its own point of the first symbol. The tuner takes each AFC word 521
     # samples after it changes, inside TUNER_SETTLE (13 x 1024 cycles, 579
-    # samples).
+    # samples). The screens run the first two trials of each case, the long
+    # runs all four.
     "sync_afc_tuner_g32_2k": timed(
         case([segment("2k", "g32", QAM16, 18)], {"snr_db": 30.0, "freq_offset": 3.35},
              config={"afc_tuner": 1, "tuner_settle": 13}, min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 4, "arrival": 2560.0, "locked": 1,
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": length(2, 4), "arrival": 2560.0, "locked": 1,
          "symbol_errors": 1, "acq_register": 1},
         afc_settle=521),
     "sync_known_g32_64qam_2k": timed(
         case([segment("2k", "g32", QAM64, 18)], {"snr_db": 30.0, "freq_offset": -4.61, "sco_ppm": -5.0},
              min_symbols=1),
-        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": 4, "arrival": 2560.0, "locked": 1,
+        {"rows": SOFT_ROWS, "acq_limit": ACQ_LIMIT, "trials": length(2, 4), "arrival": 2560.0, "locked": 1,
          "acq_register": 1}),
 
     # integer offset at the edge of the widened search and half a carrier past
