@@ -2862,6 +2862,21 @@ length.
      - 17 (4, stops at the first miss)
      - 17 (three sets of 16, ``_set1`` to ``_set3``)
      - not a bound row
+   * - ``sync_resync_int_2k``
+     - 32
+     - 34 (seeds 310 and 311)
+     - 34 (seeds 309 to 313)
+     - not a bound row
+   * - ``sync_known_8k``
+     - 20
+     - 22
+     - 30
+     - not a bound row
+   * - ``sync_afc_tuner_g32_2k``, ``sync_known_g32_64qam_2k``
+     - 30
+     - 18 (2)
+     - 18 (4)
+     - not a bound row
 
 Predicted errors are twice the clean figure times the bits delivered in the last
 run, or 1.3 times the model's own count on those bits for a comparison with the
