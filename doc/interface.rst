@@ -438,7 +438,15 @@ limit on the rise. With one antenna dead, the live branch therefore goes
 straight to 23/16 and the dead one to 0 on the rising edge of the first live
 peak. Because the squares still add up to two, the tracker window that holds
 this peak sees the same noise level before and after the change, and the peak
-is judged at its full weight. The next block starts with the following sample.
+is judged at its full weight.
+
+The block that follows an early close lasts half a lag (1024 samples at 2K,
+4096 at 8K), and its close sets the weights by the table as usual. A dead
+antenna keeps its weight of 0. A live branch that read below the floor only
+for a moment, because one path of it had faded at the rising edge, is read at
+the highest point of the rest of the plateau and gets its weight back half a
+lag after the early close. The next block starts with the following sample and
+has the normal length.
 
 The guard correlator looks for the peak in windows of one symbol period. After
 a significant peak the next window is placed with the expected peak in its

@@ -17,6 +17,9 @@
 // the block at once and sets the table weights without the ramp. A dead
 // antenna is then dropped on the rising edge of the first live peak, so the
 // window holding that peak is judged against an unchanged noise level.
+// Under Doppler a live branch can miss one path's share of that edge, so the
+// block after an early close lasts only half a lag and its normal evaluation
+// gives such a branch its weight back.
 module scv_presync_weight
   import scv_pkg::*;
 #(
@@ -46,6 +49,7 @@ module scv_presync_weight
   localparam logic [WEIGHT_W-1:0] WEIGHT_ONE = WEIGHT_W'(1 << WEIGHT_LOG2);
   localparam logic [WEIGHT_W-1:0] WEIGHT_STEP = WEIGHT_W'(1 << (WEIGHT_LOG2 - 3));
   localparam logic [POSITION_W-1:0] POSITION_LAST = POSITION_W'(BLOCK - 1);
+  localparam logic [POSITION_W-1:0] CHECK_LAST = POSITION_W'(LAG / 2 - 1);
 
   function automatic int unsigned isqrt(int unsigned value);
     int unsigned root = 0;
@@ -132,6 +136,7 @@ module scv_presync_weight
   logic [NUM_BRANCHES-1:0]               under_floor;
   logic                                  early;
   logic                                  jump;
+  logic                                  checking;
 
   // Closed block
   logic [NUM_BRANCHES-1:0][   MAG_W-1:0] peak_mag;
@@ -150,7 +155,7 @@ module scv_presync_weight
   logic [NUM_BRANCHES-1:0][WEIGHT_W-1:0] weight_limit;
 
   assign take      = (position == '0) || (total_c > best_total);
-  assign block_end = (position == POSITION_LAST);
+  assign block_end = (position == (checking ? CHECK_LAST : POSITION_LAST));
 
   always_comb begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin
@@ -178,6 +183,7 @@ module scv_presync_weight
       share           <= '0;
       settled         <= 1'b0;
       jump            <= 1'b0;
+      checking        <= 1'b0;
       out_weight      <= {NUM_BRANCHES{WEIGHT_ONE}};
     end else begin
       valid_a  <= in_valid;
@@ -197,6 +203,7 @@ module scv_presync_weight
           position    <= '0;
           settled     <= 1'b1;
           jump        <= early;
+          checking    <= early;
         end else begin
           position <= position + 1'b1;
         end
