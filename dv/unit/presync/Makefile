@@ -42,3 +42,12 @@ test-dead: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/dead_$(SEED)/cases.txt
 
 test-dead-blind: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/dead_blind_$(SEED)/cases.txt
 	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +seed=$(SEED) +cases=$(BUILD)/dead_blind_$(SEED)/cases.txt
+
+# One live branch fading for a moment during the first guard peak
+.PHONY: test-fade
+
+$(BUILD)/fade_$(SEED)/cases.txt: gen_fade.py gen_presync.py
+	$(PYTHON) gen_fade.py --seed $(SEED) --out $(BUILD)/fade_$(SEED)
+
+test-fade: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/fade_$(SEED)/cases.txt
+	$(BUILD)/obj/V$(TB_TOP) $(SIM_ARGS_COMMON) +seed=$(SEED) +cases=$(BUILD)/fade_$(SEED)/cases.txt

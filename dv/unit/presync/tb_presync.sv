@@ -4,6 +4,7 @@ module tb_presync;
 
   localparam int FRAC_TOLERANCE = 3277;  // 0.05 carrier
   localparam int EDGE_LATE = 3;
+  localparam int WEIGHT_ONE = 16;
 
   logic                clk;
   logic                rst_n;
@@ -64,16 +65,53 @@ module tb_presync;
     int     retry_at;
     int     must_retry;
     int     length;
+    int     weights_from;
     int     fd;
 
+    // The last header field is optional: from that sample on, both branch
+    // weights of the case's lag must be one
     function bit open(string path);
+      string header;
+      int    fields;
       fd = $fopen(path, "r");
-      if (fd == 0) begin
+      if (fd == 0 || $fgets(header, fd) == 0) begin
         return 1'b0;
       end
-      return $fscanf(
-          fd,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+      fields = $sscanf(
+          header,
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          name,
+          blind,
+          mode,
+          guard,
+          base,
+          first_start,
+          period,
+          frac,
+          deadline,
+          track,
+          edge_low,
+          start_low,
+          start_high,
+          expect_found,
+          noise_symbols,
+          period_milli,
+          reset_at,
+          step_at,
+          step,
+          wide,
+          retry_at,
+          must_retry,
+          length,
+          weights_from
+      );
+      if (fields == 24) begin
+        return 1'b1;
+      end
+      weights_from = -1;
+      fields = $sscanf(
+          header,
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           name,
           blind,
           mode,
@@ -97,7 +135,8 @@ module tb_presync;
           retry_at,
           must_retry,
           length
-      ) == 23;
+      );
+      return fields == 23;
     endfunction
 
     function bit next(output scv_rsample_t sample, input longint index);
@@ -263,6 +302,8 @@ module tb_presync;
     bit           searching = 1'b1;
     bit           retried;
     int           gap;
+    int           weights_checked;
+    int           weights_wrong;
 
     if (!c.open(path)) begin
       $display("ERROR: cannot read %s", path);
@@ -285,6 +326,8 @@ module tb_presync;
     cmd.wide   <= (c.wide != 0);
     samples_driven = 0;
     retried = 1'b0;
+    weights_checked = 0;
+    weights_wrong = 0;
 
     fork
       begin : drive
@@ -298,6 +341,20 @@ module tb_presync;
           in_valid <= 1'b0;
           gap = 15 + $urandom_range(60);
           repeat (gap) @(posedge clk);
+
+          // Branch weights of a case with two live branches
+          if (c.weights_from >= 0 && samples_driven >= c.weights_from) begin
+            weights_checked++;
+            for (int b = 0; b < NUM_BRANCHES; b++) begin
+              if (int'(u_dut.weight[c.mode][b]) != WEIGHT_ONE) begin
+                if (weights_wrong == 0) begin
+                  $display("ERROR: %s: branch %0d weight %0d/16 at sample %0d, both live", c.name,
+                           b, u_dut.weight[c.mode][b], samples_driven);
+                end
+                weights_wrong++;
+              end
+            end
+          end
 
           // Reset in mid-traffic, with a sample in the first cycle after it
           if (samples_driven == c.reset_at) begin
@@ -334,6 +391,12 @@ module tb_presync;
     disable fork;
     repeat (200) @(posedge clk);
     $fclose(c.fd);
+
+    if (c.weights_from >= 0 && (weights_checked == 0 || weights_wrong != 0)) begin
+      $display("ERROR: %s: %0d wrong branch weights in %0d samples checked", c.name, weights_wrong,
+               weights_checked);
+      board.errors++;
+    end
 
     if (samples_driven != c.length || c.length == 0) begin
       $display("ERROR: %s: drove %0d of %0d samples", c.name, samples_driven, c.length);
