@@ -431,22 +431,21 @@ blocks. The weights start at one after a reset and are kept when a search
 starts again.
 
 Until the first block after a reset has closed, the correlator also reads the
-two branches at every sample. The first sample where one branch reads 2.5
-floors or more (35 at 2K, 72 at 8K) while the other reads below the floor
-closes that block early, and the weights from that sample are taken without the
-limit on the rise. With one antenna dead, the live branch therefore goes
-straight to 23/16 and the dead one to 0 on the rising edge of the first live
-peak. Because the squares still add up to two, the tracker window that holds
-this peak sees the same noise level before and after the change, and the peak
-is judged at its full weight.
+two branches at every sample. At the first sample where one branch reads 2.5
+floors or more (35 at 2K, 72 at 8K) while the other reads below the floor, the
+weights from that sample are taken at once, without the limit on the rise.
+With one antenna dead, the live branch therefore goes straight to 23/16 and
+the dead one to 0 on the rising edge of the first live peak. Because the
+squares still add up to two, the tracker window that holds this peak sees the
+same noise level before and after the change, and the peak is judged at its
+full weight.
 
-The block that follows an early close lasts half a lag (1024 samples at 2K,
-4096 at 8K), and its close sets the weights by the table as usual. A dead
+The block goes on to its normal close, and its weights are then set from its
+highest sample by the table as usual, with the limit on the rise. A dead
 antenna keeps its weight of 0. A live branch that read below the floor only
-for a moment, because one path of it had faded at the rising edge, is read at
-the highest point of the rest of the plateau and gets its weight back half a
-lag after the early close. The next block starts with the following sample and
-has the normal length.
+for a moment (under Doppler, one path of it may have faded at the rising edge
+of the peak) is read at the highest sample of the whole block and gets its
+weight back at that close. Later blocks have no early decision.
 
 The guard correlator looks for the peak in windows of one symbol period. After
 a significant peak the next window is placed with the expected peak in its

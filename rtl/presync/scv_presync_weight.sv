@@ -13,13 +13,12 @@
 // the combined scale would move the next plateau edge early.
 //
 // Until the first block has closed we also watch every sample, and the first
-// one where a branch stands clear while the other stays under the floor ends
-// the block at once and sets the table weights without the ramp. A dead
-// antenna is then dropped on the rising edge of the first live peak, so the
-// window holding that peak is judged against an unchanged noise level.
-// Under Doppler a live branch can miss one path's share of that edge, so the
-// block after an early close lasts only half a lag and its normal evaluation
-// gives such a branch its weight back.
+// one where a branch stands clear while the other stays under the floor sets
+// the table weights at once, without the ramp. A dead antenna is then dropped
+// on the rising edge of the first live peak, so the window holding that peak
+// is judged against an unchanged noise level. The block itself runs on to its
+// normal close and sets the weights again from its own peak, because under
+// Doppler a live branch can miss one path's share of that edge.
 module scv_presync_weight
   import scv_pkg::*;
 #(
@@ -49,7 +48,6 @@ module scv_presync_weight
   localparam logic [WEIGHT_W-1:0] WEIGHT_ONE = WEIGHT_W'(1 << WEIGHT_LOG2);
   localparam logic [WEIGHT_W-1:0] WEIGHT_STEP = WEIGHT_W'(1 << (WEIGHT_LOG2 - 3));
   localparam logic [POSITION_W-1:0] POSITION_LAST = POSITION_W'(BLOCK - 1);
-  localparam logic [POSITION_W-1:0] CHECK_LAST = POSITION_W'(LAG / 2 - 1);
 
   function automatic int unsigned isqrt(int unsigned value);
     int unsigned root = 0;
@@ -136,7 +134,6 @@ module scv_presync_weight
   logic [NUM_BRANCHES-1:0]               under_floor;
   logic                                  early;
   logic                                  jump;
-  logic                                  checking;
 
   // Closed block
   logic [NUM_BRANCHES-1:0][   MAG_W-1:0] peak_mag;
@@ -155,7 +152,7 @@ module scv_presync_weight
   logic [NUM_BRANCHES-1:0][WEIGHT_W-1:0] weight_limit;
 
   assign take      = (position == '0) || (total_c > best_total);
-  assign block_end = (position == (checking ? CHECK_LAST : POSITION_LAST));
+  assign block_end = (position == POSITION_LAST);
 
   always_comb begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin
@@ -183,7 +180,6 @@ module scv_presync_weight
       share           <= '0;
       settled         <= 1'b0;
       jump            <= 1'b0;
-      checking        <= 1'b0;
       out_weight      <= {NUM_BRANCHES{WEIGHT_ONE}};
     end else begin
       valid_a  <= in_valid;
@@ -197,15 +193,20 @@ module scv_presync_weight
           best_total <= total_c;
           best_mag   <= mag_c;
         end
-        if (block_end || early) begin
-          peak_mag    <= (take || early) ? mag_c : best_mag;
+        if (block_end) begin
+          peak_mag    <= take ? mag_c : best_mag;
           evaluate[1] <= 1'b1;
           position    <= '0;
           settled     <= 1'b1;
-          jump        <= early;
-          checking    <= early;
+          jump        <= 1'b0;
         end else begin
           position <= position + 1'b1;
+          if (early) begin
+            peak_mag    <= mag_c;
+            evaluate[1] <= 1'b1;
+            settled     <= 1'b1;
+            jump        <= 1'b1;
+          end
         end
       end
 
