@@ -13,10 +13,12 @@
 // the combined scale would move the next plateau edge early.
 //
 // Until the first block has closed we also watch every sample, and the first
-// one where a branch stands clear while the other stays under the floor ends
-// the block at once and sets the table weights without the ramp. A dead
-// antenna is then dropped on the rising edge of the first live peak, so the
-// window holding that peak is judged against an unchanged noise level.
+// one where a branch stands clear while the other stays under the floor sets
+// the table weights at once, without the ramp. A dead antenna is then dropped
+// on the rising edge of the first live peak, so the window holding that peak
+// is judged against an unchanged noise level. The block itself runs on to its
+// normal close and sets the weights again from its own peak, because under
+// Doppler a live branch can miss one path's share of that edge.
 module scv_presync_weight
   import scv_pkg::*;
 #(
@@ -191,14 +193,20 @@ module scv_presync_weight
           best_total <= total_c;
           best_mag   <= mag_c;
         end
-        if (block_end || early) begin
-          peak_mag    <= (take || early) ? mag_c : best_mag;
+        if (block_end) begin
+          peak_mag    <= take ? mag_c : best_mag;
           evaluate[1] <= 1'b1;
           position    <= '0;
           settled     <= 1'b1;
-          jump        <= early;
+          jump        <= 1'b0;
         end else begin
           position <= position + 1'b1;
+          if (early) begin
+            peak_mag    <= mag_c;
+            evaluate[1] <= 1'b1;
+            settled     <= 1'b1;
+            jump        <= 1'b1;
+          end
         end
       end
 
