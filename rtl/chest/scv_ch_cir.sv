@@ -6,7 +6,9 @@
 // between significant bins, and we place the N/3 interval after whichever of
 // the two puts the power-weighted centre of its paths nearer the middle of
 // presync's guard-correlation plateau. A second scan from that interval's
-// start gives the first path, the delay spread and the window target.
+// start gives the first path, the delay spread and the window target. A grid
+// with held pilots shows images every N/12, so once the profile holds a
+// complete grid such a response is left out and gives no result.
 module scv_ch_cir
   import scv_pkg::*;
 #(
@@ -28,6 +30,7 @@ module scv_ch_cir
     input logic          [    RSI_W-1:0] plateau_lead,
     input logic          [    RSI_W-1:0] plateau_trail,
     input logic                          grid_valid,
+    input logic                          grid_held,
     input scv_chan_val_t                 grid_h,
 
     output logic                       cir_start_valid,
@@ -107,6 +110,8 @@ module scv_ch_cir
   logic                                    pdp_fresh;
   logic                                    fresh_pending;
   logic                                    target_fresh;
+  logic                                    capture_held;
+  logic                                    pdp_complete;
 
   // Grid values waiting for the aux port
   logic                                    grid_pop;
@@ -134,6 +139,17 @@ module scv_ch_cir
   );
 
   assign capturing = (state == CIR_CAPTURE);
+
+  // Held pilots in the captured grid
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_held <= 1'b0;
+    end else if (state == CIR_IDLE) begin
+      capture_held <= 1'b0;
+    end else if (grid_valid && capturing && grid_held) begin
+      capture_held <= 1'b1;
+    end
+  end
 
   // The datapath never waits for the aux port: a capture that falls behind
   // is dropped and the next output symbol is tried instead
@@ -641,6 +657,7 @@ module scv_ch_cir
       pdp_fresh       <= 1'b1;
       fresh_pending   <= 1'b0;
       target_fresh    <= 1'b1;
+      pdp_complete    <= 1'b0;
       pdp_exp         <= '0;
       align_left      <= 1'b0;
       align_amount    <= '0;
@@ -801,7 +818,8 @@ module scv_ch_cir
           issued   <= '0;
           returned <= '0;
           pdp_max  <= '0;
-          state    <= shows_paths ? CIR_READ : CIR_IDLE;
+          state    <= (shows_paths && !(capture_held && pdp_complete && !pdp_fresh))
+                    ? CIR_READ : CIR_IDLE;
         end
 
         CIR_READ: begin
@@ -816,6 +834,7 @@ module scv_ch_cir
             if (returned + 1'b1 == size) begin
               target_fresh <= pdp_fresh;
               pdp_fresh    <= 1'b0;
+              pdp_complete <= (pdp_complete && !pdp_fresh) || !capture_held;
               state        <= CIR_FLOOR;
             end
           end
@@ -1052,6 +1071,10 @@ module scv_ch_cir
     (state == CIR_PICK && pick_step == 3'd4 && any_path) |->
       (inside1 >= 0) && (inside1 < signed'((BIN_W + 1)'(size)))
       && (inside2 >= 0) && (inside2 < signed'((BIN_W + 1)'(size))));
+
+  a_held_kept_out :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+    (state == CIR_JUDGE && capture_held && pdp_complete && !pdp_fresh) |=> (state == CIR_IDLE));
 
   a_span_in_interval :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,9 +1,10 @@
 // Pilot store: the last two scattered pilots of every grid carrier and
 // branch, with the low bits of their symbol counts, and the linear temporal
-// interpolation between them. Every command to the RAM is registered, so in
-// each four-cycle beat the port sees the interpolation read in cycle 1, the
-// update read in cycle 2 and the write of the previous beat's update in
-// cycle 3.
+// interpolation between them. A carrier without both pilots of its span holds
+// its newest pilot for at most HOLD_MAX symbols either way and is reported as
+// held. Every command to the RAM is registered, so in each four-cycle beat the
+// port sees the interpolation read in cycle 1, the update read in cycle 2 and
+// the write of the previous beat's update in cycle 3.
 module scv_ch_pilot_store
   import scv_pkg::*;
 #(
@@ -26,8 +27,16 @@ module scv_ch_pilot_store
     input  logic          [     INDEX_W-1:0] read_index,
     input  logic          [             7:0] read_time,
     output logic                             grid_valid,
+    output logic                             grid_held,
     output scv_chan_val_t [NUM_BRANCHES-1:0] grid_h
 );
+
+  // One missing pilot leaves a hold of at most three symbols, and two in a
+  // row at most seven
+  localparam int unsigned HOLD_MAX = 7;
+  localparam int unsigned STORE_GAP_MAX = 8;
+  // Reads lag updates by the three-symbol data delay
+  localparam int unsigned EXPIRE_AGE = HOLD_MAX + 3;
 
 
   typedef struct packed {
@@ -91,14 +100,30 @@ module scv_ch_pilot_store
   logic   [INDEX_W-1:0] write_index_q;
   logic                 write_needed_q;
 
+  // Every grid carrier is read at every stored symbol, so an entry past the
+  // hold limit is cleared there. Stamps are therefore never more than a few
+  // symbols old and the 8-bit counts cannot alias, as long as the stored
+  // symbols come at most STORE_GAP_MAX counts apart. Chest restarts the fill
+  // after a longer gap.
+  logic [7:0] update_age;
+  logic       expired;
+
+  assign update_age = update_time_q - ram_rdata.newer_time;
+  assign expired = ram_rdata.newer_valid && (update_age > 8'(EXPIRE_AGE));
+
   always_comb begin
-    new_entry             = ram_rdata;
-    new_entry.older_valid = ram_rdata.newer_valid;
-    new_entry.older_time  = ram_rdata.newer_time;
-    new_entry.older       = ram_rdata.newer;
-    new_entry.newer_valid = update_pilot_q;
-    new_entry.newer_time  = update_time_q;
-    new_entry.newer       = update_h_q;
+    new_entry = ram_rdata;
+    if (update_pilot_q) begin
+      new_entry.older_valid = ram_rdata.newer_valid;
+      new_entry.older_time  = ram_rdata.newer_time;
+      new_entry.older       = ram_rdata.newer;
+      new_entry.newer_valid = 1'b1;
+      new_entry.newer_time  = update_time_q;
+      new_entry.newer       = update_h_q;
+    end else if (expired || update_restart_q) begin
+      new_entry.newer_valid = 1'b0;
+      new_entry.older_valid = 1'b0;
+    end
     if (update_restart_q) begin
       new_entry.older_valid = 1'b0;
     end
@@ -110,7 +135,7 @@ module scv_ch_pilot_store
     if (update_pipe[3]) begin
       write_entry_q  <= new_entry;
       write_index_q  <= update_index_q;
-      write_needed_q <= update_pilot_q || update_restart_q;
+      write_needed_q <= update_pilot_q || update_restart_q || expired;
     end
   end
 
@@ -219,18 +244,24 @@ module scv_ch_pilot_store
     end
   end
 
-  logic [7:0] since_older;
-  logic [7:0] span;
+  logic        [7:0] since_older;
+  logic        [7:0] span;
+  logic signed [7:0] since_newer;
+  logic              use_exact;
 
   always_comb begin
     since_older = read_time_q[READ_LAT-1] - ram_rdata.older_time;
+    since_newer = read_time_q[READ_LAT-1] - ram_rdata.newer_time;
     span = ram_rdata.newer_time - ram_rdata.older_time;
     use_linear  = ram_rdata.older_valid && ram_rdata.newer_valid && (span == 8'd4)
                 && (since_older <= 8'd4);
-    use_newer = ram_rdata.newer_valid;
+    use_exact = ram_rdata.newer_valid && (since_newer == '0);
+    use_newer = ram_rdata.newer_valid && (since_newer <= $signed(8'(HOLD_MAX)))
+              && (since_newer >= -$signed(8'(HOLD_MAX)));
   end
 
   logic                             mix_valid;
+  logic                             mix_held;
   logic                             mix_linear;
   logic                             mix_newer;
   logic          [             2:0] mix_weight;
@@ -247,6 +278,7 @@ module scv_ch_pilot_store
 
   always_ff @(posedge clk) begin
     mix_linear      <= use_linear;
+    mix_held        <= !use_linear && !use_exact;
     mix_newer       <= use_newer;
     mix_weight      <= since_older[2:0];
     mix_older       <= ram_rdata.older;
@@ -294,6 +326,7 @@ module scv_ch_pilot_store
   end
 
   always_ff @(posedge clk) begin
+    grid_held <= mix_held;
     for (int b = 0; b < NUM_BRANCHES; b++) begin
       if (mix_linear) begin
         grid_h[b].re <= blend(mix_older[b].re, mix_newer_value[b].re, mix_weight);
@@ -311,6 +344,10 @@ module scv_ch_pilot_store
   assert property (@(posedge clk) disable iff (!rst_n)
     !(read_valid && update_pipe[0])
     && !((read_valid || update_pipe[0]) && update_pipe[UPDATE_LAT-1] && write_needed_q));
+
+  a_stamp_young :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (update_pipe[3] && ram_rdata.newer_valid && !update_restart_q) |-> (update_age <= 8'(EXPIRE_AGE + STORE_GAP_MAX)));
 
   a_update_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) update_valid |=> !update_valid [* 3]);

@@ -73,6 +73,8 @@ module scv_chest
   localparam int unsigned SEEN_W = $clog2(SHIFT_FROM + 1);
   localparam int unsigned ROW_W = $clog2(FI_ROWS);
   localparam int unsigned FLUSH_HOLD = 8;
+  // Must equal STORE_GAP_MAX of scv_ch_pilot_store
+  localparam int unsigned STORE_GAP_MAX = 8;
 
   // The carrier is the cell's index in its symbol, so it is not stored
   typedef struct packed {
@@ -176,7 +178,14 @@ module scv_chest
   assign stale_first = in_cell.hdr.first && fence_valid && (fence_age <= 0);
   assign take_first = accept && !skip && in_cell.hdr.first && !stale_first;
   assign start_slot = next_slot(in_slot);
-  assign start_restart = in_cell.hdr.tag.flags.restart || pending_restart;
+  // A symbol more than STORE_GAP_MAX counts after the one before restarts
+  // the fill, because every pilot in the store is then past its hold limit
+  // and older stamps could alias
+  logic [SYM_CNT_W-1:0] store_gap;
+
+  assign store_gap = in_cell.hdr.tag.count - slot_tag[in_slot].count;
+  assign start_restart = in_cell.hdr.tag.flags.restart || pending_restart
+                       || (slot_valid[in_slot] && (32'(store_gap) > STORE_GAP_MAX));
   assign out_starts = take_first && !start_restart && slot_valid[start_slot];
 
   logic             cell_kept;
@@ -278,6 +287,7 @@ module scv_chest
   logic  update_done;
   logic  store_read;
   logic  grid_valid;
+  logic  grid_held;
   grid_t grid_h;
 
   assign update_valid = cell_kept && in_cell.hdr.grid;
@@ -300,6 +310,7 @@ module scv_chest
       .read_index(GI_W'(grid_requested)),
       .read_time(out_tag.count[7:0]),
       .grid_valid(grid_valid),
+      .grid_held(grid_held),
       .grid_h(grid_h)
   );
 
@@ -631,6 +642,7 @@ module scv_chest
       .plateau_lead   (plateau_lead),
       .plateau_trail  (plateau_trail),
       .grid_valid     (grid_valid),
+      .grid_held      (grid_held),
       .grid_h         (grid_h[out_tag.count[0]]),
       .cir_start_valid(cir_start_valid),
       .cir_start_ready(cir_start_ready),

@@ -11,7 +11,7 @@ LINT_CFG  = $(ROOT)/dv/unit/postsync/lint.vlt
 
 .PHONY: test fi lint clean
 
-SCENARIOS = echo preecho long
+SCENARIOS = echo preecho long jumped
 
 test: $(BUILD)/obj/V$(TB_TOP) $(BUILD)/obj_small/V$(TB_TOP) $(BUILD)/obj_cir/Vtb_ch_cir \
       $(BUILD)/obj_window/Vtb_ctrl_window $(foreach s,$(SCENARIOS) small,$(DATA)_$(s)/cells_in.txt)

@@ -30,7 +30,14 @@ SCENARIOS = {
     # Echo beyond a 1/32 guard: it reads as a late path, so the spread and
     # the centring are checked, and the window only has to hold the main path
     "long": dict(delays=[0, 110], gains=([1.0, 0.5], [0.8, -0.4j]), fi_set=None, guard=0),
+    # Jumped symbols 12 and 16 keep the same pilot phase out twice in a row,
+    # so symbol 16 would hold a pilot eight symbols old on a quarter of the
+    # grid. Past the hold limit those carriers read zero.
+    "jumped": dict(delays=[0, 40], gains=([1.0, 0.6j], [0.7, -0.5]), fi_set=1,
+                   transient=(5, 12, 16), symbols=22),
 }
+HOLD_MAX = 7
+EXPIRE_AGE = HOLD_MAX + 3
 GUARD_1_4 = 3
 
 
@@ -59,6 +66,10 @@ class Store:
         self.newer = np.zeros((size, 2, 2))
 
     def update(self, g, pilot, restart, time, h):
+        expired = self.newer_valid[g] and (time - self.newer_time[g]) % 256 > EXPIRE_AGE
+        if expired and not pilot:
+            self.older_valid[g] = False
+            self.newer_valid[g] = False
         if restart:
             self.older_valid[g] = False
             self.newer_valid[g] = pilot
@@ -77,7 +88,8 @@ class Store:
         span = (self.newer_time[g] - self.older_time[g]) % 256
         if self.older_valid[g] and self.newer_valid[g] and span == 4 and since <= 4:
             return blend(self.older[g], self.newer[g], since)
-        if self.newer_valid[g]:
+        since_newer = (time - self.newer_time[g] + 128) % 256 - 128
+        if self.newer_valid[g] and abs(since_newer) <= HOLD_MAX:
             return self.newer[g].copy()
         return np.zeros((2, 2))
 
@@ -145,10 +157,11 @@ def main():
     guard_code = scenario.get("guard", GUARD_1_4)
 
     # Symbol plan: flush before symbol 7, which restarts the store
-    num_symbols = 13
+    num_symbols = scenario.get("symbols", 13)
     plan = []
     for m in range(num_symbols):
-        plan.append(dict(count=200 + m, restart=m in (0, 7), transient=(m == 5), flush=(m == 7),
+        plan.append(dict(count=200 + m, restart=m in (0, 7), transient=m in scenario.get("transient", (5,)),
+                         flush=(m == 7),
                          fi_auto=(m in (3, 8, 9)) and auto_set is not None, fi_set=(3 - m % 4),
                          win_offset=(scenario.get("moved", 0) if m >= 7 else 0)))
 

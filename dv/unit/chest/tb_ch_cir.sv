@@ -74,6 +74,7 @@ module tb_ch_cir;
       .plateau_lead   (plateau_lead),
       .plateau_trail  (plateau_trail),
       .grid_valid     (grid_valid),
+      .grid_held      (1'b0),
       .grid_h         (grid_h),
       .cir_start_valid(cir_start_valid),
       .cir_start_ready(cir_start_ready),
