@@ -250,7 +250,15 @@ acquisition.
 
 Temporal interpolation is linear between the two pilots around each carrier of
 the every-third-carrier grid, with one-sided use of a single pilot right after
-acquisition. A symbol whose tag starts a new pilot-store fill (after
+acquisition or when a transient symbol kept its pilots out. That hold lasts at
+most seven symbols, and the store clears an entry at the update read once it
+is ten symbols old, so the 8-bit count stamps stay within a few symbols of the
+present and cannot alias. A gap of more than eight counts between stored
+symbols restarts the fill for the same reason. The store flags every held
+estimate, and the impulse response of a grid with a held estimate stays out
+of a profile that already holds a complete grid, because a quarter of the
+grid from another symbol puts images of each path N/12 samples to either
+side. A symbol whose tag starts a new pilot-store fill (after
 acquisition or a tuner step) discards the symbols still held in the delay, as a
 flush from ctrl does, because their interpolation would mix pilots from before
 and after the change. Cells already read out of the delay still leave, so a

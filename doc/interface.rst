@@ -648,7 +648,12 @@ enters with weight 1/2, so a path that fades out falls under 1/32 of the
 strongest within five symbols (the echo of ``top-echo_fade_2k_g4``). The average
 starts again with the first response of every pilot-store fill (tag flag
 ``restart``), after a flush and on a change of mode, and a symbol flagged
-``transient`` is left out of it. Every return to search flushes chest. A bin
+``transient`` is left out of it. A response whose grid has a held estimate
+(see "Temporal interpolation") shows images of every path N/12 samples to
+either side, so once the average holds one response without held estimates,
+such responses are left out and give no window result. Until then, at the
+start of a fill, they enter as any other response. Every return to search
+flushes chest. A bin
 counts as a path when its averaged power is at least 1/32 of the strongest
 bin (-15 dB). For the first and last
 path of the chosen interval, which give the spread and so the interpolator
@@ -788,6 +793,28 @@ the deinterleaver has read the symbol's verdict has no effect. The first
 result comes shortly after the last cell of the first fill symbol has left
 chest (about 0.1 ms in 8K), so that symbol is delivered on its postsync
 judgement alone.
+
+Temporal interpolation
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each grid carrier carries a scattered pilot every fourth symbol. The pilot
+store keeps the last two of them per branch with their symbol counts. The
+estimate of symbol m on a grid carrier is its own pilot when it has one, and
+otherwise the linear interpolation between the pilots at counts p and p + 4
+around m, weighted (p + 4 - m)/4 and (m - p)/4. A symbol flagged
+``transient`` (which includes a ``jumped`` CPE) puts none of its pilots into
+the store, and the first symbols of a fill have only one pilot on some
+carriers. Where the pair is not complete the newest stored pilot is held,
+as long as it lies at most seven counts before or after m, and beyond that
+the estimate is 0. We call such an estimate held. For example, when symbol 12
+of a fill is jumped, symbols 9 to 15 hold a pilot from another symbol on a
+quarter of the grid carriers. When symbols 12 and 16 are both jumped, symbol
+16 finds only the pilot of symbol 8 on those carriers, and its estimate there
+is 0.
+
+A stored symbol whose count lies more than eight counts after that of the
+symbol stored before it starts a new fill, as the tag flag ``restart`` does,
+because every pilot in the store is then past the hold limit.
 
 Frequency interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~
