@@ -5,7 +5,7 @@ import os
 
 import numpy as np
 
-from gen_presync import FFT_SIZE, RMS, ofdm_symbols
+from gen_presync import FFT_SIZE, ofdm_symbols, sample_rows
 
 # name, dead branch, mode, guard, blind, snr_db, symbols. The blind cases
 # form a group of their own.
@@ -57,13 +57,7 @@ def make_case(rng, name, dead, mode, guard, blind, snr_db, symbols, out_dir):
         f.write(f"{name} {blind} {mode} {guard} {base} {first_start} {period} "
                 f"{int(round(frac * 65536))} {deadline} {track} {edge_low} {start_low} {start_high} "
                 f"1 0 {period * 1000} -1 -1 0 0 -1 0 {len(signal)}\n")
-        for i in range(len(signal)):
-            words = []
-            for b in range(2):
-                value = branches[b][i] * RMS
-                re = int(np.clip(np.round(value.real), -32768, 32767)) & 0xFFFF
-                im = int(np.clip(np.round(value.imag), -32768, 32767)) & 0xFFFF
-                words += [re, im, 0]
+        for words in sample_rows(branches):
             f.write(" ".join(f"{w:x}" for w in words) + "\n")
     return path
 

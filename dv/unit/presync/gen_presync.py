@@ -82,6 +82,21 @@ def ofdm_symbols(rng, mode, guard_len, count, spacing=0):
     return np.concatenate(out)
 
 
+
+def sample_rows(branches, blank=None):
+    """Bench input words of both branches per sample: I, Q and the blank flag."""
+    rows = []
+    for i in range(len(branches[0])):
+        words = []
+        for b in range(2):
+            flagged = blank is not None and blank[b, i]
+            value = 0 if flagged else branches[b][i] * RMS
+            re = int(np.clip(np.round(value.real), -32768, 32767)) & 0xFFFF
+            im = int(np.clip(np.round(value.imag), -32768, 32767)) & 0xFFFF
+            words += [re, im, int(flagged)]
+        rows.append(words)
+    return rows
+
 def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track, symbols,
               noise_symbols, ppm, reset, step, blanked, retry, out_dir, spacing=0, lead=None,
               periods=None, echo_db=0.0):
@@ -111,7 +126,6 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
         signal /= np.sqrt(np.mean(np.abs(signal[lead:len(signal) - quiet]) ** 2))
 
     base = int(rng.integers(2 ** 32 - 20000, 2 ** 32 - 1000))
-    rows = []
     blank = np.zeros((2, len(signal)), bool)
     branches = []
     for b in range(2):
@@ -129,16 +143,7 @@ def make_case(rng, name, mode, guard, blind, snr_db, frac, echo, impulses, track
                 blank[b, first:first + 20] = blanked
         branches.append(x)
 
-    for i in range(len(signal)):
-        words = []
-        for b in range(2):
-            value = branches[b][i] * RMS
-            if blank[b, i]:
-                value = 0
-            re = int(np.clip(np.round(value.real), -32768, 32767)) & 0xFFFF
-            im = int(np.clip(np.round(value.imag), -32768, 32767)) & 0xFFFF
-            words += [re, im, int(blank[b, i])]
-        rows.append(words)
+    rows = sample_rows(branches, blank)
 
     stretch = 1 + ppm * 1e-6
     first_start = (base + lead + int(round(guard_len * stretch))) % 2 ** 32
